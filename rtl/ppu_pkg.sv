@@ -40,6 +40,8 @@ package ppu_pkg;
   localparam int CNT_W       = 4;     // stack counters and limits
   localparam int HV_W        = 64;
   localparam int HV_IDX_W    = 6;
+  localparam int XTR_LAT     = 3;     // wide action data to extraction result
+  localparam int CSUM_LAT    = 2;     // wide action data to checksum state
 
   // PHV
   localparam int PHV_BYTES   = 512;

@@ -1,0 +1,758 @@
+Andesite-PPU interface specification
+====================================
+
+Andesite-PPU parses the first 256 bytes of every packet of one 400 GbE port
+group into a 4,096-bit packet header vector (PHV), hands the PHV to the
+match-action pipeline, and rebuilds each packet from the returned PHV and the
+buffered packet. This note defines everything seen at the ports and registers.
+A reference model and the tests are written from it alone.
+
+Conventions
+-----------
+
+- One clock ``clk`` (333 MHz) and one synchronous active-low reset ``rst_n``
+  drive the whole block, the register port included.
+- Bytes are numbered in wire order. Byte ``b`` of a segment, window, lookahead,
+  PHV or header region sits at bits ``8b+7:8b`` of its vector, and segment
+  ``s`` of a bus sits at bits ``512s+511:512s``.
+- Multi-byte fields of packets and PHV containers are big-endian: the byte at
+  the lower address is the more significant.
+- Per-segment vectors are indexed by segment, for example ``rx_bytes[7s+6:7s]``.
+- A packed field list gives the least significant field first.
+- "Sum" means the 16-bit ones' complement sum. A sum of 16-bit words is the
+  integer sum ``T`` of the words folded to 16 bits. It is ``0x0000`` when
+  ``T`` is zero and ``((T - 1) mod 65535) + 1`` otherwise, so it never
+  depends on the order of addition. ``~x`` is the 16-bit complement.
+
+Ports
+-----
+
+Clock, reset, timestamp and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+========= ===== ====== ==============================================
+Port      Width Dir    Description
+========= ===== ====== ==============================================
+clk       1     in     Clock, 333 MHz
+rst_n     1     in     Synchronous reset, active low
+ts        64    in     Timestamp, sampled in the SOP beat of a packet
+irq       1     out    Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+========= ===== ====== ==============================================
+
+Receive bus (MAC client, no backpressure)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============ ===== === ==================================================
+Port         Width Dir Description
+============ ===== === ==================================================
+rx_valid     4     in  Segment carries data
+rx_sop       4     in  First segment of a packet
+rx_eop       4     in  Last segment of a packet
+rx_bytes     4x7   in  Valid bytes in the EOP segment, 1 to 64
+rx_err       4     in  At EOP, the MAC found the frame bad (FCS or PHY error)
+rx_port      4x8   in  Source port, at SOP
+rx_data      2048  in  Four 64-byte segments
+============ ===== === ==================================================
+
+Frames on the bus carry no FCS. The MAC client bus obeys these rules:
+
+- A packet is the run of valid segments from its SOP segment to its EOP
+  segment, which can be the same segment. Every segment other than the EOP
+  segment holds 64 bytes, so ``rx_bytes`` is read at EOP only.
+- Segments are taken in order, segment 0 to 3 of a beat and then the next
+  beat. A packet that does not end in a beat occupies every segment from its
+  first segment in that beat through segment 3, and continues at segment 0 of
+  the next beat whose segment 0 is valid.
+- Beats with no valid segment (idle beats) can appear anywhere, inside a
+  packet too. A cut-through MAC produces them because the wire brings 150
+  bytes a cycle and a beat holds 256.
+- Up to four packets can start in one beat.
+
+A bus that breaks these rules in any other way than the three faults below
+has no defined outcome.
+
+======================== ===================================== ====================
+Fault                    Outcome                               Counter
+======================== ===================================== ====================
+Valid segment with       Ignored. Written to the packet         ``BUS_IDLE_DATA``
+neither SOP nor EOP      buffer with valid low.
+outside a packet
+SOP inside an open       The SOP is taken as a data segment of  ``BUS_SOP_OPEN``
+packet                   the open packet, so the two packets
+                         merge. Its SOP flag and port are
+                         dropped on the packet buffer port.
+EOP outside a packet     Ignored. Written to the packet         ``BUS_EOP_IDLE``
+(without SOP)            buffer with valid low.
+======================== ===================================== ====================
+
+From the end of reset until the first SOP, segments without SOP are ignored
+and not counted, so a packet cut by reset leaves no trace.
+
+Packet buffer write port
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+============ ===== === ==================================================
+Port         Width Dir Description
+============ ===== === ==================================================
+pbw_valid    4     out Segment valid
+pbw_sop      4     out First segment
+pbw_eop      4     out Last segment
+pbw_bytes    4x7   out Valid bytes at EOP
+pbw_err      4     out Receive error at EOP, as received
+pbw_id       4x16  out Packet ID, at SOP
+pbw_discard  4     out At EOP, the packet has no PHV and must be dropped
+pbw_data     2048  out Segment data, as received
+============ ===== === ==================================================
+
+The port repeats every receive beat after a fixed delay of four cycles. Fields
+are unchanged, except that ignored fault segments have ``pbw_valid`` low, a
+merged SOP has ``pbw_sop`` low, and the ID and discard flag are added. The
+packet buffer is outside the block. It stores packets, drops every packet
+whose EOP carries ``pbw_discard``, and serves the read port below.
+
+Packet IDs and the header queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each accepted SOP takes the next 16-bit packet ID. The first packet after
+reset gets ID 0, and IDs wrap from 0xFFFF to 0. The header window of a packet
+of ``L`` bytes is its first ``min(L, 256)`` bytes, zero filled to 256, with
+window length ``wlen = min(L, 256)`` and truncation flag ``trunc = (L > 256)``.
+The window is complete when its last byte or the packet's EOP arrives, which
+is in the SOP beat or in the next beat that carries a segment of the packet.
+
+Complete windows enter a 16-window header queue in packet order. A window that
+finds the queue full is discarded. Its packet gets no PHV, its EOP is marked
+``pbw_discard`` (also when the EOP comes many beats later), and
+``HQ_OVERFLOW`` counts it. Its ID is never reused, so the PHV stream and the
+packet buffer stream both skip it. At line rate (below) the queue never
+overflows.
+
+Every cycle the dispatcher moves the oldest window into lane 0 and the next
+one into lane 1. When the register port asks for a maintenance slot, the
+dispatcher gives both lanes an empty cycle that carries the slot instead.
+
+Line rate is defined by a deficit meter at 150 wire bytes a cycle (400 Gb/s).
+A packet of ``L`` bus bytes has a wire length of ``L + 24`` bytes
+(preamble, FCS, gap). It may start when the balance is at least zero, its
+whole wire length is debited at its start, and the credit is capped at
+``4 x 84`` bytes.
+
+PHV output (no backpressure)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============ ======== === ==============================================
+Port         Width    Dir Description
+============ ======== === ==============================================
+phv_valid    2        out Slot valid, ``phv_valid[1]`` only with ``[0]``
+phv_data     2x4096   out PHV containers, slot ``k`` at bits ``4096k+4095:4096k``
+phv_meta     2x356    out Metadata, slot ``k`` at bits ``356k+355:356k``
+============ ======== === ==============================================
+
+Slot 0 is older than slot 1. PHVs leave in packet ID order, one for every
+packet that was not discarded by the header queue.
+
+PHV return (valid/ready)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+============ ======== === ==============================================
+Port         Width    Dir Description
+============ ======== === ==============================================
+rtn_valid    2        in  Slot valid, ``rtn_valid[1]`` only with ``[0]``
+rtn_ready    1        out Both slots are taken when ``rtn_ready`` and ``rtn_valid[0]``
+rtn_data     2x4096   in  PHV containers
+rtn_meta     2x356    in  Metadata
+============ ======== === ==============================================
+
+Returns come back in packet order, one for each PHV, at most two a cycle.
+Slot 0 is older. Signals must hold while ``rtn_valid[0]`` is high and
+``rtn_ready`` is low.
+
+Packet buffer read port (valid/ready)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+============ ======== === ==============================================
+Port         Width    Dir Description
+============ ======== === ==============================================
+pbr_valid    6        in  Segment valid
+pbr_sop      6        in  First segment
+pbr_eop      6        in  Last segment
+pbr_bytes    6x7      in  Valid bytes at EOP
+pbr_err      6        in  Receive error at EOP, as written
+pbr_id       6x16     in  Packet ID at SOP
+pbr_data     3072     in  Six 64-byte segments
+pbr_ready    1        out The whole beat is taken when ``pbr_ready`` and any ``pbr_valid``
+============ ======== === ==============================================
+
+The buffer sends the packets it kept, whole and in ID order, in the segment
+format of the receive bus with two changes. The valid segments of a beat are
+always segments 0 to ``n-1``, and a packet can continue from the last valid
+segment of a beat to segment 0 of the next. A beat holds while it is not
+taken.
+
+Egress bus (valid/ready)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+============ ======== === ==============================================
+Port         Width    Dir Description
+============ ======== === ==============================================
+tx_valid     4        out Segment valid, always segments 0 to ``n-1``
+tx_sop       4        out First segment
+tx_eop       4        out Last segment
+tx_bytes     4x7      out Valid bytes at EOP
+tx_err       4        out At EOP, the MAC must send the frame with a bad FCS
+tx_port      4x8      out Egress port, at SOP
+tx_data      2048     out Four 64-byte segments
+tx_ready     1        in  The beat is taken when ``tx_ready`` and any ``tx_valid``
+============ ======== === ==============================================
+
+A beat holds while it is not taken. Up to four packets start in one beat.
+Packets leave in ID order. ``tx_err`` repeats ``pbr_err`` of the packet's
+buffer EOP, so a frame received bad is never sent with a good FCS.
+
+AXI4-Lite register port
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The port has the usual AXI4-Lite signals with a 16-bit byte address and 32-bit
+data: ``s_axi_awvalid``, ``s_axi_awready``, ``s_axi_awaddr``,
+``s_axi_awprot``, ``s_axi_wvalid``, ``s_axi_wready``, ``s_axi_wdata``,
+``s_axi_wstrb``, ``s_axi_bvalid``, ``s_axi_bready``, ``s_axi_bresp``,
+``s_axi_arvalid``, ``s_axi_arready``, ``s_axi_araddr``, ``s_axi_arprot``,
+``s_axi_rvalid``, ``s_axi_rready``, ``s_axi_rdata`` and ``s_axi_rresp``.
+Protection bits are ignored. One write and one read can be in progress at
+once, so a write is accepted only after the previous write response has
+been taken. Address and data may arrive in either order. ``bresp`` and
+``rresp`` are OKAY (0) or SLVERR (2). Bytes with their strobe low are left
+unchanged in storage registers and read as zero by command registers.
+
+PHV format
+----------
+
+Containers
+~~~~~~~~~~
+
+The 512-byte PHV holds 16 slices of 32 bytes. PHV byte ``a`` is byte
+``a mod 32`` of slice ``a / 32``. Each slice holds, in byte order, four 8-bit
+containers (bytes 0 to 3), six 16-bit containers (bytes 4 to 15) and four
+32-bit containers (bytes 16 to 31), so the PHV holds 64, 96 and 64 of them.
+Parsing and deparsing address bytes, so a container is only a naming of
+bytes. Bytes that no stage writes are zero.
+
+Metadata
+~~~~~~~~
+
+========== ========= ==============================================================
+Field      Bits      Description
+========== ========= ==============================================================
+id         15:0      Packet ID
+port       23:16     Source port
+ts         87:24     Timestamp of the SOP beat
+wlen       96:88     Window length, 1 to 256
+trunc      97        Packet longer than 256 bytes
+err_code   100:98    First parse error in stage order (table below), 0 for none
+err_flags  105:101   Every error seen, bit ``n-1`` for code ``n``
+stop_stage 109:106   Stage that accepted or stopped, 12 when no stage accepted
+hv         173:110   Header-valid bits, editable
+hv_parse   237:174   Header-valid bits as parsed, read only
+pay_off    246:238   Payload offset ``H``, 0 to 256
+csum       346:247   Checksum state (below)
+egr_port   354:347   Egress port, 0 from the parser, set by match-action
+drop       355       Drop, 0 from the parser, set by match-action
+========== ========= ==============================================================
+
+The ``csum`` field holds, from its least significant bit:
+
+============== ======= ==========================================================
+Field          Bits    Description
+============== ======= ==========================================================
+l4len[0]       15:0    Outer L4 body length
+l4len[1]       31:16   Inner L4 body length
+valid[3:0]     35:32   Role ``r`` has a parse-time value
+sum[0]         51:36   Outer IPv4 residue
+sum[1]         67:52   Inner IPv4 residue
+sum[2]         83:68   Outer L4 body sum
+sum[3]         99:84   Inner L4 body sum
+============== ======= ==========================================================
+
+On return the deparser reads ``id``, ``hv``, ``hv_parse``, ``pay_off``,
+``csum``, ``egr_port`` and ``drop``. A return must give back ``id``,
+``hv_parse``, ``pay_off`` and ``csum`` unchanged.
+
+Parse graph
+-----------
+
+A packet is parsed by up to 12 stages. Each stage holds 32 entries, and each
+entry has a TCAM word, a short action and a wide action. A start entry gives
+the state and key control of stage 0. Stack limits bound the VLAN and MPLS
+stacks.
+
+Entry formats
+~~~~~~~~~~~~~
+
+TCAM word (81 bits plus parity):
+
+========== ======= =====================================================
+Field      Bits    Description
+========== ======= =====================================================
+value      39:0    ``{state[7:0], key[31:0]}``, key in bits 31:0
+mask       79:40   1 compares the bit, 0 ignores it
+valid      80      Entry takes part in the match
+========== ======= =====================================================
+
+Short action (32 bits plus parity):
+
+========== ======= =====================================================
+Field      Bits    Description
+========== ======= =====================================================
+len_mode   1:0     0 fixed, 1 field x 1, 2 field x 4, 3 field x 8
+len_const  10:2    Constant added to the length, 0 to 511
+round4     11      Round the length up to a multiple of 4
+next_state 19:12   State of the next stage
+accept     20      The parse ends after this header
+stack_op   22:21   0 none, 1 push VLAN, 2 push MPLS
+mark_en    23      Set the payload mark, if none is set yet
+mark_const 31:24   Mark at the current offset plus this constant
+========== ======= =====================================================
+
+Key control (261 bits), held in the wide action of the entry that leads into
+a state and in the start entry:
+
+========== ======== =====================================================
+Field      Bits     Description
+========== ======== =====================================================
+byte_sel   47:0     Eight 6-bit lookahead byte indices, index ``k`` at ``6k+5:6k``
+byte_use   55:48    Byte ``k`` takes part in the key, otherwise it is zero
+ibfly      247:56   Inverse butterfly control, 192 bits
+len_byte   253:248  Lookahead byte that holds the length field
+len_shift  256:254  Right shift of that byte
+len_width  260:257  Field width in bits, 0 to 8
+========== ======== =====================================================
+
+Wide action (708 bits plus parity):
+
+============ ======== =====================================================
+Field        Bits     Description
+============ ======== =====================================================
+next_kctl    260:0    Key control of the next stage
+benes        612:261  Extraction Benes control, 352 bits
+slice        616:613  Destination PHV slice
+byte_mask    648:617  Slice bytes written, at most 16 set
+stack_sel    650:649  0 none, 1 VLAN counter, 2 MPLS counter offsets the element
+stack_stride 654:651  Bytes per stack element
+const_mask   658:655  Constant byte ``k`` replaces routed byte ``const_pos + k``
+const_pos    663:659  First slice byte of the constants
+const_val    695:664  Constant byte ``k`` at bits ``8k+7:8k``
+hv_en        696      Set a header-valid bit
+hv_idx       702:697  Header-valid bit to set
+csum_kind    706:703  Checksum kind of this header (table below)
+v4_verify    707      Verify this IPv4 header's checksum
+============ ======== =====================================================
+
+Checksum kinds, used by parse entries and deparse slots:
+
+===== ================ =====
+Kind  Header           Level
+===== ================ =====
+0     none
+1     IPv4             outer
+2     IPv4             inner
+3     IPv6             outer
+4     IPv6             inner
+5     UDP              outer
+6     TCP              outer
+7     UDP              inner
+8     TCP              inner
+===== ================ =====
+
+Start entry (269 bits): ``state`` in bits 7:0 and the key control in bits
+268:8. Stack limits (8 bits): VLAN limit in bits 3:0, MPLS limit in bits 7:4.
+
+Parity is even over each part. The stored parity bit is the XOR of the
+part's other bits, so an all-zero part has good parity. The register port
+computes parity at commit.
+
+Network control words
+~~~~~~~~~~~~~~~~~~~~~
+
+Both networks work in place on ``N`` ports. A column exchanges the pair of
+ports ``p0`` and ``p1 = p0 + 2^d`` that differ only in bit ``d`` (its
+dimension). Switch ``j`` of a column pairs the port ``p0`` formed by inserting
+a zero at bit ``d`` of ``j``. A control bit of 1 swaps the pair, 0 passes it
+straight. Control bit ``c x N/2 + j`` belongs to switch ``j`` of column
+``c``, and column 0 acts first.
+
+- The key inverse butterfly has ``N = 64`` bit ports and six columns with
+  dimensions 0, 1, 2, 3, 4, 5. Its input bit ``8k+i`` is bit ``i`` of key byte
+  ``k``, and the key is output bits 31:0.
+- The extraction Benes network has ``N = 64`` byte ports and 11 columns with
+  dimensions 5, 4, 3, 2, 1, 0, 1, 2, 3, 4, 5. Input ``i`` is lookahead byte
+  ``i`` and output ``j`` (0 to 31) is slice byte ``j``.
+- The deparser Benes network has ``N = 512`` byte ports and 17 columns with
+  dimensions 8 down to 0 and back up to 8. Input ``i`` is PHV byte ``i`` and
+  output ``j`` is template byte ``j``.
+
+The inverse butterfly can gather any set of key bits, in order, into the low
+bits of the key. The bits above the gathered ones are not defined and must be
+masked in the TCAM words.
+
+Parse rules
+~~~~~~~~~~~
+
+The window ``W`` of a packet reads as ``W[p]`` for ``p < wlen`` and as zero
+otherwise. The lookahead of a stage at offset ``off`` is ``LA[i] =
+W[off + i]`` for ``i`` from 0 to 63. Each packet starts with ``state`` and
+``kctl`` from the start entry, ``off = 0``, both stack counters at zero, no
+mark and no error. Stage ``s`` (0 to 11) then does the following, unless the
+parse has already ended.
+
+1. Key. Byte ``k`` of the key input is ``LA[byte_sel[k]]`` when
+   ``byte_use[k]`` is set and zero otherwise. The key is the inverse butterfly
+   output. A used key byte with ``off + byte_sel[k] >= wlen`` is an overrun.
+2. Match. The first valid entry, lowest index first, whose value equals
+   ``{state, key}`` on every mask bit, matches.
+3. Length. ``field = (LA[len_byte] >> len_shift) & (2^len_width - 1)``.
+   The length is ``len_const`` (mode 0) or ``field x {1, 4, 8} + len_const``,
+   rounded up to a multiple of 4 when ``round4`` is set. The next offset is
+   ``off + length``. With mode 1 to 3, ``off + len_byte >= wlen`` is an
+   overrun, and in every mode a next offset above ``wlen`` is an overrun.
+4. Stack. ``push VLAN`` adds one to the VLAN counter. A counter above its limit
+   after the push is depth exceeded. MPLS works the same way.
+5. Errors stop the parse at this stage with the first of, in this order:
+   parity, overrun, no match, depth exceeded. The stage then writes nothing
+   and the payload offset is ``H = min(off, mark)``.
+6. Mark. With ``mark_en`` and no mark yet, ``mark = off + mark_const``.
+7. Extraction. The Benes network routes ``LA`` onto the 32 slice bytes, and
+   constant bytes replace routed ones. With ``stack_sel`` set, the element
+   index ``e`` is that counter's value before this stage's push. Every slice
+   byte and mask bit then moves up by ``e x stack_stride`` bytes, and bytes
+   moved past byte 31 are dropped. The result writes the masked bytes of PHV
+   slice ``slice``. With ``hv_en``, header-valid bit ``(hv_idx + e) mod 64``
+   is set.
+8. IPv4 verify. With ``v4_verify``, ``IHL = LA[0] & 15``. ``IHL < 5``, or a
+   sum of the ``4 x IHL`` header bytes other than ``0xFFFF``, flags a
+   checksum error (code 5). The parse goes on.
+9. Checksum state (below) is updated from ``csum_kind``.
+10. ``state``, ``kctl`` and ``off`` take the entry's next state, next key
+    control and next offset. With ``accept`` the parse ends, with
+    ``H = min(next offset, mark)``.
+
+A parse that ends after stage 11 without an accept is depth exceeded with
+``stop_stage = 12`` and ``H = min(off, mark)``. The PHV is the merge of every
+stage's result, a later stage winning where two write one byte. ``hv`` and
+``hv_parse`` are the OR of the header-valid bits set. Every path through the
+lane, with or without errors, takes the same number of cycles.
+
+Parse errors
+~~~~~~~~~~~~
+
+==== ================ =========================================================
+Code Error            Cause
+==== ================ =========================================================
+1    No match         No valid entry matches ``{state, key}``
+2    Window overrun   A key byte, the length field or the next offset lies
+                      outside the window
+3    Depth exceeded   A stack counter above its limit, or no accept in 12
+                      stages
+4    Parity           Bad parity in the TCAM word or short action of any entry
+                     at or below the matched index (every entry on a miss), or
+                      in the matched wide action
+5    IPv4 checksum    Bad IPv4 header checksum, the parse goes on
+==== ================ =========================================================
+
+``err_code`` is the first error in stage order, ``err_flags`` has every
+error, and ``stop_stage`` is the stage where the parse stopped or accepted.
+No error drops a packet. Match-action decides what to do.
+
+Checksum state
+~~~~~~~~~~~~~~
+
+The parse keeps checksum state for an outer and an inner level. A header of
+kind IPv4 or IPv6 at level ``v`` records:
+
+- IPv4: ``pseudo[v]`` as the sum of bytes 12 to 19, ``plen[v] =
+  total_length - 4 x IHL``, ``pend[v] = off + 4 x IHL``, and the role residue
+  ``sum[v] = fold(~HC + ~S)``, where ``HC`` is bytes 10 and 11 and ``S`` is the
+  sum of the ``4 x IHL`` header bytes with bytes 10 and 11 taken as zero.
+  ``valid[v]`` is set.
+- IPv6: ``pseudo[v]`` as the sum of bytes 8 to 39, ``plen[v]`` as bytes 4 and
+  5, ``pend[v] = off + 40``.
+
+A header of kind UDP or TCP at level ``v`` starts the L4 role ``2 + v`` at
+``l4 = off`` with protocol 17 or 6. Its checksum word lies at ``l4 + 6`` (UDP)
+or ``l4 + 16`` (TCP) and its full length is ``len = plen[v] - (l4 -
+pend[v])``, modulo 2^16, with zeros for a level that saw no IP header. At the
+end of the parse, with payload offset ``H``:
+
+- ``S`` is the sum of ``pseudo[v]``, the protocol, ``len`` and the window
+  bytes ``l4`` to ``H - 1`` taken as words from ``l4``, with the checksum
+  word as zero.
+- ``B = fold(~HC + ~S)``, byte-swapped when ``H - l4`` is odd, is stored as
+  ``sum[2 + v]``. It is the sum of the L4 bytes from ``H`` on, aligned as if
+  they started at an even offset.
+- ``l4len[v] = len - (H - l4)``, modulo 2^16.
+- ``valid[2 + v]`` is set when the checksum word lies wholly below ``H`` and
+  is not a zero UDP checksum.
+
+Deparser
+--------
+
+Program
+~~~~~~~
+
+The deparse program has two banks. Each holds the 4,352-bit Benes control
+and 32 slots in emit order:
+
+========== ======= =====================================================
+Field      Bits    Description
+========== ======= =====================================================
+en         0       Slot in use
+hv_idx     6:1     Header-valid bit that emits the slot
+pos        15:7    First template byte of the slot
+cap        24:16   Capacity in bytes
+len_mode   26:25   0 fixed, 1 field x 1, 2 field x 4, 3 field x 8
+len_byte   35:27   PHV byte that holds the length field
+len_shift  38:36   Right shift of that byte
+len_width  42:39   Field width, 0 to 8
+len_const  51:43   Constant added to the length
+csum_kind  55:52   Checksum kind of the slot
+========== ======= =====================================================
+
+Rebuilding a packet
+~~~~~~~~~~~~~~~~~~~
+
+A return is paired with the head packet of the buffer read stream. The bank
+active when the return is accepted serves it to the end. Then:
+
+1. The Benes network routes the 512 PHV bytes into a 512-byte template image.
+2. Slot ``k`` is emitted when ``en`` and ``hv[hv_idx]`` are set. Its length is
+   ``len_const`` or ``field x {1, 4, 8} + len_const``, with ``field`` taken from
+   PHV byte ``len_byte`` as in the parser. An emitted slot longer than ``cap``
+   is a deparse error.
+3. The new header region is the concatenation, in slot order, of template
+   bytes ``pos`` to ``pos + length - 1`` of every emitted slot. Its length
+   is ``H'``. Template bytes past 511 read as zero.
+4. Checksums are rewritten in the new header region, IPv4 first, then the
+   inner L4 role, then the outer L4 role, so that each sum sees the bytes
+   already rewritten.
+5. The packet leaves as the new header region followed by its buffer bytes
+   from ``H`` to the end. A packet shorter than 60 bytes is padded with
+   zero bytes to 60. Its egress port is ``egr_port``.
+
+A dropped return (``drop`` set) and a deparse error both read the buffer
+packet and discard it whole. Bytes that the parser skipped without extracting
+them, below ``H``, are not sent. A graph that must keep them extracts them or
+sets the payload mark.
+
+Checksum rewrite
+~~~~~~~~~~~~~~~~
+
+- IPv4 slot of level ``v`` (kind 1 or 2). ``S'`` is the sum of its emitted
+  bytes with bytes 10 and 11 taken as zero. When ``hv_parse[hv_idx]`` and
+  ``valid[v]`` are set, bytes 10 and 11 become ``~fold(S' + sum[v])``, which
+  keeps a checksum that was bad on arrival bad. Otherwise the header was
+  inserted and gets ``~S'``.
+- L4 slot of level ``v`` (kind 5 to 8), updated only when
+  ``hv_parse[hv_idx]`` and ``valid[2 + v]`` are set and its checksum word lies
+  wholly inside the new header region. With ``l4'`` the slot's first byte in
+  the new header region, ``len' = l4len[v] + H' - l4'``. ``S'`` is the sum of
+  the pseudo-header words of the emitted IPv4 or IPv6 slot of level ``v``
+  (zero if none), the protocol, ``len'`` and the new header bytes ``l4'`` to
+  ``H' - 1`` with the checksum word as zero. ``B'`` is ``sum[2 + v]``,
+  byte-swapped when ``H' - l4'`` is odd. The checksum becomes
+  ``~fold(S' + B')``. A UDP checksum that comes out as ``0x0000`` is sent as
+  ``0xFFFF``, because zero means no checksum in UDP.
+- IPv6 slots (kinds 3 and 4) only supply the pseudo-header.
+
+Pairing and resynchronisation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Returns and buffer packets both arrive in ID order, so the return and the
+buffer head normally carry the same ID. When they differ, with ``d = (return
+ID - buffer ID) mod 2^16``:
+
+- ``1 <= d < 2^15``: the buffer packet has no return. It is read and discarded.
+- ``d >= 2^15``: the return has no buffer packet. It is discarded.
+
+Each discard counts in ``MAU_MISMATCH`` and sets its status bit, and pairing
+then tries again. Both streams must be flushed outside the block whenever
+``rst_n`` is asserted, before new packets are accepted, because IDs restart at
+0 and a stale packet would otherwise pair with a new PHV of the same ID.
+
+Deparse errors
+~~~~~~~~~~~~~~
+
+===================== ========================================================
+Error                 Cause
+===================== ========================================================
+Capacity              An emitted slot is longer than its capacity
+No program            The active bank has not been loaded since reset
+===================== ========================================================
+
+The packet is discarded, ``DP_ERR`` counts it and the status bit is set.
+
+Registers
+---------
+
+Map
+~~~
+
+============= ====== ==== =========================================================
+Address       Name   Type Description
+============= ====== ==== =========================================================
+0x0000        ID     RO   0x50505531
+0x0004        STATUS RO   Status bits (below)
+0x0008        IRQ_STATUS W1C Interrupt status (below)
+0x000C        IRQ_ENABLE RW Interrupt enable, same bits
+0x0010        PARITY_INFO RO Last table parity fault
+0x0014        DP_CTRL WO  Bit 0 requests a deparse bank switch
+0x0018        CNT_CLEAR WO Bit ``n`` clears counter ``n``
+0x0020        CMD    WO   Commit or readback command (below)
+0x0100-0x01FC STAGE  RW   Entry staging buffer, 64 words
+0x0200-0x02FC RDBK   RO   Readback buffer, 64 words
+0x0400-0x043C COUNT  RO   Counters 0 to 15
+0x1000-0x131C DP0    RW   Deparse bank 0, 200 words
+0x1800-0x1B1C DP1    RW   Deparse bank 1, 200 words
+============= ====== ==== =========================================================
+
+Reads of write-only registers return zero. Any access outside the map, a write
+to a read-only register, and the refusals listed below end with SLVERR and
+have no effect.
+
+STATUS: bit 0 readback data valid, bit 1 active deparse bank, bit 2 bank
+switch pending, bit 3 bank 0 loaded, bit 4 bank 1 loaded.
+
+IRQ_STATUS and IRQ_ENABLE: bit 0 table parity, bit 1 return mismatch, bit 2
+deparse error, bit 3 bus fault, bit 4 header queue overflow, bit 5 readback
+done.
+
+PARITY_INFO: bits 3:0 stage, bits 5:4 part (0 TCAM, 1 short action, 2 wide
+action), bits 12:8 index, bit 31 valid.
+
+Counters
+~~~~~~~~
+
+Counters are 32 bits and wrap.
+
+===== ================ ===================================================
+Index Name             Counts
+===== ================ ===================================================
+0     PKTS_IN          Accepted SOPs
+1     PHVS_OUT         PHVs sent
+2     PKTS_OUT         Packets sent on the egress bus (at SOP)
+3     HQ_OVERFLOW      Packets discarded by the header queue
+4     BUS_IDLE_DATA    Data segments outside a packet
+5     BUS_SOP_OPEN     SOPs inside an open packet
+6     BUS_EOP_IDLE     EOPs outside a packet
+7     ERR_NO_MATCH     PHVs with the no-match flag
+8     ERR_OVERRUN      PHVs with the overrun flag
+9     ERR_DEPTH        PHVs with the depth flag
+10    ERR_PARITY       PHVs with the parity flag
+11    ERR_CSUM         PHVs with the IPv4 checksum flag
+12    DP_ERR           Packets discarded by a deparse error
+13    MAU_MISMATCH     Returns or buffer packets discarded by resynchronisation
+14    DROPS            Packets dropped by match-action
+15    TBL_PARITY       Table parity detections (below)
+===== ================ ===================================================
+
+A table parity detection is a stage in which an entry's TCAM word or short
+action newly shows bad parity, or a wide action read with bad parity.
+
+Commit and readback
+~~~~~~~~~~~~~~~~~~~
+
+Software writes an entry into the staging buffer and then writes CMD. The
+staging buffer holds each part of an entry from a word boundary: the TCAM
+word from bit 0 (words 0 to 2), the short action from word 3, and the wide
+action from word 4 (words 4 to 26). A start entry sits at bit 0 (words 0 to
+8) and the stack limits in word 0.
+
+========= ====== =============================================================
+Field     Bits   Description
+========= ====== =============================================================
+op        1:0    1 commit, 2 readback
+table     3:2    0 entry, 1 start entry, 2 stack limits
+parts     6:4    Entry parts: bit 4 TCAM word, bit 5 short action, bit 6 wide action
+bad_par   7      Commit with inverted parity, to test parity detection
+stage     11:8   Stage, 0 to 11 (ignored for the start entry)
+index     20:16  Entry, 0 to 31
+========= ====== =============================================================
+
+The command travels down both lanes as a maintenance slot that holds a copy of
+the staged data, and each part is written as the slot passes its point of use.
+A packet therefore sees every part of a commit wholly before or wholly after
+it, in the order of lane entry. Stack limits are kept in every stage and are
+changed the same way, so a packet never sees a limit change between stages.
+Slots leave at most once every 16 cycles, and the write response to CMD
+returns when the slot enters the lanes, so the staging buffer can be written
+again at once. CMD ends with SLVERR and has no effect when op or table is
+not defined, the stage is above 11, an entry command names no part, or a
+committed wide action has more than 16 bits set in ``byte_mask``.
+
+A readback returns, in the readback buffer with the staging layout, the
+entry's parts as stored (wide action from lane 0), the start entry, or the
+limits of the named stage. Word 63 holds the stored parity bits (bit 0 TCAM
+word, bit 1 short action, bit 2 wide action). ``STATUS`` bit 0 and
+``IRQ_STATUS`` bit 5 are set when the data arrives, and a new readback
+command clears ``STATUS`` bit 0.
+
+Deparse banks
+~~~~~~~~~~~~~
+
+Bank words 0 to 135 hold the Benes control, bit ``i`` in word ``i / 32`` bit
+``i mod 32``. Slot ``k`` sits in words ``136 + 2k`` (bits 31:0) and
+``137 + 2k`` (bits 55:32). Software writes the inactive bank and then writes
+``DP_CTRL`` bit 0. New returns take the new bank from then on, the switch
+stays pending until the last packet on the old bank has left the deparser,
+and the written bank is marked loaded. Writes to the active bank, writes to
+either bank while a switch is pending, and a switch request while one is
+pending end with SLVERR.
+
+Where requests meet
+-------------------
+
+=============================================== ======================================================
+Case                                            Outcome
+=============================================== ======================================================
+A commit and a packet at one stage              Lane entry order decides. Packets that entered before
+                                                the slot use the old entry in every part and stage,
+                                                later ones the new entry.
+A commit followed by a readback                 Slots keep issue order. The readback returns the
+                                                committed entry.
+Two commits back to back                        The second response waits until its slot issues, at
+                                                least 16 cycles after the first.
+A bank switch pending and a bank write          SLVERR, the bank is unchanged.
+An AXI read and write in the same cycle         Both proceed. A read of the register written in that
+                                                cycle returns the value before the write.
+A counter increment and clear in one cycle      The counter restarts at that cycle's increment.
+An interrupt status event and its W1C clear     The event wins and the bit stays set.
+A readback while the previous one is in flight  Both complete in order, and the buffer keeps the later.
+=============================================== ======================================================
+
+Reset
+-----
+
+While ``rst_n`` is low every valid output, ``rtn_ready``, ``pbr_ready``, every
+AXI ready and valid, and ``irq`` are low, and the receive bus is ignored. In
+the first cycle after reset the block accepts an AXI request and a receive
+SOP. Reset clears the packet IDs (the next packet gets 0), the header queue,
+both lanes, the deparser, every counter and status bit, the start entry, the
+stack limits, and every TCAM word and short action to zero with good parity,
+so every lookup misses until entries are committed. Wide action contents are
+not cleared. The deparse banks are marked not loaded and bank 0 is active.
+Software must reload the parse graph, the start entry, the limits and the
+deparse program. The packet buffer and match-action pipeline must be flushed
+during reset (see pairing above).
+
+Latency
+-------
+
+============================= =============================================
+Path                          Figure
+============================= =============================================
+Lane entry to PHV valid       One constant of at most 56 cycles
+Receive SOP beat to PHV valid At most 72 cycles at line rate
+Return accepted to first      At most 32 cycles, with egress ready and the
+egress segment                packet's data waiting
+============================= =============================================
+
+The testbench observes lane entry on the dispatcher interface instance
+``lanes`` of ``ppu_top``.
