@@ -285,7 +285,7 @@ package ppu_pkg;
     logic [1:0][15:0]        ip_plen;    // IP payload length field
     logic [1:0][15:0]        pseudo;     // address words of the pseudo-header
     logic [1:0]              ip4valid;
-    logic [1:0][15:0]        ip4sum;     // checksum word taken as zero
+    logic [1:0][15:0]        ip4sum;     // residue fold(~HC + ~S)
   } csum_run_t;
 
   // Lane end, into ppu_phv. A slot cycle carries slot_t in the low bits
