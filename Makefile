@@ -1,0 +1,58 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+TOP      := ppu_top
+RTL_LIST := rtl/ppu.f
+BUILD    := build
+JOBS     ?= $(shell nproc)
+TESTS    ?=
+
+include tools/tools.mk
+
+export TEST_BUILD_CMD TEST_RUN_CMD TEST_CXX_INCLUDE TEST_RANDINIT
+
+# A check whose tool is missing fails instead of being skipped.
+require_tools = for tool in $(1); do \
+    command -v $$tool >/dev/null || { echo "$$tool not found on PATH" >&2; exit 1; }; done
+
+.PHONY: help lint lint-verilator lint-slang test elab check-tools clean rtl-list
+
+help:
+	@echo "make lint         lint the design ($(RTL_LIST), top $(TOP)) with Verilator and slang"
+	@echo "make test         run dv/tests.list on every seed (TESTS=\"a b\", JOBS=N, SIM=$(SIM))"
+	@echo "make elab         read the whole design in synthesis and refuse latches, loops,"
+	@echo "                  undriven and multiply driven nets"
+	@echo "make check-tools  check that every tool of these targets is on PATH"
+	@echo "make clean        remove $(BUILD)/"
+
+rtl-list:
+	@test -f $(RTL_LIST) || { echo "$(RTL_LIST) missing" >&2; exit 1; }
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator: rtl-list
+	@$(call require_tools,$(VERILATOR))
+	$(LINT_VERILATOR_CMD)
+
+lint-slang: rtl-list
+	@$(call require_tools,$(SLANG))
+	$(LINT_SLANG_CMD)
+
+# TEST
+test:
+	@$(call require_tools,$(TEST_TOOLS) python3)
+	python3 dv/run_tests.py -j $(JOBS) $(TESTS)
+
+# ELABORATION
+elab: rtl-list
+	@$(call require_tools,$(ELAB_TOOLS))
+	@mkdir -p $(BUILD)
+	$(ELAB_CMD) 2>&1 | tee $(BUILD)/elab.log
+
+check-tools:
+	@$(call require_tools,$(LINT_TOOLS) $(ELAB_TOOLS) $(TEST_TOOLS) python3)
+	@echo "all tools found"
+
+clean:
+	rm -rf $(BUILD)

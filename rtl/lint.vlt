@@ -1,0 +1,3 @@
+`verilator_config
+
+// Every waiver below carries a comment giving its reason.
