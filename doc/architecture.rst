@@ -1,0 +1,167 @@
+Andesite-PPU architecture notes
+===============================
+
+Andesite-PPU takes the 2,048-bit MAC client bus of one 400 GbE port group,
+parses the first 256 bytes of every packet in two identical 12-stage lanes,
+and sends a 4,096-bit PHV to the match-action pipeline. The PHV comes back,
+is paired with the packet held in the external packet buffer, and the
+deparser rebuilds the headers and realigns the body onto the egress bus.
+Everything runs on one 333 MHz clock with one synchronous reset.
+
+The lanes start from "HyperParser: A High-Performance Parser Architecture
+for Next Generation Programmable Switch and SmartNIC" (section 2.2, Basic
+Idea). We use a wide word instead of a faster clock, gather the few
+protocol bits that pick the next state with an inverse butterfly (32 bits
+are enough for the classic parse graphs), and place fields with a Benes
+network rather than a crossbar. Its parse depths of 190 bytes in a switch
+ASIC and 504 in a NIC controller (section 2.1) are why the window is 256
+bytes.
+
+Block diagram
+-------------
+
+::
+
+   rx bus ──► ppu_seg ──► ppu_hq ──► lane 0: stage 0 … stage 11 ──► ppu_phv ──► PHV out (2 slots)
+     │           │                   lane 1: stage 0 … stage 11 ──┘     │
+     │           └──► packet buffer write                                 └──► readback ──┐
+     │                                                                                     │
+   PHV return (2 slots) ──► ppu_dprs ◄── packet buffer read (6 segments)                  │
+                              │  header engines ──► realigner ──► egress bus (4 segments)  │
+   AXI4-Lite ──► ppu_cfg ─────┴──► maintenance slots via ppu_hq, deparse banks, counters ◄─┘
+
+Rates
+-----
+
+We size everything from the minimum frame. A 64-byte frame with preamble
+and gap is 84 wire bytes, so 400 Gb/s is 595.2 Mpps, or 1.786 packets a
+cycle at 333 MHz. Two lanes that each take one window a cycle give 2
+packets a cycle, and the spare 0.214 windows a cycle pays for the
+maintenance slots (at most one every 16 cycles, two windows each).
+
+Line rate in every test is a deficit meter of 150 wire bytes a cycle with
+the credit capped at four minimum frames, which lets four minimum frames
+start in one beat and lets a jumbo frame start at once.
+
+Units
+-----
+
+========== ==============================================================
+Unit       Job
+========== ==============================================================
+ppu_seg    Packet IDs, timestamps, header windows, packet buffer write port
+ppu_hq     16-window queue, two-lane dispatch, maintenance slot insertion
+ppu_align  256-byte barrel shifter to a 64-byte lookahead (stage c0)
+ppu_key    Key byte picks and the 64-bit inverse butterfly (c1)
+ppu_tcam   32 ternary entries a stage, shared by both lanes (c2)
+ppu_len    Next offset, stack counters and bounds (c1 to c3)
+ppu_xtr    64-byte Benes extraction into one PHV slice (c4 to c6)
+ppu_csum   IPv4 verify and checksum state (parse), checksum rewrite (deparse)
+ppu_phv    Merge of the stage results, metadata, L4 body sums
+ppu_dprs   Program banks, header engines, realigner
+ppu_cfg    AXI4-Lite registers, commits, readback, counters, interrupt
+ppu_ram    RAM wrappers and macro mapping
+========== ==============================================================
+
+Units talk through SystemVerilog interfaces with modports (ppu_win_if,
+ppu_lane_if, ppu_slot_if, ppu_lane_out_if, ppu_rdbk_if, ppu_phv_if,
+ppu_hdr_if, ppu_dcfg_if, ppu_evt_if and the segment bus ppu_sbus_if). Only
+ppu_top has flat ports.
+
+Ingress
+-------
+
+ppu_seg sees every beat of the bus. Only one packet can be open across a
+beat boundary, the one that reaches segment 3 without an EOP, so the window
+builder keeps a single partial window. The SOP beat is rotated at segment
+granularity, because packets start on segment boundaries, and the rest of
+the window comes from the first segments of the packet's next data beat.
+Up to four windows complete in a cycle and go to ppu_hq in packet order.
+The packet buffer write port repeats the bus after a fixed delay, which
+leaves time to mark the EOP of a packet whose window found the queue full.
+
+ppu_hq is a circular buffer of 16 windows with four write ports and two
+read ports. The two lanes are fed in lockstep, oldest window to lane 0, so
+the two PHVs of a cycle leave in order without any reordering logic.
+
+The parse lanes
+---------------
+
+A lane never stalls. Each stage runs a 4-cycle loop on a packet and holds
+four packets at once, one in each cycle of the loop.
+
+===== ====================================================================
+Cycle Work
+===== ====================================================================
+c0    Shift the window by the offset, register the 64-byte lookahead
+c1    Pick 8 key bytes, compact 32 key bits, pick the length field
+c2    TCAM compare and first match, precompute every length candidate,
+      window room and stack checks
+c3    One-hot short action read, select the length, next offset, bounds,
+      start the wide action read
+c4-c6 Wide action data, Benes extraction, IPv4 verify, checksum state
+===== ====================================================================
+
+The loop closes through c3, so c3 does only a one-hot read, a select, a
+constant add and one 10-bit add. Every match-independent term is computed
+in c2. The wide action read returns at c4, which is the next stage's c0,
+in time for its key at c1. Extraction runs beside the next stage and never
+feeds back into the offset.
+
+The window travels down each lane in flops. A packet's state in the lane
+is its offset, state, key control, two stack counters, payload mark,
+error code and flags, done flag and checksum state. Each stage's result
+(slice, byte mask, 32 bytes, header-valid bit) travels with the packet to
+the lane end, where ppu_phv merges them.
+
+Configuration reaches the lanes only through maintenance slots. A slot is
+an empty lane cycle that carries a copy of the staged entry in its window
+field. Each table is written as the slot passes its point of use, so every
+packet sees an entry wholly before or after a commit, and the single-port
+wide action RAMs are never read and written in one cycle. The start entry
+is captured into each packet's state at lane entry, and every stage keeps
+its own copy of the stack limits.
+
+Deparser
+--------
+
+Two header engines, one per return slot, each route the 512 PHV bytes
+through a 512-port byte Benes network into a template image of 32 header
+slots. The emit mask and slot lengths give prefix sums that drive an
+order-preserving compaction into the new header region, and the checksum
+rewrite runs on that region. The engines are non-stalling pipelines that
+feed a header-record FIFO, and the return port is given credit only for
+what the FIFO can hold.
+
+The realigner pairs each header record with its buffer packet by ID,
+discards dropped packets, and builds up to four egress segments a beat
+from up to six buffer segments a beat. Every egress byte picks either the
+header region or a funnel shifter over two adjacent buffer segments, so a
+segment that holds the header and body boundary is built correctly.
+
+Storage
+-------
+
+================================ =============================== ================
+What                             Size                            Kind
+================================ =============================== ================
+TCAM words and short actions     12 x 32 x 115 bits              flops, parity
+Wide actions                     12 x 2 lanes x 32 x 709 bits    single-port RAM
+Window delay line                2 lanes x 48 x 2,048 bits       flops
+Lookahead and extraction pipes   2 lanes x 12 x about 3,000 bits flops
+Stage results                    about 85,000 bits a lane        flops
+Header queue                     16 x 2,146 bits                 flops
+Deparse program                  2 banks x 6,144 bits            flops
+Deparser image pipeline          2 engines x about 8 x 4,096 bits flops
+================================ =============================== ================
+
+The wide action arrays (22,688 bits each) are over the 4,096-bit limit for
+flops, so ppu_ram maps them to the PDK's single-port macros.
+
+Flow control
+------------
+
+Backpressure exists only on the PHV return, the packet buffer read and the
+egress bus. The egress stalls the realigner, which stops taking header
+records and buffer beats. The header-record FIFO then fills and the return
+port drops its ready. Nothing upstream of the PHV output can stall.
