@@ -1,0 +1,2 @@
+rtl/ppu_benes_col.sv
+rtl/ppu_benes.sv
