@@ -1,2 +1,4 @@
 rtl/ppu_benes_col.sv
 rtl/ppu_benes.sv
+rtl/ppu_xtr.sv
+rtl/ppu_csum_parse.sv

@@ -15,32 +15,8 @@ module benes_check #(
   localparam int CTL_W = COLS * (N / 2);
   localparam int LAT   = (COLS + CPS - 1) / CPS;
 
-  // SOFTWARE NETWORK
-  // For every port p with bit d clear, the switch index is p with bit d
-  // removed, and the partner port is p with bit d set.
   function automatic logic [N*8-1:0] network(input logic [N*8-1:0] din, input logic [CTL_W-1:0] ctl);
-    logic [7:0] port [N];
-    logic [7:0] held;
-    logic [N*8-1:0] dout;
-    int dim;
-    int sw;
-
-    for (int p = 0; p < N; p++) port[p] = din[8*p +: 8];
-    for (int c = 0; c < COLS; c++) begin
-      dim = (c < LOG_N) ? (LOG_N - 1 - c) : (c - LOG_N + 1);
-      for (int p = 0; p < N; p++) begin
-        if (((p >> dim) & 1) == 0) begin
-          sw = ((p >> (dim + 1)) << dim) | (p & ((1 << dim) - 1));
-          if (ctl[c*(N/2) + sw]) begin
-            held                  = port[p];
-            port[p]               = port[p + (1 << dim)];
-            port[p + (1 << dim)]  = held;
-          end
-        end
-      end
-    end
-    for (int p = 0; p < N; p++) dout[8*p +: 8] = port[p];
-    return dout;
+    return xtr_model_pkg::benes_net#(N)::run(din, ctl);
   endfunction
 
   // NETWORK UNDER TEST
