@@ -1,0 +1,2 @@
+rtl/ppu_seg.sv
+rtl/ppu_hq.sv

@@ -1,0 +1,2 @@
+rtl/ppu_seg_chk.sv
+rtl/ppu_hq_chk.sv
