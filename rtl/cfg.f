@@ -1,0 +1,3 @@
+rtl/ppu_cfg_evt.sv
+rtl/ppu_cfg_cmd.sv
+rtl/ppu_cfg.sv
