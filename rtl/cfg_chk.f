@@ -1,0 +1,2 @@
+rtl/ppu_cfg_chk.sv
+rtl/ppu_cfg_bind.sv

@@ -1,0 +1,26 @@
+// Binds the register port checker into every ppu_cfg.
+bind ppu_cfg ppu_cfg_chk u_chk (
+  .clk        (clk),
+  .rst_n      (rst_n),
+  .awvalid    (axi.awvalid),
+  .awready    (axi.awready),
+  .awaddr     (axi.awaddr),
+  .wvalid     (axi.wvalid),
+  .wready     (axi.wready),
+  .wdata      (axi.wdata),
+  .wstrb      (axi.wstrb),
+  .bvalid     (axi.bvalid),
+  .bready     (axi.bready),
+  .bresp      (axi.bresp),
+  .arvalid    (axi.arvalid),
+  .arready    (axi.arready),
+  .araddr     (axi.araddr),
+  .rvalid     (axi.rvalid),
+  .rready     (axi.rready),
+  .rdata      (axi.rdata),
+  .rresp      (axi.rresp),
+  .slot_req   (slot.req),
+  .slot_issue (slot.issue),
+  .slot_data  (slot.slot),
+  .irq        (irq)
+);

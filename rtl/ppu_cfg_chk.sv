@@ -1,0 +1,116 @@
+// Protocol checks on the register port and its maintenance slots.
+module ppu_cfg_chk
+  import ppu_pkg::*;
+(
+  input  logic                   clk,
+  input  logic                   rst_n,
+  input  logic                   awvalid,
+  input  logic                   awready,
+  input  logic [AXI_ADDR_W-1:0]  awaddr,
+  input  logic                   wvalid,
+  input  logic                   wready,
+  input  logic [AXI_DATA_W-1:0]  wdata,
+  input  logic [3:0]             wstrb,
+  input  logic                   bvalid,
+  input  logic                   bready,
+  input  logic [1:0]             bresp,
+  input  logic                   arvalid,
+  input  logic                   arready,
+  input  logic [AXI_ADDR_W-1:0]  araddr,
+  input  logic                   rvalid,
+  input  logic                   rready,
+  input  logic [AXI_DATA_W-1:0]  rdata,
+  input  logic [1:0]             rresp,
+  input  logic                   slot_req,
+  input  logic                   slot_issue,
+  input  slot_t                  slot_data,
+  input  logic                   irq
+);
+
+  localparam logic [AXI_ADDR_W-1:0] CMD_ADDR = 16'h0020;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // OUTSTANDING TRANSFERS
+  logic       aw_open_q;
+  logic       w_open_q;
+  logic       ar_open_q;
+  logic       cmd_open_q;
+  logic       cmd_issued_q;
+  logic [7:0] since_issue_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_open_q     <= 1'b0;
+      w_open_q      <= 1'b0;
+      ar_open_q     <= 1'b0;
+      cmd_open_q    <= 1'b0;
+      cmd_issued_q  <= 1'b0;
+      since_issue_q <= 8'hFF;
+    end else begin
+      if (awvalid && awready) begin
+        aw_open_q  <= 1'b1;
+        cmd_open_q <= (awaddr[AXI_ADDR_W-1:2] == CMD_ADDR[AXI_ADDR_W-1:2]);
+      end else if (bvalid && bready) begin
+        aw_open_q  <= 1'b0;
+        cmd_open_q <= 1'b0;
+      end
+      if (wvalid && wready) begin
+        w_open_q <= 1'b1;
+      end else if (bvalid && bready) begin
+        w_open_q <= 1'b0;
+      end
+      if (arvalid && arready) begin
+        ar_open_q <= 1'b1;
+      end else if (rvalid && rready) begin
+        ar_open_q <= 1'b0;
+      end
+      if (slot_issue && slot_req) begin
+        cmd_issued_q <= 1'b1;
+      end else if (bvalid && bready) begin
+        cmd_issued_q <= 1'b0;
+      end
+      if (slot_issue && slot_req) begin
+        since_issue_q <= 8'd1;
+      end else if (since_issue_q != 8'hFF) begin
+        since_issue_q <= since_issue_q + 8'd1;
+      end
+    end
+  end
+
+  // RESET
+  a_quiet_in_reset: assert property (@(posedge clk) disable iff (1'b0)
+    !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid && !slot_req && !irq);
+
+  // AXI HANDSHAKES, MASTER SIDE
+  a_aw_hold: assert property (awvalid && !awready |=> awvalid && $stable(awaddr));
+  a_w_hold:  assert property (wvalid && !wready |=> wvalid && $stable(wdata) && $stable(wstrb));
+  a_ar_hold: assert property (arvalid && !arready |=> arvalid && $stable(araddr));
+
+  // AXI HANDSHAKES, SLAVE SIDE
+  a_b_hold: assert property (bvalid && !bready |=> bvalid && $stable(bresp));
+  a_r_hold: assert property (rvalid && !rready |=> rvalid && $stable(rdata) && $stable(rresp));
+  a_b_resp: assert property (bvalid |-> bresp == 2'd0 || bresp == 2'd2);
+  a_r_resp: assert property (rvalid |-> rresp == 2'd0 || rresp == 2'd2);
+
+  // No response without its request
+  a_b_after_req: assert property (bvalid |-> aw_open_q && w_open_q);
+  a_r_after_req: assert property (rvalid |-> ar_open_q);
+  a_one_write:   assert property (aw_open_q |-> !awready);
+  a_one_read:    assert property (ar_open_q |-> !arready);
+
+  // SLOTS
+  a_issue_with_req: assert property (slot_issue |-> slot_req);
+  a_req_held:       assert property (slot_req && !slot_issue |=> slot_req && $stable(slot_data));
+  a_slot_op:        assert property (slot_req |-> slot_data.op == SLOT_COMMIT || slot_data.op == SLOT_READBACK);
+  a_slot_gap:       assert property (slot_req && slot_issue |-> since_issue_q >= 8'(SLOT_GAP));
+  a_slot_for_cmd:   assert property (slot_req |-> cmd_open_q && !cmd_issued_q);
+
+  // A good CMD answers in the cycle after its slot issues, and never before.
+  a_cmd_resp_issue: assert property (slot_req && slot_issue |=> bvalid && bresp == 2'd0);
+  a_cmd_okay_late:  assert property (bvalid && cmd_open_q && bresp == 2'd0 |-> cmd_issued_q);
+
+endmodule
