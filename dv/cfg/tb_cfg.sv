@@ -1,0 +1,1087 @@
+// Unit testbench of the register port.
+`timescale 1ns / 1ps
+module tb_cfg;
+  import ppu_pkg::*;
+
+  import "DPI-C" function void cfg_seed(input int seed);
+  import "DPI-C" function int  cfg_regs_check();
+  import "DPI-C" function void cfg_gen(input int table_sel, input int mask_bits);
+  import "DPI-C" function int  cfg_word(input int index);
+  import "DPI-C" function int  cfg_stored_parity();
+  import "DPI-C" function int  cfg_parity(input int part);
+  import "DPI-C" function int  cfg_field(input int id);
+  import "DPI-C" function int  cfg_cmd_word(input int op, input int table_sel, input int parts,
+                                            input int bad_par, input int stage, input int index);
+
+  // REGISTER MAP
+  localparam logic [15:0] A_ID          = 16'h0000;
+  localparam logic [15:0] A_STATUS      = 16'h0004;
+  localparam logic [15:0] A_IRQ_STATUS  = 16'h0008;
+  localparam logic [15:0] A_IRQ_ENABLE  = 16'h000C;
+  localparam logic [15:0] A_PARITY_INFO = 16'h0010;
+  localparam logic [15:0] A_DP_CTRL     = 16'h0014;
+  localparam logic [15:0] A_CNT_CLEAR   = 16'h0018;
+  localparam logic [15:0] A_CMD         = 16'h0020;
+  localparam logic [15:0] A_STAGE       = 16'h0100;
+  localparam logic [15:0] A_RDBK        = 16'h0200;
+  localparam logic [15:0] A_COUNT       = 16'h0400;
+  localparam logic [15:0] A_DP0         = 16'h1000;
+  localparam logic [15:0] A_DP1         = 16'h1800;
+  localparam logic [1:0]  OKAY          = 2'd0;
+  localparam logic [1:0]  SLVERR        = 2'd2;
+  localparam int          WATCHDOG      = 200000;
+
+  typedef enum int {
+    K_ID, K_STATUS, K_IRQ_STATUS, K_IRQ_ENABLE, K_PARITY_INFO, K_DP_CTRL, K_CNT_CLEAR, K_CMD,
+    K_STAGE, K_RDBK, K_COUNT, K_DP, K_NONE
+  } kind_e;
+
+  // CLOCK, RESET AND DUT
+  logic        clk = 1'b0;
+  logic        rst_n = 1'b0;
+  logic        irq;
+  int unsigned cycle = 0;
+  int          errors = 0;
+
+  always #1.5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: no end after %0d cycles", WATCHDOG);
+  end
+
+  ppu_axil_if axi ();
+  ppu_slot_if slot_bus ();
+  ppu_rdbk_if rdbk_bus ();
+  ppu_dcfg_if dcfg_bus ();
+  ppu_evt_if  evt_bus ();
+
+  ppu_cfg dut (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .axi   (axi.slave),
+    .slot  (slot_bus.cfg),
+    .rdbk  (rdbk_bus.dst),
+    .dcfg  (dcfg_bus.cfg),
+    .evt   (evt_bus.cfg),
+    .irq   (irq)
+  );
+
+  function automatic void fail(string text);
+    errors++;
+    $error("%s", text);
+  endfunction
+
+  // ADDRESS MAP MODEL
+  function automatic kind_e classify(logic [15:0] addr);
+    int word = int'(addr[15:2]);
+    int byte_addr = word * 4;
+    if (byte_addr < 16'h0100) begin
+      case (byte_addr)
+        'h00: return K_ID;
+        'h04: return K_STATUS;
+        'h08: return K_IRQ_STATUS;
+        'h0C: return K_IRQ_ENABLE;
+        'h10: return K_PARITY_INFO;
+        'h14: return K_DP_CTRL;
+        'h18: return K_CNT_CLEAR;
+        'h20: return K_CMD;
+        default: return K_NONE;
+      endcase
+    end
+    if (byte_addr >= 'h0100 && byte_addr <= 'h01FC) return K_STAGE;
+    if (byte_addr >= 'h0200 && byte_addr <= 'h02FC) return K_RDBK;
+    if (byte_addr >= 'h0400 && byte_addr <= 'h043C) return K_COUNT;
+    if (byte_addr >= 'h1000 && byte_addr <= 'h131C) return K_DP;
+    if (byte_addr >= 'h1800 && byte_addr <= 'h1B1C) return K_DP;
+    return K_NONE;
+  endfunction
+
+  // DEPARSE BANK STAND-IN
+  logic [31:0] dp_mem [2][256];
+  logic [31:0] dp_rdata;
+  int          switch_count = 0;
+
+  assign dcfg_bus.rdata = dp_rdata;
+
+  always @(posedge clk) begin
+    if (dcfg_bus.we) begin
+      dp_mem[dcfg_bus.wbank][dcfg_bus.waddr] <= dcfg_bus.wdata;
+      if (dcfg_bus.pending || dcfg_bus.wbank == dcfg_bus.active)
+        fail($sformatf("bank %0d written while active=%0d pending=%0d", dcfg_bus.wbank, dcfg_bus.active, dcfg_bus.pending));
+      if (dcfg_bus.waddr >= DP_BANK_WORDS) fail($sformatf("bank word %0d written", dcfg_bus.waddr));
+    end
+    if (dcfg_bus.re) dp_rdata <= dp_mem[dcfg_bus.rbank][dcfg_bus.raddr];
+    if (dcfg_bus.switch_req) switch_count++;
+  end
+
+  // MAINTENANCE SLOT DISPATCHER STAND-IN
+  typedef struct {
+    slot_t slot;
+    bit    named;
+    int    fields[15];
+  } exp_slot_t;
+
+  typedef struct {
+    slot_t       slot;
+    int unsigned due;
+  } rdbk_job_t;
+
+  exp_slot_t   exp_slots[$];
+  rdbk_job_t   rdbk_jobs[$];
+  int          grant_pct = 100;
+  logic        grant = 1'b1;
+  int unsigned last_issue = 0;
+  bit          issued_once = 1'b0;
+  int unsigned min_gap = 1000;
+  int          issues = 0;
+  int          rdbk_delay_min = 1;
+  int          rdbk_delay_max = 30;
+
+  assign slot_bus.issue = slot_bus.req & grant;
+
+  always @(negedge clk) grant <= ($urandom_range(0, 99) < grant_pct);
+
+  function automatic void compare_slot(slot_t got, exp_slot_t want);
+    if (got !== want.slot) begin
+      fail($sformatf("slot differs: op %0d/%0d tbl %0d/%0d stage %0d/%0d index %0d/%0d parts %0d/%0d par %0d%0d%0d/%0d%0d%0d bad %0d/%0d",
+                     got.op, want.slot.op, got.tbl, want.slot.tbl, got.stage, want.slot.stage, got.index, want.slot.index,
+                     got.parts, want.slot.parts, got.wact.parity, got.sact.parity, got.tcam.parity,
+                     want.slot.wact.parity, want.slot.sact.parity, want.slot.tcam.parity, got.bad_parity, want.slot.bad_parity));
+      if (got.tcam.word !== want.slot.tcam.word) fail("slot tcam word differs");
+      if (got.sact.body !== want.slot.sact.body) fail("slot short action differs");
+      if (got.wact.body !== want.slot.wact.body) fail("slot wide action differs");
+      if (got.start !== want.slot.start) fail("slot start entry differs");
+      if (got.limits !== want.slot.limits) fail("slot limits differ");
+    end
+    if (want.named) begin
+      if (got.tbl == TBL_ENTRY) begin
+        if (int'(got.tcam.word.valid) != want.fields[0]) fail("tcam valid field");
+        if (int'(got.tcam.word.value[31:0]) != want.fields[1]) fail("tcam key field");
+        if (int'(got.sact.body.next_state) != want.fields[2]) fail("next_state field");
+        if (int'(got.sact.body.len_const) != want.fields[3]) fail("len_const field");
+        if (int'(got.sact.body.mark_const) != want.fields[4]) fail("mark_const field");
+        if (int'(got.wact.body.xctl.byte_mask) != want.fields[5]) fail("byte_mask field");
+        if (int'(got.wact.body.xctl.slice) != want.fields[6]) fail("slice field");
+        if (int'(got.wact.body.hv_idx) != want.fields[7]) fail("hv_idx field");
+        if (int'(got.wact.body.csum_kind) != want.fields[8]) fail("csum_kind field");
+        if (int'(got.wact.body.next_kctl.len_width) != want.fields[9]) fail("len_width field");
+        if (int'(got.wact.body.xctl.const_val) != want.fields[10]) fail("const_val field");
+      end else if (got.tbl == TBL_START) begin
+        if (int'(got.start.state) != want.fields[11]) fail("start state field");
+        if (int'(got.start.kctl.len_byte) != want.fields[12]) fail("start len_byte field");
+      end else begin
+        if (int'(got.limits.vlan) != want.fields[13]) fail("vlan limit field");
+        if (int'(got.limits.mpls) != want.fields[14]) fail("mpls limit field");
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && slot_bus.req && slot_bus.issue) begin
+      if (issued_once) begin
+        if (cycle - last_issue < SLOT_GAP) fail($sformatf("slots %0d cycles apart", cycle - last_issue));
+        if (cycle - last_issue < min_gap) min_gap = cycle - last_issue;
+      end
+      issued_once = 1'b1;
+      last_issue  = cycle;
+      issues++;
+      if (exp_slots.size() == 0) begin
+        fail("slot issued with no good CMD waiting");
+      end else begin
+        compare_slot(slot_bus.slot, exp_slots.pop_front());
+      end
+      if (slot_bus.slot.op == SLOT_READBACK) begin
+        rdbk_job_t job;
+        int unsigned due;
+        due = cycle + $urandom_range(rdbk_delay_min, rdbk_delay_max);
+        if (rdbk_jobs.size() > 0 && rdbk_jobs[$].due >= due) due = rdbk_jobs[$].due + 1;
+        job.slot = slot_bus.slot;
+        job.due  = due;
+        rdbk_jobs.push_back(job);
+      end
+    end
+  end
+
+  // READBACK RETURN STAND-IN
+  logic [STAGE_WORDS*32-1:0] rdbk_sent;
+
+  initial begin
+    rdbk_bus.valid = 1'b0;
+    rdbk_bus.slot  = '0;
+    forever begin
+      @(negedge clk);
+      rdbk_bus.valid <= 1'b0;
+      if (rst_n && rdbk_jobs.size() > 0 && cycle >= rdbk_jobs[0].due) begin
+        rdbk_job_t job;
+        slot_t     back;
+        logic [STAGE_WORDS*32-1:0] img;
+        logic [2:0] par;
+        job  = rdbk_jobs.pop_front();
+        cfg_gen(int'(job.slot.tbl), $urandom_range(0, 32));
+        for (int w = 0; w < STAGE_WORDS; w++) img[32*w +: 32] = cfg_word(w);
+        par  = 3'(cfg_stored_parity());
+        back = job.slot;
+        if (job.slot.tbl == TBL_ENTRY) begin
+          back.tcam.word   = img[0 +: TCAM_BODY_W];
+          back.tcam.parity = par[0];
+          back.sact.body   = img[96 +: SACT_BODY_W];
+          back.sact.parity = par[1];
+          back.wact.body   = img[128 +: WACT_BODY_W];
+          back.wact.parity = par[2];
+          img[63*32 +: 32] = {29'd0, par};
+        end else if (job.slot.tbl == TBL_START) begin
+          back.start = img[0 +: $bits(start_t)];
+        end else begin
+          back.limits = img[0 +: $bits(limits_t)];
+        end
+        rdbk_bus.slot  <= back;
+        rdbk_bus.valid <= 1'b1;
+        rdbk_sent      <= img;
+      end
+    end
+  end
+
+  // EVENT SOURCES
+  bit traffic = 1'b0;
+  bit burst   = 1'b0;
+
+  function automatic logic [2:0] draw3();
+    int r = $urandom_range(0, 9);
+    return (r < 6) ? 3'd0 : (r < 8) ? 3'($urandom_range(1, 7)) : 3'd7;
+  endfunction
+
+  function automatic logic [1:0] draw2();
+    int r = $urandom_range(0, 9);
+    return (r < 6) ? 2'd0 : 2'($urandom_range(1, 3));
+  endfunction
+
+  initial begin
+    evt_bus.pkts_in = '0; evt_bus.bus_idle_data = '0; evt_bus.bus_sop_open = '0; evt_bus.bus_eop_idle = '0;
+    evt_bus.hq_overflow = '0; evt_bus.tbl_parity = '0; evt_bus.par_stage = '0; evt_bus.par_table = PT_TCAM;
+    evt_bus.par_index = '0; evt_bus.phvs_out = '0; evt_bus.err_class = '0; evt_bus.pkts_out = '0;
+    evt_bus.dp_err = '0; evt_bus.mau_mismatch = '0; evt_bus.drops = '0;
+    forever begin
+      @(negedge clk);
+      evt_bus.pkts_in       <= traffic ? draw3() : burst ? 3'd3 : '0;
+      evt_bus.bus_idle_data <= traffic ? draw3() : burst ? 3'd3 : '0;
+      evt_bus.bus_sop_open  <= traffic ? draw3() : burst ? 3'd3 : '0;
+      evt_bus.bus_eop_idle  <= traffic ? draw3() : burst ? 3'd3 : '0;
+      evt_bus.hq_overflow   <= traffic ? draw3() : burst ? 3'd3 : '0;
+      evt_bus.tbl_parity    <= traffic ? draw3() : burst ? 3'd3 : '0;
+      evt_bus.pkts_out      <= traffic ? draw3() : burst ? 3'd3 : '0;
+      evt_bus.phvs_out      <= traffic ? draw2() : burst ? 2'd1 : '0;
+      evt_bus.dp_err        <= traffic ? draw2() : burst ? 2'd1 : '0;
+      evt_bus.mau_mismatch  <= traffic ? draw2() : burst ? 2'd1 : '0;
+      evt_bus.drops         <= traffic ? draw2() : burst ? 2'd1 : '0;
+      for (int c = 0; c < ERR_CLASSES; c++) evt_bus.err_class[c] <= traffic ? draw2() : burst ? 2'd1 : '0;
+      evt_bus.par_stage     <= 4'($urandom_range(0, 11));
+      evt_bus.par_table     <= par_table_e'($urandom_range(0, 2));
+      evt_bus.par_index     <= 5'($urandom);
+    end
+  end
+
+  // REGISTER MODEL
+  logic [31:0]               m_stage [STAGE_WORDS];
+  logic [STAGE_WORDS*32-1:0] m_rdbk;
+  bit                        m_rdbk_known;
+  logic [31:0]               m_dp [2][DP_BANK_WORDS];
+  logic [31:0]               m_count [COUNTERS];
+  logic [5:0]                m_irq_status;
+  logic [5:0]                m_irq_enable;
+  logic                      m_rdbk_valid;
+  logic [31:0]               m_parity_info;
+  int                        m_switches;
+  int unsigned               m_last_change;
+  bit                        m_aw;
+  bit                        m_w;
+  bit                        m_exec_next;
+  bit                        m_exec_done;
+  logic [15:0]               m_aw_addr;
+  logic [31:0]               m_wdata;
+  logic [3:0]                m_wstrb;
+  logic [1:0]                m_exp_bresp;
+  bit                        m_cmd_okay;
+  bit                        m_ar;
+  logic [31:0]               m_exp_rdata;
+  logic [1:0]                m_exp_rresp;
+  bit                        m_exact;
+  int                        reads_checked = 0;
+  int                        reads_skipped = 0;
+  int                        quiet_reads = 0;
+  int                        writes_checked = 0;
+  logic [31:0]               last_rdata;
+  logic [1:0]                last_rresp;
+  logic [1:0]                last_bresp;
+
+  // Pending CMD for the expected slot, recorded at exec
+  exp_slot_t                 staged_entry;
+
+  function automatic logic [31:0] strobe_mask(logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  function automatic logic [STAGE_WORDS*32-1:0] stage_image();
+    logic [STAGE_WORDS*32-1:0] img;
+    for (int w = 0; w < STAGE_WORDS; w++) img[32*w +: 32] = m_stage[w];
+    return img;
+  endfunction
+
+  // Expected outcome of a CMD against the staging model, from the command rules
+  function automatic logic [1:0] cmd_outcome(logic [31:0] cmd, output exp_slot_t want);
+    logic [1:0] op    = cmd[1:0];
+    logic [1:0] tbl   = cmd[3:2];
+    logic [2:0] parts = cmd[6:4];
+    logic       bad   = cmd[7];
+    logic [3:0] stage = cmd[11:8];
+    logic [4:0] index = cmd[20:16];
+    logic [STAGE_WORDS*32-1:0] img = stage_image();
+    logic [31:0] mask = img[128 + 617 +: 32];
+    want = staged_entry;
+    want.slot = '0;
+    if (op != 2'd1 && op != 2'd2) return SLVERR;
+    if (tbl == 2'd3) return SLVERR;
+    if (tbl != 2'd1 && stage > 4'd11) return SLVERR;
+    if (tbl == 2'd0 && parts == 3'd0) return SLVERR;
+    if (op == 2'd1 && tbl == 2'd0 && parts[2] && $countones(mask) > 16) return SLVERR;
+    want.slot.op    = slot_op_e'(op);
+    want.slot.tbl   = table_e'(tbl);
+    want.slot.parts = parts;
+    want.slot.stage = stage;
+    want.slot.index = index;
+    if (op == 2'd1) begin
+      want.slot.bad_parity  = bad;
+      want.slot.tcam.word   = img[0 +: TCAM_BODY_W];
+      want.slot.tcam.parity = (^img[0 +: TCAM_BODY_W]) ^ bad;
+      want.slot.sact.body   = img[96 +: SACT_BODY_W];
+      want.slot.sact.parity = (^img[96 +: SACT_BODY_W]) ^ bad;
+      want.slot.wact.body   = img[128 +: WACT_BODY_W];
+      want.slot.wact.parity = (^img[128 +: WACT_BODY_W]) ^ bad;
+      want.slot.start       = img[0 +: $bits(start_t)];
+      want.slot.limits      = img[0 +: $bits(limits_t)];
+    end else begin
+      want.named = 1'b0;
+    end
+    return OKAY;
+  endfunction
+
+  task automatic model_reset();
+    for (int c = 0; c < COUNTERS; c++) m_count[c] = '0;
+    m_irq_status  = '0;
+    m_irq_enable  = '0;
+    m_rdbk_valid  = 1'b0;
+    m_parity_info = '0;
+    m_aw          = 1'b0;
+    m_w           = 1'b0;
+    m_exec_next   = 1'b0;
+    m_exec_done   = 1'b0;
+    m_ar          = 1'b0;
+    exp_slots.delete();
+    rdbk_jobs.delete();
+    issued_once   = 1'b0;
+  endtask
+
+  // Model state after edge k stands for the block after cycle k.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_reset();
+      if (axi.awready || axi.wready || axi.arready || axi.bvalid || axi.rvalid || irq || slot_bus.req)
+        fail("port active in reset");
+    end else begin
+      logic [5:0]  irq_event;
+      logic [5:0]  irq_clear;
+      logic [15:0] cnt_clear;
+      logic [2:0]  inc [COUNTERS];
+      bit          changed;
+      irq_clear = '0;
+      cnt_clear = '0;
+      changed   = 1'b0;
+
+      // write executed in this cycle
+      if (m_exec_next) begin
+        automatic kind_e       kind = classify(m_aw_addr);
+        automatic logic [31:0] data = m_wdata & strobe_mask(m_wstrb);
+        automatic int          word = int'(m_aw_addr[15:2]);
+        exp_slot_t   want;
+        m_exec_next = 1'b0;
+        m_cmd_okay  = 1'b0;
+        case (kind)
+          K_STAGE: begin
+            m_stage[word % 64] = (m_stage[word % 64] & ~strobe_mask(m_wstrb)) | data;
+            m_exp_bresp = OKAY;
+          end
+          K_IRQ_ENABLE: begin
+            m_irq_enable = (m_irq_enable & ~strobe_mask(m_wstrb)) | data;
+            m_exp_bresp  = OKAY;
+          end
+          K_IRQ_STATUS: begin
+            irq_clear   = data[5:0];
+            m_exp_bresp = OKAY;
+          end
+          K_CNT_CLEAR: begin
+            cnt_clear   = data[15:0];
+            m_exp_bresp = OKAY;
+          end
+          K_DP_CTRL: begin
+            if (data[0] && dcfg_bus.pending) begin
+              m_exp_bresp = SLVERR;
+            end else begin
+              m_exp_bresp = OKAY;
+              if (data[0]) m_switches++;
+            end
+          end
+          K_DP: begin
+            automatic int bank = int'(m_aw_addr[11]);
+            automatic int dpw  = int'(m_aw_addr[10:2]);
+            if (dcfg_bus.pending || bank == int'(dcfg_bus.active)) begin
+              m_exp_bresp = SLVERR;
+            end else begin
+              m_dp[bank][dpw] = (m_dp[bank][dpw] & ~strobe_mask(m_wstrb)) | data;
+              m_exp_bresp = OKAY;
+            end
+          end
+          K_CMD: begin
+            m_exp_bresp = cmd_outcome(data, want);
+            if (m_exp_bresp == OKAY) begin
+              exp_slots.push_back(want);
+              m_cmd_okay = 1'b1;
+              if (data[1:0] == 2'd2) begin
+                m_rdbk_valid = 1'b0;
+                changed      = 1'b1;
+              end
+            end
+          end
+          default: m_exp_bresp = SLVERR;
+        endcase
+      end
+
+      // handshakes at this edge
+      if (axi.awvalid && axi.awready) begin
+        if (m_aw) fail("second write address taken before the response");
+        m_aw      = 1'b1;
+        m_aw_addr = axi.awaddr;
+      end
+      if (axi.wvalid && axi.wready) begin
+        if (m_w) fail("second write data taken before the response");
+        m_w     = 1'b1;
+        m_wdata = axi.wdata;
+        m_wstrb = axi.wstrb;
+      end
+      if (m_aw && m_w && !m_exec_done) begin
+        m_exec_next = 1'b1;
+        m_exec_done = 1'b1;
+      end
+      if (axi.bvalid && axi.bready) begin
+        if (!m_exec_done || m_exec_next) fail("write response before the write");
+        if (axi.bresp !== m_exp_bresp)
+          fail($sformatf("bresp %0d, expected %0d for address %h data %h", axi.bresp, m_exp_bresp, m_aw_addr, m_wdata));
+        if (m_cmd_okay && exp_slots.size() != 0) fail("CMD answered before its slot issued");
+        writes_checked++;
+        last_bresp  = axi.bresp;
+        m_aw        = 1'b0;
+        m_w         = 1'b0;
+        m_exec_done = 1'b0;
+      end
+
+      // events of this cycle
+      inc[CNT_PKTS_IN]       = evt_bus.pkts_in;
+      inc[CNT_PHVS_OUT]      = 3'(evt_bus.phvs_out);
+      inc[CNT_PKTS_OUT]      = evt_bus.pkts_out;
+      inc[CNT_HQ_OVERFLOW]   = evt_bus.hq_overflow;
+      inc[CNT_BUS_IDLE_DATA] = evt_bus.bus_idle_data;
+      inc[CNT_BUS_SOP_OPEN]  = evt_bus.bus_sop_open;
+      inc[CNT_BUS_EOP_IDLE]  = evt_bus.bus_eop_idle;
+      for (int c = 0; c < ERR_CLASSES; c++) inc[7 + c] = 3'(evt_bus.err_class[c]);
+      inc[CNT_DP_ERR]        = 3'(evt_bus.dp_err);
+      inc[CNT_MAU_MISMATCH]  = 3'(evt_bus.mau_mismatch);
+      inc[CNT_DROPS]         = 3'(evt_bus.drops);
+      inc[CNT_TBL_PARITY]    = evt_bus.tbl_parity;
+      for (int c = 0; c < COUNTERS; c++) begin
+        if (cnt_clear[c] || inc[c] != 0) changed = 1'b1;
+        m_count[c] = cnt_clear[c] ? 32'(inc[c]) : m_count[c] + 32'(inc[c]);
+      end
+      irq_event[0] = |evt_bus.tbl_parity;
+      irq_event[1] = |evt_bus.mau_mismatch;
+      irq_event[2] = |evt_bus.dp_err;
+      irq_event[3] = |{evt_bus.bus_idle_data, evt_bus.bus_sop_open, evt_bus.bus_eop_idle};
+      irq_event[4] = |evt_bus.hq_overflow;
+      irq_event[5] = rdbk_bus.valid;
+      if (irq_event != 0 || irq_clear != 0) changed = 1'b1;
+      m_irq_status = (m_irq_status & ~irq_clear) | irq_event;
+      if (|evt_bus.tbl_parity) begin
+        m_parity_info = {1'b1, 18'd0, evt_bus.par_index, 2'd0, evt_bus.par_table, evt_bus.par_stage};
+      end
+      if (rdbk_bus.valid) begin
+        m_rdbk       = rdbk_sent;
+        m_rdbk_known = 1'b1;
+        m_rdbk_valid = 1'b1;
+        changed      = 1'b1;
+      end
+      if (changed) m_last_change = cycle;
+
+      // reads
+      if (axi.arvalid && axi.arready) begin
+        automatic kind_e kind = classify(axi.araddr);
+        automatic int    word = int'(axi.araddr[15:2]);
+        if (m_ar) fail("second read address taken before the data");
+        m_ar        = 1'b1;
+        m_exact     = 1'b1;
+        m_exp_rresp = OKAY;
+        case (kind)
+          K_ID:          m_exp_rdata = 32'h5050_5531;
+          K_STATUS: begin
+            m_exp_rdata = {27'd0, dcfg_bus.loaded[1], dcfg_bus.loaded[0], dcfg_bus.pending, dcfg_bus.active, m_rdbk_valid};
+            m_exact     = (cycle - m_last_change > 3);
+          end
+          K_IRQ_STATUS: begin
+            m_exp_rdata = {26'd0, m_irq_status};
+            m_exact     = (cycle - m_last_change > 3);
+          end
+          K_IRQ_ENABLE:  m_exp_rdata = {26'd0, m_irq_enable};
+          K_PARITY_INFO: begin
+            m_exp_rdata = m_parity_info;
+            m_exact     = (cycle - m_last_change > 3);
+          end
+          K_STAGE:       m_exp_rdata = m_stage[word % 64];
+          K_RDBK: begin
+            m_exp_rdata = m_rdbk[32*(word % 64) +: 32];
+            m_exact     = m_rdbk_known;
+          end
+          K_COUNT: begin
+            m_exp_rdata = m_count[word % 16];
+            m_exact     = (cycle - m_last_change > 3);
+          end
+          K_DP: begin
+            m_exp_rdata = m_dp[int'(axi.araddr[11])][int'(axi.araddr[10:2])];
+            m_exact     = !(m_aw && m_w);
+          end
+          K_NONE: begin
+            m_exp_rdata = 'x;
+            m_exp_rresp = SLVERR;
+          end
+          default:       m_exp_rdata = '0;
+        endcase
+      end
+      if (axi.rvalid && axi.rready) begin
+        if (!m_ar) fail("read data without a read");
+        last_rdata = axi.rdata;
+        last_rresp = axi.rresp;
+        if (axi.rresp !== m_exp_rresp) fail($sformatf("rresp %0d, expected %0d", axi.rresp, m_exp_rresp));
+        if (m_exp_rresp == OKAY) begin
+          if (m_exact) begin
+            reads_checked++;
+            if (axi.rdata !== m_exp_rdata) fail($sformatf("read data %h, expected %h", axi.rdata, m_exp_rdata));
+          end else begin
+            reads_skipped++;
+          end
+        end
+        m_ar = 1'b0;
+      end
+
+      // interrupt line, once the pipeline has settled
+      if (cycle - m_last_change > 4 && !m_exec_next && !(m_aw && m_w)) begin
+        if (irq !== |(m_irq_status & m_irq_enable)) fail($sformatf("irq %0d with status %h enable %h", irq, m_irq_status, m_irq_enable));
+      end
+    end
+  end
+
+  // AXI MASTER
+  int delay_max = 3;
+
+  initial begin
+    axi.awvalid = 1'b0; axi.awaddr = '0; axi.awprot = '0;
+    axi.wvalid  = 1'b0; axi.wdata  = '0; axi.wstrb  = '0;
+    axi.bready  = 1'b0;
+    axi.arvalid = 1'b0; axi.araddr = '0; axi.arprot = '0;
+    axi.rready  = 1'b0;
+    dcfg_bus.active  = 1'b0;
+    dcfg_bus.pending = 1'b0;
+    dcfg_bus.loaded  = 2'b00;
+  end
+
+  task automatic aw_send(logic [15:0] addr);
+    repeat ($urandom_range(0, delay_max)) @(negedge clk);
+    @(negedge clk);
+    axi.awaddr  <= addr;
+    axi.awprot  <= 3'($urandom);
+    axi.awvalid <= 1'b1;
+    do @(posedge clk); while (!axi.awready);
+    @(negedge clk);
+    axi.awvalid <= 1'b0;
+    axi.awaddr  <= 16'($urandom);
+  endtask
+
+  task automatic w_send(logic [31:0] data, logic [3:0] strb);
+    repeat ($urandom_range(0, delay_max)) @(negedge clk);
+    @(negedge clk);
+    axi.wdata  <= data;
+    axi.wstrb  <= strb;
+    axi.wvalid <= 1'b1;
+    do @(posedge clk); while (!axi.wready);
+    @(negedge clk);
+    axi.wvalid <= 1'b0;
+    axi.wdata  <= $urandom;
+  endtask
+
+  task automatic b_take(output logic [1:0] resp);
+    if ($urandom_range(0, 1) == 0) begin
+      @(negedge clk);
+      axi.bready <= 1'b1;
+      do @(posedge clk); while (!axi.bvalid);
+    end else begin
+      do @(posedge clk); while (!axi.bvalid);
+      repeat ($urandom_range(0, delay_max)) @(negedge clk);
+      @(negedge clk);
+      axi.bready <= 1'b1;
+      @(posedge clk);
+      if (!axi.bvalid) fail("bvalid dropped before bready");
+    end
+    resp = axi.bresp;
+    @(negedge clk);
+    axi.bready <= 1'b0;
+  endtask
+
+  task automatic axi_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    logic [1:0] resp;
+    if ($urandom_range(0, 1)) begin
+      fork
+        aw_send(addr);
+        w_send(data, strb);
+      join
+    end else begin
+      fork
+        w_send(data, strb);
+        aw_send(addr);
+      join
+    end
+    b_take(resp);
+  endtask
+
+  task automatic axi_read(logic [15:0] addr, output logic [31:0] data);
+    repeat ($urandom_range(0, delay_max)) @(negedge clk);
+    @(negedge clk);
+    axi.araddr  <= addr;
+    axi.arprot  <= 3'($urandom);
+    axi.arvalid <= 1'b1;
+    do @(posedge clk); while (!axi.arready);
+    @(negedge clk);
+    axi.arvalid <= 1'b0;
+    axi.araddr  <= 16'($urandom);
+    if ($urandom_range(0, 1) == 0) begin
+      axi.rready <= 1'b1;
+      do @(posedge clk); while (!axi.rvalid);
+    end else begin
+      do @(posedge clk); while (!axi.rvalid);
+      repeat ($urandom_range(0, delay_max)) @(negedge clk);
+      @(negedge clk);
+      axi.rready <= 1'b1;
+      @(posedge clk);
+      if (!axi.rvalid) fail("rvalid dropped before rready");
+    end
+    data = axi.rdata;
+    @(negedge clk);
+    axi.rready <= 1'b0;
+  endtask
+
+  task automatic read_check(logic [15:0] addr);
+    logic [31:0] data;
+    axi_read(addr, data);
+  endtask
+
+  task automatic phase(string name);
+    $display("cfg: %s from cycle %0d", name, cycle);
+  endtask
+
+  task automatic idle(int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // STAGING HELPERS
+  logic [STAGE_WORDS*32-1:0] gen_img;
+
+  // Draws an entry in C and keeps its words and named fields for the next CMD.
+  task automatic draw_entry(int table_sel, int mask_bits);
+    cfg_gen(table_sel, mask_bits);
+    for (int w = 0; w < STAGE_WORDS; w++) gen_img[32*w +: 32] = cfg_word(w);
+    staged_entry.named = 1'b1;
+    for (int f = 0; f < 15; f++) staged_entry.fields[f] = cfg_field(f);
+    if (table_sel == 0) begin
+      if ((^gen_img[0 +: TCAM_BODY_W]) != cfg_parity(0)) fail("tcam image parity disagrees with its fields");
+      if ((^gen_img[96 +: SACT_BODY_W]) != cfg_parity(1)) fail("short action image parity disagrees with its fields");
+      if ((^gen_img[128 +: WACT_BODY_W]) != cfg_parity(2)) fail("wide action image parity disagrees with its fields");
+    end
+  endtask
+
+  task automatic load_staging(int first, int count);
+    for (int w = first; w < first + count; w++) axi_write(A_STAGE + 16'(4 * w), gen_img[32*w +: 32]);
+  endtask
+
+  task automatic command(int op, int table_sel, int parts, int bad_par, int stage, int index);
+    axi_write(A_CMD, cfg_cmd_word(op, table_sel, parts, bad_par, stage, index));
+  endtask
+
+  // TESTS
+  task automatic first_cycle_access(logic [31:0] enable_value);
+    logic [31:0] data;
+    @(negedge clk);
+    rst_n       <= 1'b1;
+    axi.awvalid <= 1'b1;
+    axi.awaddr  <= A_IRQ_ENABLE;
+    axi.wvalid  <= 1'b1;
+    axi.wdata   <= enable_value;
+    axi.wstrb   <= 4'hF;
+    axi.arvalid <= 1'b1;
+    axi.araddr  <= A_ID;
+    axi.bready  <= 1'b1;
+    axi.rready  <= 1'b1;
+    @(posedge clk);
+    if (!(axi.awready && axi.wready && axi.arready)) fail("request refused in the first cycle after reset");
+    @(negedge clk);
+    axi.awvalid <= 1'b0;
+    axi.wvalid  <= 1'b0;
+    axi.arvalid <= 1'b0;
+    fork
+      begin do @(posedge clk); while (!axi.bvalid); end
+      begin do @(posedge clk); while (!axi.rvalid); end
+    join
+    @(negedge clk);
+    axi.bready <= 1'b0;
+    axi.rready <= 1'b0;
+    axi_read(A_IRQ_ENABLE, data);
+  endtask
+
+  task automatic check_reset_values();
+    idle(6);
+    read_check(A_ID);
+    read_check(A_STATUS);
+    read_check(A_IRQ_STATUS);
+    read_check(A_IRQ_ENABLE);
+    read_check(A_PARITY_INFO);
+    read_check(A_DP_CTRL);
+    read_check(A_CNT_CLEAR);
+    read_check(A_CMD);
+    for (int c = 0; c < COUNTERS; c++) read_check(A_COUNT + 16'(4 * c));
+  endtask
+
+  task automatic test_map(int count);
+    for (int n = 0; n < count; n++) begin
+      logic [15:0] addr;
+      int          pick = $urandom_range(0, 5);
+      case (pick)
+        0: addr = 16'($urandom_range(0, 16'h003F));
+        1: addr = 16'($urandom_range(16'h0040, 16'h0FFF));
+        2: addr = 16'($urandom_range(16'h1000, 16'h1FFF));
+        3: addr = 16'($urandom_range(16'h0200, 16'h02FF));
+        4: addr = 16'($urandom_range(16'h03F0, 16'h0450));
+        default: addr = 16'($urandom);
+      endcase
+      case (classify(addr))
+        K_CMD, K_DP_CTRL, K_CNT_CLEAR, K_IRQ_STATUS, K_IRQ_ENABLE, K_STAGE, K_DP: begin
+          read_check(addr);
+        end
+        default: begin
+          if ($urandom_range(0, 1)) read_check(addr);
+          else axi_write(addr, $urandom, 4'($urandom));
+        end
+      endcase
+    end
+  endtask
+
+  task automatic test_staging(int count);
+    for (int n = 0; n < count; n++) begin
+      logic [15:0] addr = A_STAGE + 16'(4 * $urandom_range(0, 63)) + 16'($urandom_range(0, 3));
+      axi_write(addr, $urandom, 4'($urandom));
+      if ($urandom_range(0, 2) == 0) read_check(addr);
+    end
+    for (int w = 0; w < STAGE_WORDS; w++) read_check(A_STAGE + 16'(4 * w));
+    for (int n = 0; n < 8; n++) begin
+      axi_write(A_IRQ_ENABLE, $urandom, 4'($urandom));
+      read_check(A_IRQ_ENABLE);
+    end
+  endtask
+
+  // Read and write of one register accepted at the same edge
+  task automatic same_cycle(logic [15:0] addr, logic [31:0] data);
+    logic [31:0] old_value;
+    logic [31:0] got;
+    axi_read(addr, old_value);
+    @(negedge clk);
+    axi.awvalid <= 1'b1;
+    axi.awaddr  <= addr;
+    axi.wvalid  <= 1'b1;
+    axi.wdata   <= data;
+    axi.wstrb   <= 4'hF;
+    axi.arvalid <= 1'b1;
+    axi.araddr  <= addr;
+    axi.bready  <= 1'b1;
+    axi.rready  <= 1'b1;
+    @(posedge clk);
+    if (!(axi.awready && axi.wready && axi.arready)) fail("idle port refused a request");
+    @(negedge clk);
+    axi.awvalid <= 1'b0;
+    axi.wvalid  <= 1'b0;
+    axi.arvalid <= 1'b0;
+    fork
+      begin
+        do @(posedge clk); while (!axi.rvalid);
+        got = axi.rdata;
+      end
+      begin
+        do @(posedge clk); while (!axi.bvalid);
+      end
+    join
+    if (got !== old_value) fail($sformatf("same-cycle read of %h gave %h, not the old %h", addr, got, old_value));
+    @(negedge clk);
+    axi.bready <= 1'b0;
+    axi.rready <= 1'b0;
+    read_check(addr);
+  endtask
+
+  task automatic quiet_check();
+    traffic = 1'b0;
+    idle(8);
+    read_check(A_IRQ_STATUS);
+    read_check(A_STATUS);
+    read_check(A_PARITY_INFO);
+    for (int c = 0; c < COUNTERS; c++) read_check(A_COUNT + 16'(4 * c));
+    quiet_reads++;
+  endtask
+
+  // An event burst one cycle before, in, or after the cycle a clear takes effect
+  task automatic collide(logic [15:0] addr, logic [31:0] data, int offset);
+    traffic = 1'b0;
+    idle(6);
+    @(posedge clk);
+    burst = (offset == -1);
+    @(negedge clk);
+    axi.awvalid <= 1'b1;
+    axi.awaddr  <= addr;
+    axi.wvalid  <= 1'b1;
+    axi.wdata   <= data;
+    axi.wstrb   <= 4'hF;
+    axi.bready  <= 1'b1;
+    @(posedge clk);
+    if (!(axi.awready && axi.wready)) fail("idle port refused a write");
+    burst = (offset == 0);
+    @(negedge clk);
+    axi.awvalid <= 1'b0;
+    axi.wvalid  <= 1'b0;
+    @(posedge clk);
+    burst = (offset == 1);
+    @(posedge clk);
+    burst = 1'b0;
+    while (!axi.bvalid) @(posedge clk);
+    @(negedge clk);
+    axi.bready <= 1'b0;
+    quiet_check();
+  endtask
+
+  task automatic test_events(int rounds);
+    for (int r = 0; r < rounds; r++) begin
+      traffic = 1'b1;
+      axi_write(A_IRQ_ENABLE, $urandom);
+      idle($urandom_range(5, 40));
+      for (int n = 0; n < 4; n++) begin
+        case ($urandom_range(0, 2))
+          0: axi_write(A_CNT_CLEAR, $urandom, 4'($urandom));
+          1: axi_write(A_IRQ_STATUS, $urandom, 4'($urandom));
+          default: read_check(A_COUNT + 16'(4 * $urandom_range(0, 15)));
+        endcase
+      end
+      quiet_check();
+      axi_write(A_IRQ_STATUS, $urandom);
+      axi_write(A_CNT_CLEAR, 32'h0000FFFF);
+      quiet_check();
+    end
+  endtask
+
+  task automatic test_dp(int count);
+    for (int n = 0; n < count; n++) begin
+      logic [15:0] addr;
+      @(negedge clk);
+      if ($urandom_range(0, 4) == 0) begin
+        dcfg_bus.active  <= 1'($urandom);
+        dcfg_bus.pending <= ($urandom_range(0, 3) == 0);
+        dcfg_bus.loaded  <= 2'($urandom);
+        idle(1);
+        read_check(A_STATUS);
+      end
+      addr = (($urandom_range(0, 1) ? A_DP1 : A_DP0) + 16'(4 * $urandom_range(0, DP_BANK_WORDS - 1)));
+      case ($urandom_range(0, 3))
+        0: axi_write(addr, $urandom, 4'hF);
+        1: axi_write(addr, $urandom, 4'($urandom));
+        2: axi_write(A_DP_CTRL, $urandom, 4'($urandom));
+        default: read_check(addr);
+      endcase
+    end
+    for (int w = 0; w < DP_BANK_WORDS; w += 7) begin
+      read_check(A_DP0 + 16'(4 * w));
+      read_check(A_DP1 + 16'(4 * w));
+    end
+    if (switch_count != m_switches) fail($sformatf("%0d switch requests, expected %0d", switch_count, m_switches));
+    @(negedge clk);
+    dcfg_bus.pending <= 1'b0;
+  endtask
+
+  task automatic test_commits(int count);
+    for (int n = 0; n < count; n++) begin
+      int table_sel = ($urandom_range(0, 5) == 0) ? 3 : $urandom_range(0, 2);
+      int over      = ($urandom_range(0, 3) == 0);
+      int op        = ($urandom_range(0, 7) == 0) ? $urandom_range(0, 3) : 1;
+      int stage     = ($urandom_range(0, 7) == 0) ? $urandom_range(12, 15) : $urandom_range(0, 11);
+      int parts     = ($urandom_range(0, 7) == 0) ? 0 : $urandom_range(1, 7);
+      draw_entry(table_sel == 3 ? 0 : table_sel, over ? $urandom_range(17, 32) : $urandom_range(0, 16));
+      if (table_sel == 0 || table_sel == 3) load_staging(0, 27);
+      else if (table_sel == 1) load_staging(0, 9);
+      else load_staging(0, 1);
+      command(op, table_sel, parts, $urandom_range(0, 1), stage, $urandom_range(0, 31));
+    end
+  endtask
+
+  // Commits at the highest rate, each followed at once by the next entry
+  task automatic test_back_to_back(int count);
+    int saved_delay = delay_max;
+    int saved_grant = grant_pct;
+    delay_max = 0;
+    grant_pct = 100;
+    min_gap   = 1000;
+    for (int n = 0; n < count; n++) begin
+      draw_entry(0, $urandom_range(0, 16));
+      load_staging(0, 27);
+      command(1, 0, 7, n % 2, 11, n % 32);
+    end
+    for (int n = 0; n < count; n++) command(1, 0, 7, 0, n % 12, 31);
+    if (min_gap != SLOT_GAP) fail($sformatf("closest slots %0d cycles apart, expected exactly %0d", min_gap, SLOT_GAP));
+    delay_max = saved_delay;
+    grant_pct = saved_grant;
+  endtask
+
+  task automatic test_readback(int count);
+    logic [31:0] data;
+    for (int n = 0; n < count; n++) begin
+      int table_sel = $urandom_range(0, 2);
+      int waits     = 0;
+      rdbk_delay_min = 20;
+      rdbk_delay_max = 40;
+      command(2, table_sel, $urandom_range(1, 7), 0, $urandom_range(0, 11), $urandom_range(0, 31));
+      axi_read(A_STATUS, data);
+      if (data[0]) fail("readback valid still set after a new readback");
+      do begin
+        idle(4);
+        axi_read(A_STATUS, data);
+        waits++;
+      end while (!data[0] && waits < 50);
+      if (!data[0]) fail("readback never arrived");
+      idle(4);
+      read_check(A_IRQ_STATUS);
+      for (int w = 0; w < STAGE_WORDS; w++) read_check(A_RDBK + 16'(4 * w));
+    end
+
+    // Two readbacks in flight, the buffer keeps the later one
+    rdbk_delay_min = 40;
+    rdbk_delay_max = 60;
+    command(2, 0, 7, 0, 3, 4);
+    rdbk_delay_min = 1;
+    rdbk_delay_max = 5;
+    command(2, 1, 1, 0, 0, 0);
+    idle(120);
+    read_check(A_STATUS);
+    for (int w = 0; w < 10; w++) read_check(A_RDBK + 16'(4 * w));
+    read_check(A_RDBK + 16'(4 * 63));
+    rdbk_delay_min = 1;
+    rdbk_delay_max = 30;
+  endtask
+
+  // Reset with a CMD waiting, a read in flight and events running
+  task automatic reset_mid_traffic();
+    grant_pct = 0;
+    traffic   = 1'b1;
+    draw_entry(0, 3);
+    load_staging(0, 4);
+    @(negedge clk);
+    axi.awvalid <= 1'b1;
+    axi.awaddr  <= A_CMD;
+    axi.wvalid  <= 1'b1;
+    axi.wdata   <= cfg_cmd_word(1, 0, 7, 0, 5, 5);
+    axi.wstrb   <= 4'hF;
+    axi.bready  <= 1'b0;
+    do @(posedge clk); while (!(axi.awready && axi.wready));
+    @(negedge clk);
+    axi.awvalid <= 1'b0;
+    axi.wvalid  <= 1'b0;
+    axi.arvalid <= 1'b1;
+    axi.araddr  <= A_ID;
+    idle(10);
+    if (!slot_bus.req) fail("slot not requested before the reset");
+    rst_n       <= 1'b0;
+    axi.arvalid <= 1'b0;
+    traffic     = 1'b0;
+    grant_pct   = 100;
+    idle(4);
+    first_cycle_access($urandom);
+    check_reset_values();
+    draw_entry(0, 16);
+    load_staging(0, 27);
+    command(1, 0, 7, 0, 0, 0);
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int regs_errors;
+    cfg_seed(int'($urandom));
+    for (int w = 0; w < STAGE_WORDS; w++) m_stage[w] = 'x;
+    for (int b = 0; b < 2; b++) begin
+      for (int w = 0; w < 256; w++) dp_mem[b][w] = '0;
+      for (int w = 0; w < DP_BANK_WORDS; w++) m_dp[b][w] = '0;
+    end
+    m_rdbk    = 'x;
+    m_rdbk_known = 1'b0;
+    m_switches = 0;
+    m_last_change = 0;
+
+    regs_errors = cfg_regs_check();
+    if (regs_errors != 0) fail($sformatf("register header disagrees with the specification in %0d places", regs_errors));
+
+    rst_n = 1'b0;
+    idle(5);
+    phase("reset values");
+    first_cycle_access($urandom);
+    check_reset_values();
+    for (int w = 0; w < STAGE_WORDS; w++) axi_write(A_STAGE + 16'(4 * w), $urandom);
+    phase("address map");
+    test_map(150);
+    phase("staging buffer");
+    test_staging(60);
+    same_cycle(A_STAGE + 16'h0014, $urandom);
+    same_cycle(A_IRQ_ENABLE, $urandom);
+    phase("events");
+    test_events(6);
+    for (int offset = -1; offset <= 1; offset++) begin
+      collide(A_IRQ_STATUS, 32'h3F, offset);
+      collide(A_CNT_CLEAR, 32'hFFFF, offset);
+    end
+    phase("deparse banks");
+    test_dp(120);
+    phase("commands");
+    grant_pct = 30;
+    test_commits(60);
+    phase("back-to-back commits");
+    test_back_to_back(6);
+    phase("readback");
+    grant_pct = 50;
+    test_readback(4);
+    phase("reset in traffic");
+    reset_mid_traffic();
+    idle(40);
+    quiet_check();
+
+    if (exp_slots.size() != 0) fail($sformatf("%0d good CMDs never issued", exp_slots.size()));
+    if (reads_checked < 500 || writes_checked < 500 || issues < 40 || quiet_reads < 10)
+      fail($sformatf("too little checked: reads %0d writes %0d slots %0d quiet %0d", reads_checked, writes_checked, issues, quiet_reads));
+    $display("cfg: %0d reads checked, %0d left unchecked in traffic, %0d writes, %0d slots, closest slots %0d cycles",
+             reads_checked, reads_skipped, writes_checked, issues, min_gap);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
