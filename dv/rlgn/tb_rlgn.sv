@@ -1,0 +1,681 @@
+// Realigner testbench: random records and buffer stream against a pairing and byte model.
+module tb_rlgn;
+  import ppu_pkg::*;
+
+  localparam int WIRE_EXTRA = 24;
+  localparam int METER_RATE = 150;
+  localparam int METER_CAP  = 4 * 84;
+  localparam int MIN_LEN    = 60;
+  localparam int WATCHDOG   = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = ~clk;
+
+  ppu_hdr_if                 hdr ();
+  ppu_sbus_if #(.N(RD_SEGS)) pbr ();
+  ppu_sbus_if #(.N(SEGS))    tx ();
+
+  logic [2:0] pkts_out;
+  logic [1:0] mismatch;
+
+  ppu_dprs_rlgn u_dut (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .hdr      (hdr.dst),
+    .pbr      (pbr.dst),
+    .tx       (tx.src),
+    .pkts_out (pkts_out),
+    .mismatch (mismatch)
+  );
+
+  // PACKETS
+  class rec_c;
+    int          id;
+    int          port;
+    bit          drop;
+    int          err;
+    bit          bank;
+    int          hold;
+    int          hnew;
+    byte unsigned hdr[];
+  endclass
+
+  class buf_c;
+    int          id;
+    int          len;
+    bit          err;
+    byte unsigned data[];
+  endclass
+
+  class exp_c;
+    int          id;
+    int          port;
+    bit          err;
+    bit          bank;
+    int          hold;
+    int          hnew;
+    int          len;
+    byte unsigned data[];
+  endclass
+
+  typedef struct {
+    bit              sop;
+    bit              eop;
+    int              bytes;
+    bit              err;
+    int              id;
+    logic [SEG_W-1:0] data;
+  } seg_t;
+
+  rec_c rec_list[$];
+  buf_c buf_list[$];
+  exp_c exp_list[$];
+  seg_t seg_list[$];
+
+  int next_id;
+  int exp_mismatch;
+  int exp_bank_done[2];
+  int exp_sent_bank[2];
+  int errors;
+  real min_util;
+  int max_latency;
+
+  // Coverage of the cases the realigner must handle
+  bit   seen_shift[64];
+  bit   seen_hold[64];
+  bit   seen_hnew[64];
+  int   seen_four_sop;
+  int   seen_pad;
+  int   seen_tail1;
+  int   seen_jumbo;
+  int   seen_drop;
+  int   seen_dp_err;
+  int   seen_buf_only;
+  int   seen_rec_only;
+  int   seen_stall;
+  bit   seen_change[129];
+  bit   seen_out_len[130];
+
+  function automatic int rand_range(int lo, int hi);
+    return lo + int'($urandom_range(hi - lo));
+  endfunction
+
+  // MODEL
+  // The expected egress stream follows from the two ID-ordered streams alone.
+  function automatic void model_pair(ref rec_c recs[$], ref buf_c bufs[$]);
+    int i = 0;
+    int j = 0;
+    while (i < recs.size() && j < bufs.size()) begin
+      int diff = (recs[i].id - bufs[j].id) & 16'hFFFF;
+      if (diff == 0) begin
+        if (recs[i].drop || recs[i].err != 0) begin
+          exp_bank_done[recs[i].bank]++;
+        end else begin
+          exp_c e = new();
+          int body = bufs[j].len - recs[i].hold;
+          int raw = recs[i].hnew + body;
+          e.id   = recs[i].id;
+          e.port = recs[i].port;
+          e.err  = bufs[j].err;
+          e.bank = recs[i].bank;
+          e.hold = recs[i].hold;
+          e.hnew = recs[i].hnew;
+          e.len  = (raw < MIN_LEN) ? MIN_LEN : raw;
+          e.data = new[e.len];
+          for (int b = 0; b < e.len; b++) e.data[b] = 8'h00;
+          for (int b = 0; b < recs[i].hnew; b++) e.data[b] = recs[i].hdr[b];
+          for (int b = 0; b < body; b++) e.data[recs[i].hnew + b] = bufs[j].data[recs[i].hold + b];
+          exp_list.push_back(e);
+        end
+        i++;
+        j++;
+      end else if (diff < 16'h8000) begin
+        exp_mismatch++;
+        j++;
+      end else begin
+        exp_mismatch++;
+        exp_bank_done[recs[i].bank]++;
+        i++;
+      end
+    end
+  endfunction
+
+  // STIMULUS
+  function automatic rec_c make_rec(int id, int hold, int hnew);
+    rec_c r = new();
+    r.id   = id & 16'hFFFF;
+    r.port = rand_range(0, 255);
+    r.bank = 1'($urandom_range(1));
+    r.hold = hold;
+    r.hnew = hnew;
+    r.hdr  = new[PHV_BYTES];
+    for (int b = 0; b < PHV_BYTES; b++) r.hdr[b] = (b < hnew) ? 8'($urandom) : 8'h00;
+    return r;
+  endfunction
+
+  function automatic buf_c make_buf(int id, int len);
+    buf_c p = new();
+    p.id   = id & 16'hFFFF;
+    p.len  = len;
+    p.err  = ($urandom_range(15) == 0);
+    p.data = new[len];
+    for (int b = 0; b < len; b++) p.data[b] = 8'($urandom);
+    return p;
+  endfunction
+
+  function automatic void add_pair(int len, int hold, int hnew);
+    rec_c r = make_rec(next_id, hold, hnew);
+    buf_c p = make_buf(next_id, len);
+    rec_list.push_back(r);
+    buf_list.push_back(p);
+    next_id = (next_id + 1) & 16'hFFFF;
+  endfunction
+
+  // One random packet of the mixed test, drawn to reach every case above
+  function automatic void add_random();
+    int kind = rand_range(0, 99);
+    int len;
+    int hold;
+    int hnew;
+    if (kind < 25) begin
+      // net change within 64 bytes, short bodies
+      len  = rand_range(1, 200);
+      hold = rand_range(0, (len < WIN_BYTES) ? len : WIN_BYTES);
+      hnew = hold + rand_range(-64, 64);
+      if (hnew < 0) hnew = 0;
+    end else if (kind < 45) begin
+      // 1 to 129 bytes out after a change of at most 64 bytes
+      automatic int out = rand_range(1, 129);
+      automatic int change = rand_range(-64, 64);
+      hnew = rand_range(0, out);
+      hold = hnew - change;
+      if (hold < 0) hold = 0;
+      if (hold > WIN_BYTES) hold = WIN_BYTES;
+      len = hold + out - hnew;
+      if (len < 1) len = 1;
+      if (hold > len) hold = len;
+    end else if (kind < 75) begin
+      len  = rand_range(1, 700);
+      hold = rand_range(0, (len < WIN_BYTES) ? len : WIN_BYTES);
+      hnew = rand_range(0, 320);
+    end else if (kind < 85) begin
+      len  = rand_range(1, 400);
+      hold = rand_range(0, (len < WIN_BYTES) ? len : WIN_BYTES);
+      hnew = rand_range(0, PHV_BYTES);
+    end else if (kind < 93) begin
+      // a one-byte tail segment after the change
+      hold = rand_range(0, 128);
+      hnew = rand_range(0, 200);
+      len  = hold + 64 * rand_range(1, 4) + 1 - hnew;
+      while (len < hold || len < 1) len += 64;
+    end else if (kind < 95) begin
+      len  = (rand_range(0, 1) == 0) ? 9216 : rand_range(1500, 9216);
+      hold = rand_range(0, WIN_BYTES);
+      hnew = rand_range(0, 320);
+    end else begin
+      len  = rand_range(1, 60);
+      hold = rand_range(0, len);
+      hnew = rand_range(0, 8);
+    end
+
+    kind = rand_range(0, 99);
+    if (kind < 3) begin
+      // buffer packet without a record
+      buf_list.push_back(make_buf(next_id, len));
+      next_id = (next_id + 1) & 16'hFFFF;
+    end else if (kind < 6) begin
+      // record without a buffer packet
+      rec_list.push_back(make_rec(next_id, hold, hnew));
+      next_id = (next_id + 1) & 16'hFFFF;
+    end else begin
+      add_pair(len, hold, hnew);
+      if (kind < 10) rec_list[$].drop = 1'b1;
+      else if (kind < 13) rec_list[$].err = rand_range(1, 2);
+    end
+  endfunction
+
+  function automatic void note_cases();
+    int i = 0;
+    int j = 0;
+    foreach (rec_list[k]) begin
+      seen_shift[(rec_list[k].hold - rec_list[k].hnew) & 63] = 1'b1;
+      seen_hold[rec_list[k].hold & 63] = 1'b1;
+      seen_hnew[rec_list[k].hnew & 63] = 1'b1;
+    end
+    while (i < rec_list.size() && j < buf_list.size()) begin
+      int diff = (rec_list[i].id - buf_list[j].id) & 16'hFFFF;
+      if (diff == 0) begin
+        int change = rec_list[i].hnew - rec_list[i].hold;
+        int out = rec_list[i].hnew + buf_list[j].len - rec_list[i].hold;
+        if (rec_list[i].drop) seen_drop++;
+        else if (rec_list[i].err != 0) seen_dp_err++;
+        else begin
+          if (change >= -64 && change <= 64) seen_change[change + 64] = 1'b1;
+          if (out >= 1 && out <= 129) seen_out_len[out] = 1'b1;
+          if (out < MIN_LEN) seen_pad++;
+          if (out > 64 && out % 64 == 1) seen_tail1++;
+          if (buf_list[j].len >= 9216) seen_jumbo++;
+        end
+        i++;
+        j++;
+      end else if (diff < 16'h8000) begin
+        seen_buf_only++;
+        j++;
+      end else begin
+        seen_rec_only++;
+        i++;
+      end
+    end
+  endfunction
+
+  function automatic void build_segments();
+    foreach (buf_list[k]) begin
+      int segs = (buf_list[k].len + SEG_BYTES - 1) / SEG_BYTES;
+      for (int s = 0; s < segs; s++) begin
+        seg_t g;
+        g.sop   = (s == 0);
+        g.eop   = (s == segs - 1);
+        g.bytes = g.eop ? buf_list[k].len - SEG_BYTES * s : SEG_BYTES;
+        g.err   = g.eop && buf_list[k].err;
+        g.id    = g.sop ? buf_list[k].id : 0;
+        g.data  = '0;
+        for (int b = 0; b < g.bytes; b++) g.data[8*b +: 8] = buf_list[k].data[SEG_BYTES * s + b];
+        seg_list.push_back(g);
+      end
+    end
+  endfunction
+
+  // DRIVERS
+  int  rec_pos;
+  int  stall_pct;          // random stall percentage of the sources
+  int  ready_pct;          // egress ready percentage, 100 with the meter
+  bit  paced;
+  bit  full_beats;
+  bit  rec_en;
+  bit  buf_en;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hdr.valid <= '0;
+      rec_pos = 0;
+    end else begin
+      automatic int n;
+      if (hdr.valid[0] && hdr.ready) begin
+        rec_pos += hdr.valid[1] ? 2 : 1;
+      end
+      if (!hdr.valid[0] || hdr.ready) begin
+        n = rec_list.size() - rec_pos;
+        if (n > 2) n = 2;
+        if (!rec_en || (stall_pct > 0 && $urandom_range(99) < stall_pct)) n = 0;
+        else if (n == 2 && stall_pct > 0 && $urandom_range(3) == 0) n = 1;
+        hdr.valid <= (n == 2) ? 2'b11 : (n == 1) ? 2'b01 : 2'b00;
+        for (int i = 0; i < 2; i++) begin
+          hdr_rec_t r;
+          r = '0;
+          if (i < n) begin
+            automatic rec_c c = rec_list[rec_pos + i];
+            r.id       = ID_W'(c.id);
+            r.egr_port = PORT_W'(c.port);
+            r.drop     = c.drop;
+            r.err      = dp_err_e'(c.err);
+            r.bank     = c.bank;
+            r.hlen_old = OFF_W'(c.hold);
+            r.hlen_new = HLEN_W'(c.hnew);
+            for (int b = 0; b < c.hnew; b++) r.hdr[8*b +: 8] = c.hdr[b];
+          end
+          hdr.rec[i] <= r;
+        end
+      end
+    end
+  end
+
+  int seg_pos;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pbr.valid <= '0;
+      seg_pos = 0;
+    end else begin
+      if (!(|pbr.valid) || pbr.ready) begin
+        automatic int n = full_beats ? RD_SEGS : rand_range(1, RD_SEGS);
+        if (n > seg_list.size() - seg_pos) n = seg_list.size() - seg_pos;
+        if (!buf_en || (stall_pct > 0 && $urandom_range(99) < stall_pct)) n = 0;
+        for (int s = 0; s < RD_SEGS; s++) begin
+          if (s < n) begin
+            automatic seg_t g = seg_list[seg_pos + s];
+            pbr.valid[s]                 <= 1'b1;
+            pbr.sop[s]                   <= g.sop;
+            pbr.eop[s]                   <= g.eop;
+            pbr.bytes[s]                 <= SEG_CNT_W'(g.eop ? g.bytes : 0);
+            pbr.err[s]                   <= g.err;
+            pbr.tag[s]                   <= ID_W'(g.id);
+            pbr.data[SEG_W*s +: SEG_W]   <= g.data;
+          end else begin
+            pbr.valid[s] <= 1'b0;
+            pbr.sop[s]   <= 1'b0;
+            pbr.eop[s]   <= 1'b0;
+            pbr.bytes[s] <= '0;
+            pbr.err[s]   <= 1'b0;
+            pbr.tag[s]   <= '0;
+            pbr.data[SEG_W*s +: SEG_W] <= '0;
+          end
+        end
+        seg_pos += n;
+      end
+    end
+  end
+
+  assign pbr.discard = '0;
+
+  // EGRESS SINK AND CHECKS
+  int          exp_pos;
+  int          sop_pos;
+  bit          in_pkt;
+  byte unsigned got[$];
+  int          got_port;
+  int          got_mismatch;
+  int          got_bank_done[2];
+  int          got_pkts;
+  int          balance;
+  longint      cycle;
+  longint      last_progress;
+  longint      wire_bytes;
+  longint      first_sop_cycle;
+  longint      last_eop_cycle;
+  longint      idle_ready;
+
+  task automatic check_packet();
+    exp_c e;
+    if (exp_pos >= exp_list.size()) begin
+      $error("packet leaves with nothing expected");
+      errors++;
+      return;
+    end
+    e = exp_list[exp_pos];
+    if (got.size() != e.len) begin
+      $error("id %0d: %0d bytes out, expected %0d (H %0d H' %0d)", e.id, got.size(), e.len, e.hold, e.hnew);
+      errors++;
+    end else begin
+      for (int b = 0; b < e.len; b++) begin
+        if (got[b] !== e.data[b]) begin
+          $error("id %0d: byte %0d is %02x, expected %02x (H %0d H' %0d len %0d)",
+                 e.id, b, got[b], e.data[b], e.hold, e.hnew, e.len);
+          errors++;
+          break;
+        end
+      end
+    end
+    exp_sent_bank[e.bank]++;
+    if (got_port != e.port) begin
+      $error("id %0d: port %0d, expected %0d", e.id, got_port, e.port);
+      errors++;
+    end
+    exp_pos++;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tx.ready      <= 1'b0;
+      exp_pos       = 0;
+      sop_pos       = 0;
+      in_pkt        = 1'b0;
+      balance       = METER_CAP;
+      cycle         = 0;
+      last_progress = 0;
+    end else begin
+      automatic int debit = 0;
+      cycle++;
+      got_mismatch += int'(mismatch);
+      got_bank_done[0] += int'(hdr.bank_done[0]);
+      got_bank_done[1] += int'(hdr.bank_done[1]);
+      if (tx.ready && pkts_out != 3'($countones(tx.valid & tx.sop))) begin
+        $error("pkts_out %0d with %0d SOPs taken", pkts_out, $countones(tx.valid & tx.sop));
+        errors++;
+      end
+      if (!tx.ready && pkts_out != 0) begin
+        $error("pkts_out %0d without a transfer", pkts_out);
+        errors++;
+      end
+      got_pkts += int'(pkts_out);
+      if (tx.ready && |tx.valid) begin
+        last_progress = cycle;
+        if (!$onehot0(tx.valid + 4'd1)) begin
+          $error("egress valid %b is not a prefix", tx.valid);
+          errors++;
+        end
+        if ($countones(tx.valid & tx.sop) == SEGS) seen_four_sop++;
+        for (int s = 0; s < SEGS; s++) begin
+          if (!tx.valid[s]) continue;
+          if (tx.discard[s]) begin
+            $error("egress discard set");
+            errors++;
+          end
+          if (tx.sop[s]) begin
+            if (in_pkt) begin
+              $error("SOP inside a packet");
+              errors++;
+            end
+            in_pkt = 1'b1;
+            got.delete();
+            got_port = int'(tx.tag[s][PORT_W-1:0]);
+            if (tx.tag[s][ID_W-1:PORT_W] != '0) begin
+              $error("egress tag upper bits set");
+              errors++;
+            end
+            if (sop_pos < exp_list.size()) begin
+              debit += exp_list[sop_pos].len + WIRE_EXTRA;
+              wire_bytes += exp_list[sop_pos].len + WIRE_EXTRA;
+            end
+            if (first_sop_cycle < 0) first_sop_cycle = cycle;
+            sop_pos++;
+          end else if (!in_pkt) begin
+            $error("segment outside a packet");
+            errors++;
+            continue;
+          end
+          for (int b = 0; b < (tx.eop[s] ? int'(tx.bytes[s]) : SEG_BYTES); b++) begin
+            got.push_back(tx.data[SEG_W*s + 8*b +: 8]);
+          end
+          if (tx.eop[s]) begin
+            if (tx.bytes[s] == 0 || tx.bytes[s] > SEG_BYTES) begin
+              $error("EOP byte count %0d", tx.bytes[s]);
+              errors++;
+            end
+            if (exp_pos < exp_list.size() && tx.err[s] !== exp_list[exp_pos].err) begin
+              $error("id %0d: err %0b, expected %0b", exp_list[exp_pos].id, tx.err[s], exp_list[exp_pos].err);
+              errors++;
+            end
+            check_packet();
+            in_pkt = 1'b0;
+            last_eop_cycle = cycle;
+          end
+        end
+      end else if (tx.ready && in_pkt) begin
+        idle_ready++;
+      end
+      if (!tx.ready && |tx.valid) seen_stall++;
+
+      // Egress ready, random or paced by the deficit meter
+      if (paced) begin
+        automatic int next_balance = balance - debit + METER_RATE;
+        if (next_balance > METER_CAP) next_balance = METER_CAP;
+        balance   = next_balance;
+        tx.ready <= (next_balance >= 0);
+      end else begin
+        tx.ready <= ($urandom_range(99) < ready_pct);
+      end
+
+      if (cycle - last_progress > WATCHDOG) begin
+        $fatal(1, "no egress progress for %0d cycles (%0d of %0d packets out)",
+               WATCHDOG, exp_pos, exp_list.size());
+      end
+    end
+  end
+
+  // PHASES
+  task automatic start_phase();
+    exp_list.delete();
+    model_pair(rec_list, buf_list);
+    note_cases();
+    build_segments();
+    exp_pos = 0;
+    sop_pos = 0;
+  endtask
+
+  task automatic wait_drained();
+    while (exp_pos < exp_list.size() || rec_pos < rec_list.size() || seg_pos < seg_list.size()) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic clear_lists();
+    rec_list.delete();
+    buf_list.delete();
+    seg_list.delete();
+    exp_list.delete();
+    rec_pos = 0;
+    seg_pos = 0;
+    exp_pos = 0;
+    sop_pos = 0;
+  endtask
+
+  // Paced run of one packet shape, egress utilisation over the run
+  task automatic paced_run(string name, int count, int len, int hold, int hnew);
+    real util;
+    clear_lists();
+    for (int i = 0; i < count; i++) add_pair(len, hold, hnew);
+    paced      = 1'b1;
+    full_beats = 1'b1;
+    stall_pct  = 0;
+    start_phase();
+    wire_bytes      = 0;
+    idle_ready      = 0;
+    first_sop_cycle = -1;
+    rec_en          = 1'b1;
+    buf_en          = 1'b1;
+    wait_drained();
+    util = real'(wire_bytes) / (real'(METER_RATE) * real'(last_eop_cycle - first_sop_cycle + 1));
+    $display("utilisation %s: %0d packets of %0d bytes, H %0d H' %0d: %.3f of 400 Gb/s, %0d ready cycles idle inside packets",
+             name, count, len, hold, hnew, util, idle_ready);
+    if (util < min_util) begin
+      $error("utilisation %s %.3f below %.3f", name, util, min_util);
+      errors++;
+    end
+    paced      = 1'b0;
+    full_beats = 1'b0;
+  endtask
+
+  // Record to first egress segment with the buffer packet already waiting
+  task automatic latency_run(int hold, int hnew, int len);
+    longint start;
+    clear_lists();
+    add_pair(len, hold, hnew);
+    paced     = 1'b0;
+    ready_pct = 100;
+    stall_pct = 0;
+    rec_en    = 1'b0;
+    buf_en    = 1'b1;
+    start_phase();
+    repeat (30) @(posedge clk);
+    rec_en = 1'b1;
+    @(posedge clk);
+    start = cycle;
+    while (!(|tx.valid)) @(posedge clk);
+    $display("latency: record valid to first egress segment %0d cycles (H %0d H' %0d, %0d bytes)",
+             cycle - start, hold, hnew, len);
+    if (cycle - start > max_latency) max_latency = int'(cycle - start);
+    wait_drained();
+  endtask
+
+  initial begin
+    int pkts;
+    pkts      = 3000;
+    min_util  = 0.98;
+    void'($value$plusargs("pkts=%d", pkts));
+    next_id   = 16'hFF00 + int'($urandom_range(255));
+    stall_pct = 0;
+    ready_pct = 100;
+    rec_en    = 1'b0;
+    buf_en    = 1'b0;
+    errors    = 0;
+    first_sop_cycle = -1;
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Random mix with stalls on every port
+    for (int i = 0; i < pkts - 1; i++) add_random();
+    add_pair(100, 20, 30);
+    stall_pct = 20;
+    ready_pct = 70;
+    start_phase();
+    rec_en = 1'b1;
+    buf_en = 1'b1;
+    wait_drained();
+
+    // Line-rate shapes with the egress paced by the deficit meter
+    paced_run("60 B +64", 1500, 60, 14, 78);
+    paced_run("124 B -64", 1500, 124, 78, 14);
+    paced_run("129 B to 65", 1500, 129, 78, 14);
+    paced_run("88 B +64", 1000, 88, 14, 78);
+    paced_run("152 B -64", 1000, 152, 78, 14);
+
+    // Latency with an idle realigner
+    max_latency = 0;
+    latency_run(14, 14, 60);
+    latency_run(0, 64, 300);
+    latency_run(256, 0, 600);
+
+    // Totals
+    if (got_mismatch != exp_mismatch) begin
+      $error("mismatch events %0d, expected %0d", got_mismatch, exp_mismatch);
+      errors++;
+    end
+    for (int b = 0; b < 2; b++) begin
+      if (got_bank_done[b] != exp_bank_done[b] + exp_sent_bank[b]) begin
+        $error("bank %0d: %0d packets left, expected %0d", b, got_bank_done[b], exp_bank_done[b] + exp_sent_bank[b]);
+        errors++;
+      end
+    end
+    if (got_pkts != exp_sent_bank[0] + exp_sent_bank[1]) begin
+      $error("pkts_out total %0d, expected %0d", got_pkts, exp_sent_bank[0] + exp_sent_bank[1]);
+      errors++;
+    end
+    $display("coverage: four SOPs in a beat %0d, padded %0d, one-byte tails %0d, jumbo %0d, drops %0d, deparse errors %0d, buffer-only %0d, record-only %0d, egress stalls %0d",
+             seen_four_sop, seen_pad, seen_tail1, seen_jumbo, seen_drop, seen_dp_err, seen_buf_only, seen_rec_only, seen_stall);
+    if (seen_four_sop == 0 || seen_pad == 0 || seen_tail1 == 0 || seen_jumbo == 0 || seen_drop == 0 ||
+        seen_dp_err == 0 || seen_buf_only == 0 || seen_rec_only == 0 || seen_stall == 0) begin
+      $error("a required case was not reached");
+      errors++;
+    end
+    for (int v = 0; v < 64; v++) begin
+      if (!seen_shift[v] || !seen_hold[v] || !seen_hnew[v]) begin
+        $error("alignment %0d not reached", v);
+        errors++;
+        break;
+      end
+    end
+    for (int c = 0; c <= 128; c++) begin
+      if (!seen_change[c]) begin
+        $error("net change %0d not reached", c - 64);
+        errors++;
+        break;
+      end
+    end
+    for (int l = 1; l <= 129; l++) begin
+      if (!seen_out_len[l]) begin
+        $error("output length %0d not reached", l);
+        errors++;
+        break;
+      end
+    end
+    $display("latency: worst %0d cycles", max_latency);
+    if (errors == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,461 @@
+// Pairs header records with buffer packets by ID and passes on the kept segments.
+module ppu_dprs_pair
+  import ppu_pkg::*;
+#(
+  parameter int RD    = RD_SEGS,
+  parameter int SB    = SEG_BYTES,
+  parameter int HB    = PHV_BYTES,
+  parameter int OW    = OFF_W,
+  parameter int NW    = HLEN_W,
+  parameter int PAIRS = 3,         // buffer packets paired a cycle
+  parameter int RECS  = 6,         // record queue depth
+  parameter int STORE = 32,        // segment store depth
+  parameter int JOBS  = 16,
+  parameter int AW    = 16,        // segment sequence number
+  localparam int CW   = $clog2(SB + 1),
+  localparam int BW   = $clog2(SB),
+  localparam int DLW  = ((OW > NW) ? OW : NW) + 1,
+  localparam int QW   = DLW - BW,
+  localparam int JW   = $clog2(JOBS),
+  localparam int GW   = $clog2(PAIRS + 1)
+) (
+  input  logic                        clk,
+  input  logic                        rst_n,
+
+  // BUFFER READ
+  input  logic [RD-1:0]               pbr_valid,
+  input  logic [RD-1:0]               pbr_sop,
+  input  logic [RD-1:0]               pbr_eop,
+  input  logic [RD-1:0][CW-1:0]       pbr_bytes,
+  input  logic [RD-1:0]               pbr_err,
+  input  logic [RD-1:0][ID_W-1:0]     pbr_id,
+  input  logic [RD*SB*8-1:0]          pbr_data,
+  output logic                        pbr_ready,
+
+  // HEADER RECORDS
+  input  logic [1:0]                  rec_valid,
+  input  logic [1:0][ID_W-1:0]        rec_id,
+  input  logic [1:0][PORT_W-1:0]      rec_port,
+  input  logic [1:0]                  rec_drop,
+  input  logic [1:0]                  rec_err,        // any deparse error
+  input  logic [1:0]                  rec_bank,
+  input  logic [1:0][OW-1:0]          rec_hlen_old,
+  input  logic [1:0][NW-1:0]          rec_hlen_new,
+  input  logic [1:0][HB*8-1:0]        rec_hdr,
+  output logic                        rec_ready,
+
+  // ROOM BEHIND
+  input  logic [AW-1:0]               store_wr,
+  input  logic [AW-1:0]               store_rd,
+  input  logic [JW:0]                 job_rel,
+
+  // JOB ALLOCATION
+  output logic [JW:0]                 job_tail,
+  output logic [PAIRS-1:0]            alloc_valid,
+  output logic [PAIRS-1:0][ID_W-1:0]  alloc_id,
+  output logic [PAIRS-1:0][PORT_W-1:0] alloc_port,
+  output logic [PAIRS-1:0]            alloc_bank,
+  output logic [PAIRS-1:0][NW-1:0]    alloc_hlen_new,
+  output logic [PAIRS-1:0][BW-1:0]    alloc_shift,
+  output logic [PAIRS-1:0][HB*8-1:0]  alloc_hdr,
+
+  // STEP INTO THE SEGMENT STORE
+  output logic [RD-1:0]               step_wr,
+  output logic [RD-1:0]               step_new,
+  output logic [RD-1:0]               step_eop,
+  output logic [RD-1:0][GW-1:0]       step_job,       // kept SOPs of the step up to here
+  output logic [RD-1:0]               step_gt,
+  output logic [RD-1:0][CW-1:0]       step_last,
+  output logic [RD-1:0]               step_err,
+  output logic [RD-1:0][QW-1:0]       step_qd,
+  output logic [RD*SB*8-1:0]          step_data,
+  output logic [JW:0]                 step_jt,
+  output logic [JW:0]                 step_jv,
+
+  // EVENTS
+  output logic                        ev_mismatch,
+  output logic [1:0][GW-1:0]          ev_discard      // matched records discarded, per bank
+);
+
+  localparam int BQ      = 2;
+  localparam int RP_W    = $clog2(RECS);
+  localparam int RC_W    = $clog2(RECS + 1);
+  localparam int RANK_W  = $clog2(RD + 1);
+  localparam int STORE_W = $clog2(STORE + 1);
+
+  function automatic logic [RP_W-1:0] rec_add(logic [RP_W-1:0] ptr, int step);
+    int sum;
+    sum = int'(ptr) + step;
+    if (sum >= RECS) sum -= RECS;
+    return RP_W'(sum);
+  endfunction
+
+  // BEAT QUEUE
+  logic [BQ-1:0][RD-1:0]           bq_valid;
+  logic [BQ-1:0][RD-1:0]           bq_sop;
+  logic [BQ-1:0][RD-1:0]           bq_eop;
+  logic [BQ-1:0][RD-1:0][CW-1:0]   bq_bytes;
+  logic [BQ-1:0][RD-1:0]           bq_err;
+  logic [BQ-1:0][RD-1:0][ID_W-1:0] bq_id;
+  logic [BQ-1:0][RD*SB*8-1:0]      bq_data;
+  logic                            bq_wp;
+  logic                            bq_rp;
+  logic [1:0]                      bq_count;
+  logic                            bq_push;
+  logic                            bq_pop;
+  logic [1:0]                      bq_count_next;
+  logic                            pbr_ready_q;
+
+  assign pbr_ready     = pbr_ready_q;
+  assign bq_push       = pbr_ready_q && (|pbr_valid);
+  assign bq_count_next = bq_count + 2'(bq_push) - 2'(bq_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bq_wp       <= 1'b0;
+      bq_rp       <= 1'b0;
+      bq_count    <= '0;
+      pbr_ready_q <= 1'b0;
+    end else begin
+      bq_count    <= bq_count_next;
+      pbr_ready_q <= (bq_count_next < 2'(BQ));
+      if (bq_push) bq_wp <= ~bq_wp;
+      if (bq_pop) bq_rp <= ~bq_rp;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bq_push) begin
+      bq_valid[bq_wp] <= pbr_valid;
+      bq_sop[bq_wp]   <= pbr_sop;
+      bq_eop[bq_wp]   <= pbr_eop;
+      bq_bytes[bq_wp] <= pbr_bytes;
+      bq_err[bq_wp]   <= pbr_err;
+      bq_id[bq_wp]    <= pbr_id;
+      bq_data[bq_wp]  <= pbr_data;
+    end
+  end
+
+  // RECORD QUEUE
+  // The payload offset and the new header length are reduced at the write to
+  // the body shift (qd segments and r bytes), so the pairing cycle has no
+  // subtract on them.
+  logic [ID_W-1:0]          rq_id [RECS];
+  logic [PORT_W-1:0]        rq_port [RECS];
+  logic                     rq_keep [RECS];
+  logic                     rq_bank [RECS];
+  logic [NW-1:0]            rq_hlen_new [RECS];
+  logic [BW-1:0]            rq_shift [RECS];
+  logic [QW-1:0]            rq_qd [RECS];
+  logic [HB*8-1:0]          rq_hdr [RECS];
+  logic [RP_W-1:0]          rq_wp;
+  logic [RP_W-1:0]          rq_rp;
+  logic [RC_W-1:0]          rq_count;
+  logic                     rq_push;
+  logic [1:0]               rq_push_n;
+  logic [GW-1:0]            rq_pop_n;
+  logic [RC_W-1:0]          rq_count_next;
+  logic                     rec_ready_q;
+  logic [1:0][DLW-1:0]      rec_delta;
+
+  assign rec_ready     = rec_ready_q;
+  assign rq_push       = rec_ready_q && rec_valid[0];
+  assign rq_push_n     = rq_push ? (rec_valid[1] ? 2'd2 : 2'd1) : 2'd0;
+  assign rq_count_next = rq_count + RC_W'(rq_push_n) - RC_W'(rq_pop_n);
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      rec_delta[i] = DLW'(rec_hlen_old[i]) - DLW'(rec_hlen_new[i]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rq_wp       <= '0;
+      rq_rp       <= '0;
+      rq_count    <= '0;
+      rec_ready_q <= 1'b0;
+    end else begin
+      rq_count    <= rq_count_next;
+      rec_ready_q <= (rq_count_next <= RC_W'(RECS - 2));
+      rq_wp       <= rec_add(rq_wp, int'(rq_push_n));
+      rq_rp       <= rec_add(rq_rp, int'(rq_pop_n));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < 2; i++) begin
+      if (rq_push && (i == 0 || rec_valid[1])) begin
+        rq_id[rec_add(rq_wp, i)]       <= rec_id[i];
+        rq_port[rec_add(rq_wp, i)]     <= rec_port[i];
+        rq_keep[rec_add(rq_wp, i)]     <= !(rec_drop[i] || rec_err[i]);
+        rq_bank[rec_add(rq_wp, i)]     <= rec_bank[i];
+        rq_hlen_new[rec_add(rq_wp, i)] <= rec_hlen_new[i];
+        rq_shift[rec_add(rq_wp, i)]    <= rec_delta[i][BW-1:0];
+        rq_qd[rec_add(rq_wp, i)]       <= rec_delta[i][DLW-1:BW];
+        rq_hdr[rec_add(rq_wp, i)]      <= rec_hdr[i];
+      end
+    end
+  end
+
+  // ROOM
+  logic [JW:0]            job_tail_q;
+  logic [JW:0]            job_used;
+  logic [AW-1:0]          store_used;
+  logic [STORE_W+1:0]     store_busy;
+  logic [RANK_W-1:0]      step_pending;
+  logic                   room_ok;
+
+  always_comb begin
+    step_pending = '0;
+    for (int s = 0; s < RD; s++) step_pending += RANK_W'(step_wr[s]);
+    job_used   = job_tail_q - job_rel;
+    store_used = store_wr - store_rd;
+    // The read pointer can run ahead of the writes while a packet's skipped
+    // bytes are still arriving, so a negative distance means an empty store.
+    if (store_used[AW-1]) begin
+      store_busy = '0;
+    end else if (store_used > AW'(STORE)) begin
+      store_busy = (STORE_W+2)'(STORE);
+    end else begin
+      store_busy = (STORE_W+2)'(store_used);
+    end
+    store_busy = store_busy + (STORE_W+2)'(step_pending);
+    room_ok = (store_busy + (STORE_W+2)'(RD) <= (STORE_W+2)'(STORE)) &&
+              (int'(job_used) + PAIRS <= JOBS);
+  end
+
+  // HEAD BEAT SPLIT INTO PACKETS
+  logic [RD-1:0]              done_q;
+  logic [RD-1:0]              pend;
+  logic [RD-1:0]              pend_sop;
+  logic [RD-1:0][RANK_W-1:0]  rank;
+  logic [RD-1:0]              head_valid;
+  logic [RD-1:0]              head_eop;
+  logic [RD-1:0][CW-1:0]      head_bytes;
+  logic [RD-1:0]              head_err;
+  logic [RD-1:0][ID_W-1:0]    head_id;
+
+  always_comb begin
+    head_valid = (bq_count != '0) ? bq_valid[bq_rp] : '0;
+    head_eop   = bq_eop[bq_rp];
+    head_bytes = bq_bytes[bq_rp];
+    head_err   = bq_err[bq_rp];
+    head_id    = bq_id[bq_rp];
+    pend       = head_valid & ~done_q;
+    pend_sop   = pend & bq_sop[bq_rp];
+    for (int s = 0; s < RD; s++) begin
+      rank[s] = '0;
+      for (int t = 0; t <= s; t++) rank[s] += RANK_W'(pend_sop[t]);
+    end
+  end
+
+  // PAIRING
+  // Group g of the beat is the packet that starts at its g-th pending SOP,
+  // group 0 the packet still open from earlier segments. Group g pairs with
+  // record g-1 of the queue, and the first group whose IDs differ ends the
+  // fast path for this cycle.
+  logic [PAIRS:1][RP_W-1:0]   rec_at;
+  logic [PAIRS:1]             group_open;
+  logic [PAIRS:1][ID_W-1:0]   group_id;
+  logic [PAIRS:1]             group_eq;
+  logic [PAIRS:0]             fast_ok;
+  logic [PAIRS:0][GW-1:0]     kept_upto;
+  logic [ID_W-1:0]            id_diff;
+  logic                       slow;
+  logic                       slow_buf;
+  logic                       slow_rec;
+  logic                       open_keep_q;
+  logic [BW-1:0]              open_shift_q;
+  logic [PAIRS:0]             group_keep;
+  logic [PAIRS:0][BW-1:0]     group_shift;
+  logic [PAIRS:0][QW-1:0]     group_qd;
+  logic [GW-1:0]              fast_n;
+  logic [RD-1:0]              proc;
+  logic [RD-1:0]              keep_seg;
+
+  assign fast_ok[0]     = 1'b1;
+  assign kept_upto[0]   = '0;
+  assign group_shift[0] = open_shift_q;
+  assign group_qd[0]    = '0;
+
+  for (genvar g = 1; g <= PAIRS; g++) begin : g_group
+    always_comb begin
+      rec_at[g]     = rec_add(rq_rp, g - 1);
+      group_open[g] = 1'b0;
+      group_id[g]   = '0;
+      for (int s = 0; s < RD; s++) begin
+        if (pend_sop[s] && rank[s] == RANK_W'(g)) begin
+          group_open[g] = 1'b1;
+          group_id[g]   = head_id[s];
+        end
+      end
+      group_eq[g]    = group_open[g] && (rq_count >= RC_W'(g)) && (rq_id[rec_at[g]] == group_id[g]);
+      group_shift[g] = rq_shift[rec_at[g]];
+      group_qd[g]    = rq_qd[rec_at[g]];
+    end
+
+    assign fast_ok[g]   = fast_ok[g-1] && group_eq[g];
+    assign kept_upto[g] = kept_upto[g-1] + GW'(rq_keep[rec_at[g]]);
+  end
+
+  always_comb begin
+    fast_n = '0;
+    for (int g = 1; g <= PAIRS; g++) fast_n += GW'(fast_ok[g]);
+
+    // Resynchronisation on the first group only
+    id_diff  = rq_id[rec_at[1]] - group_id[1];
+    slow     = group_open[1] && (rq_count != '0) && !group_eq[1];
+    slow_buf = slow && !id_diff[ID_W-1];
+    slow_rec = slow && id_diff[ID_W-1];
+    group_keep[0] = open_keep_q;
+    for (int g = 1; g <= PAIRS; g++) group_keep[g] = rq_keep[rec_at[g]];
+    if (slow_buf) group_keep[1] = 1'b0;
+
+    for (int s = 0; s < RD; s++) begin
+      proc[s] = 1'b0;
+      if (rank[s] == '0) begin
+        proc[s] = 1'b1;
+      end else if (int'(rank[s]) <= PAIRS) begin
+        proc[s] = fast_ok[GW'(rank[s])] || (slow_buf && rank[s] == RANK_W'(1));
+      end
+      proc[s]     = proc[s] && pend[s] && room_ok;
+      keep_seg[s] = 1'b0;
+      if (int'(rank[s]) <= PAIRS) keep_seg[s] = proc[s] && group_keep[GW'(rank[s])];
+    end
+  end
+
+  // RECORD POPS AND DISCARD EVENTS
+  logic [GW-1:0]      alloc_n;
+  logic               any_group;
+  logic [GW-1:0]      last_group;
+  logic [1:0][GW-1:0] discard_n;
+
+  always_comb begin
+    rq_pop_n   = '0;
+    alloc_n    = '0;
+    discard_n  = '0;
+    last_group = '0;
+    if (room_ok) begin
+      if (slow_rec) begin
+        rq_pop_n = GW'(1);
+        discard_n[rq_bank[rec_at[1]]] = GW'(1);
+      end else if (slow_buf) begin
+        last_group = GW'(1);
+      end else begin
+        rq_pop_n   = fast_n;
+        alloc_n    = kept_upto[fast_n];
+        last_group = fast_n;
+        for (int g = 1; g <= PAIRS; g++) begin
+          if (fast_ok[g] && !group_keep[g]) begin
+            discard_n[rq_bank[rec_at[g]]] += GW'(1);
+          end
+        end
+      end
+    end
+    any_group = (last_group != '0);
+  end
+
+  // JOB ALLOCATION
+  always_comb begin
+    for (int i = 0; i < PAIRS; i++) begin
+      alloc_valid[i]    = (GW'(i) < alloc_n);
+      alloc_id[i]       = '0;
+      alloc_port[i]     = '0;
+      alloc_bank[i]     = 1'b0;
+      alloc_hlen_new[i] = '0;
+      alloc_shift[i]    = '0;
+      alloc_hdr[i]      = '0;
+      for (int g = 1; g <= PAIRS; g++) begin
+        if (group_keep[g] && kept_upto[g] == GW'(i + 1)) begin
+          alloc_id[i]       = rq_id[rec_at[g]];
+          alloc_port[i]     = rq_port[rec_at[g]];
+          alloc_bank[i]     = rq_bank[rec_at[g]];
+          alloc_hlen_new[i] = rq_hlen_new[rec_at[g]];
+          alloc_shift[i]    = rq_shift[rec_at[g]];
+          alloc_hdr[i]      = rq_hdr[rec_at[g]];
+        end
+      end
+    end
+  end
+
+  assign job_tail = job_tail_q;
+
+  // HEAD BEAT PROGRESS
+  logic [RD-1:0] done_next;
+
+  always_comb begin
+    done_next = done_q | proc;
+    bq_pop    = (bq_count != '0) && ((done_next & head_valid) == head_valid);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_q       <= '0;
+      job_tail_q   <= '0;
+      open_keep_q  <= 1'b0;
+      open_shift_q <= '0;
+    end else begin
+      done_q     <= bq_pop ? '0 : done_next;
+      job_tail_q <= job_tail_q + (JW+1)'(alloc_n);
+      if (any_group) begin
+        open_keep_q  <= group_keep[last_group];
+        open_shift_q <= group_shift[last_group];
+      end
+    end
+  end
+
+  // STEP REGISTER
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      step_wr     <= '0;
+      step_jt     <= '0;
+      step_jv     <= '0;
+      ev_mismatch <= 1'b0;
+      ev_discard  <= '0;
+    end else begin
+      step_wr     <= keep_seg;
+      step_jt     <= job_tail_q;
+      step_jv     <= job_tail_q + (JW+1)'(alloc_n);
+      ev_mismatch <= room_ok && slow;
+      ev_discard  <= discard_n;
+    end
+  end
+
+  logic [RD-1:0][BW-1:0] seg_shift;
+  logic [RD-1:0][CW-1:0] seg_last;
+  logic [RD-1:0][GW-1:0] seg_job;
+  logic [RD-1:0][QW-1:0] seg_qd;
+  logic [RD-1:0][CW-1:0] seg_tail;
+
+  // Bytes of the packet's last egress segment, from its bytes at EOP and the
+  // shift of its group
+  always_comb begin
+    for (int s = 0; s < RD; s++) begin
+      seg_shift[s] = '0;
+      seg_job[s]   = '0;
+      seg_qd[s]    = '0;
+      if (int'(rank[s]) <= PAIRS) begin
+        seg_shift[s] = group_shift[GW'(rank[s])];
+        seg_job[s]   = kept_upto[GW'(rank[s])];
+        seg_qd[s]    = group_qd[GW'(rank[s])];
+      end
+      seg_tail[s] = head_bytes[s] - CW'(seg_shift[s]) - CW'(1);
+      seg_last[s] = CW'(seg_tail[s][BW-1:0]) + CW'(1);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    step_data <= bq_data[bq_rp];
+    step_new  <= keep_seg & pend_sop;
+    step_eop  <= head_eop;
+    step_err  <= head_err;
+    step_job  <= seg_job;
+    step_qd   <= seg_qd;
+    step_last <= seg_last;
+    for (int s = 0; s < RD; s++) begin
+      step_gt[s] <= (head_bytes[s] > CW'(seg_shift[s]));
+    end
+  end
+
+endmodule

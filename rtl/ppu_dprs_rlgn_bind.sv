@@ -1,0 +1,29 @@
+// Binds the realigner checker into every ppu_dprs_rlgn.
+bind ppu_dprs_rlgn ppu_dprs_rlgn_chk #(
+  .RD (pbr.N),
+  .EG (tx.N)
+) u_chk (
+  .clk        (clk),
+  .rst_n      (rst_n),
+  .hdr_valid  (hdr.valid),
+  .hdr_rec    (hdr.rec),
+  .hdr_ready  (hdr.ready),
+  .pbr_valid  (pbr.valid),
+  .pbr_sop    (pbr.sop),
+  .pbr_eop    (pbr.eop),
+  .pbr_bytes  (pbr.bytes),
+  .pbr_err    (pbr.err),
+  .pbr_tag    (pbr.tag),
+  .pbr_data   (pbr.data),
+  .pbr_ready  (pbr.ready),
+  .tx_valid   (tx.valid),
+  .tx_sop     (tx.sop),
+  .tx_eop     (tx.eop),
+  .tx_bytes   (tx.bytes),
+  .tx_err     (tx.err),
+  .tx_tag     (tx.tag),
+  .tx_discard (tx.discard),
+  .tx_data    (tx.data),
+  .tx_id      (tx_id),
+  .tx_ready   (tx.ready)
+);

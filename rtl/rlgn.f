@@ -1,0 +1,4 @@
+rtl/ppu_dprs_fnl.sv
+rtl/ppu_dprs_pair.sv
+rtl/ppu_dprs_rlgn_core.sv
+rtl/ppu_dprs_rlgn.sv
