@@ -8,7 +8,7 @@ module ppu_dprs_pair
   parameter int OW    = OFF_W,
   parameter int NW    = HLEN_W,
   parameter int PAIRS = 3,         // buffer packets paired a cycle
-  parameter int RECS  = 6,         // record queue depth
+  parameter int RECS  = 8,         // record queue depth
   parameter int STORE = 32,        // segment store depth
   parameter int JOBS  = 16,
   parameter int AW    = 16,        // segment sequence number

@@ -10,7 +10,7 @@ module ppu_dprs_rlgn_core
   parameter int NW        = HLEN_W,
   parameter int MIN_BYTES = 60,          // shorter packets are padded
   parameter int PAIRS     = 3,
-  parameter int RECS      = 6,
+  parameter int RECS      = 8,
   parameter int STORE     = 32,
   parameter int JOBS      = 16,
   parameter int AW        = 16,

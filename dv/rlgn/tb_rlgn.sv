@@ -590,6 +590,64 @@ module tb_rlgn;
     wait_drained();
   endtask
 
+  // Event totals since the last check
+  task automatic check_totals();
+    if (got_mismatch != exp_mismatch) begin
+      $error("mismatch events %0d, expected %0d", got_mismatch, exp_mismatch);
+      errors++;
+    end
+    for (int b = 0; b < 2; b++) begin
+      if (got_bank_done[b] != exp_bank_done[b] + exp_sent_bank[b]) begin
+        $error("bank %0d: %0d packets left, expected %0d", b, got_bank_done[b], exp_bank_done[b] + exp_sent_bank[b]);
+        errors++;
+      end
+    end
+    if (got_pkts != exp_sent_bank[0] + exp_sent_bank[1]) begin
+      $error("pkts_out total %0d, expected %0d", got_pkts, exp_sent_bank[0] + exp_sent_bank[1]);
+      errors++;
+    end
+    got_mismatch     = 0;
+    exp_mismatch     = 0;
+    got_pkts         = 0;
+    got_bank_done    = '{0, 0};
+    exp_bank_done    = '{0, 0};
+    exp_sent_bank    = '{0, 0};
+  endtask
+
+  task automatic reset_run(int count);
+    clear_lists();
+    for (int i = 0; i < count; i++) add_random();
+    add_pair(100, 20, 30);
+    stall_pct = 20;
+    ready_pct = 70;
+    start_phase();
+    rec_en = 1'b1;
+    buf_en = 1'b1;
+    repeat (rand_range(50, 400)) @(posedge clk);
+    $display("reset at %0d of %0d packets out", exp_pos, exp_list.size());
+    rst_n  <= 1'b0;
+    rec_en = 1'b0;
+    buf_en = 1'b0;
+    repeat (4) @(posedge clk);
+
+    // The streams are flushed and IDs restart at 0
+    clear_lists();
+    got_mismatch  = 0;
+    exp_mismatch  = 0;
+    got_pkts      = 0;
+    got_bank_done = '{0, 0};
+    exp_bank_done = '{0, 0};
+    exp_sent_bank = '{0, 0};
+    next_id = 0;
+    for (int i = 0; i < count; i++) add_random();
+    add_pair(100, 20, 30);
+    start_phase();
+    rec_en = 1'b1;
+    buf_en = 1'b1;
+    rst_n  <= 1'b1;
+    wait_drained();
+  endtask
+
   initial begin
     int pkts;
     pkts      = 3000;
@@ -630,21 +688,11 @@ module tb_rlgn;
     latency_run(0, 64, 300);
     latency_run(256, 0, 600);
 
-    // Totals
-    if (got_mismatch != exp_mismatch) begin
-      $error("mismatch events %0d, expected %0d", got_mismatch, exp_mismatch);
-      errors++;
-    end
-    for (int b = 0; b < 2; b++) begin
-      if (got_bank_done[b] != exp_bank_done[b] + exp_sent_bank[b]) begin
-        $error("bank %0d: %0d packets left, expected %0d", b, got_bank_done[b], exp_bank_done[b] + exp_sent_bank[b]);
-        errors++;
-      end
-    end
-    if (got_pkts != exp_sent_bank[0] + exp_sent_bank[1]) begin
-      $error("pkts_out total %0d, expected %0d", got_pkts, exp_sent_bank[0] + exp_sent_bank[1]);
-      errors++;
-    end
+    // Reset in mid-traffic, then traffic from the first cycles after it
+    check_totals();
+    reset_run(pkts / 4);
+    check_totals();
+
     $display("coverage: four SOPs in a beat %0d, padded %0d, one-byte tails %0d, jumbo %0d, drops %0d, deparse errors %0d, buffer-only %0d, record-only %0d, egress stalls %0d",
              seen_four_sop, seen_pad, seen_tail1, seen_jumbo, seen_drop, seen_dp_err, seen_buf_only, seen_rec_only, seen_stall);
     if (seen_four_sop == 0 || seen_pad == 0 || seen_tail1 == 0 || seen_jumbo == 0 || seen_drop == 0 ||
