@@ -21,10 +21,10 @@ module ppu_csum_l4
   localparam int POS_W       = OFF_W + 1;
   localparam int SUM_W       = 24;
 
-  function automatic logic [15:0] fold(input logic [SUM_W-1:0] total);
+  function automatic logic [15:0] fold(input logic [SUM_W-1:0] value);
     logic [16:0] first;
 
-    first = 17'(total[15:0]) + 17'(total[SUM_W-1:16]);
+    first = 17'(value[15:0]) + 17'(value[SUM_W-1:16]);
     return first[15:0] + 16'(first[16]);
   endfunction
 

@@ -20,10 +20,10 @@ module ppu_csum_parse
 
   // Fold to 16 bits with the end-around carry. Two passes are exact for
   // any SUM_W-bit input, and the result is zero only for a zero input.
-  function automatic logic [15:0] fold(input logic [SUM_W-1:0] total);
+  function automatic logic [15:0] fold(input logic [SUM_W-1:0] value);
     logic [16:0] first;
 
-    first = 17'(total[15:0]) + 17'(total[SUM_W-1:16]);
+    first = 17'(value[15:0]) + 17'(value[SUM_W-1:16]);
     return first[15:0] + 16'(first[16]);
   endfunction
 
@@ -54,7 +54,7 @@ module ppu_csum_parse
   assign hdr_bytes = {ihl, 2'b00};
 
   always_comb begin
-    unique case (kind)
+    case (kind)
       CK_INNER_IPV4, CK_INNER_IPV6, CK_INNER_UDP, CK_INNER_TCP: level = 1'b1;
       default:                                                  level = 1'b0;
     endcase
@@ -127,7 +127,7 @@ module ppu_csum_parse
     bad_next = 1'b0;
     if (valid_q) begin
       bad_next = early_q.v4_verify && (!early_q.ihl_ok || ip4_fold != 16'hffff);
-      unique case (early_q.kind)
+      case (early_q.kind)
         CK_OUTER_IPV4, CK_INNER_IPV4: begin
           run_next.pseudo[level_q]   = fold(early_q.pseudo);
           run_next.ip_plen[level_q]  = early_q.plen;

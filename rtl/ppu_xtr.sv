@@ -54,7 +54,7 @@ module ppu_xtr
   logic [CNT_W-1:0] element;
 
   always_comb begin
-    unique case (xctl.stack_sel)
+    case (xctl.stack_sel)
       STK_VLAN: element = vlan_cnt;
       STK_MPLS: element = mpls_cnt;
       default:  element = '0;
