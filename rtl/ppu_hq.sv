@@ -2,24 +2,24 @@
 module ppu_hq
   import ppu_pkg::*;
 #(
-  parameter int DEPTH = HQ_DEPTH   // lowered only for formal proofs
+    parameter int DEPTH = HQ_DEPTH  // lowered only for formal proofs
 ) (
-  input  logic     clk,
-  input  logic     rst_n,
-  ppu_win_if.dst   win,
-  ppu_slot_if.hq   slot,
-  ppu_lane_if.src  lanes,
-  ppu_evt_if.hq    evt
+    input logic           clk,
+    input logic           rst_n,
+          ppu_win_if.dst  win,
+          ppu_slot_if.hq  slot,
+          ppu_lane_if.src lanes,
+          ppu_evt_if.hq   evt
 );
 
-  localparam int PTR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int COUNT_W = $clog2(DEPTH + 1);
-  localparam int WR_W   = $clog2(SEGS + 1);
+  localparam int WR_W = $clog2(SEGS + 1);
 
   // QUEUE STATE
   win_t               entry_q [DEPTH];
-  logic [PTR_W-1:0]   head_q;
-  logic [PTR_W-1:0]   tail_q;
+  logic [  PTR_W-1:0] head_q;
+  logic [  PTR_W-1:0] tail_q;
   logic [COUNT_W-1:0] count_q;
 
   function automatic logic [PTR_W-1:0] wrap_add(logic [PTR_W-1:0] ptr, int step);
@@ -62,9 +62,9 @@ module ppu_hq
   end
 
   // DISPATCH
-  logic                take_slot;
-  logic [1:0]          sends;
-  logic [PTR_W-1:0]    second;
+  logic             take_slot;
+  logic [      1:0] sends;
+  logic [PTR_W-1:0] second;
 
   assign take_slot  = slot.req & rst_n;
   assign slot.issue = take_slot;

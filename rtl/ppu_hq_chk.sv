@@ -2,37 +2,37 @@
 module ppu_hq_chk
   import ppu_pkg::*;
 #(
-  parameter int DEPTH   = HQ_DEPTH,
-  parameter int COUNT_W = $clog2(DEPTH + 1)
+    parameter int DEPTH   = HQ_DEPTH,
+    parameter int COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input logic               clk,
-  input logic               rst_n,
-  input logic [SEGS-1:0]    win_valid,
-  input win_t [SEGS-1:0]    win_win,
-  input logic [2:0]         win_room,
-  input logic               slot_req,
-  input slot_t              slot_slot,
-  input logic               slot_issue,
-  input lane_in_t [1:0]     lane,
-  input logic [2:0]         hq_overflow,
-  input logic [COUNT_W-1:0] count_q
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic     [   SEGS-1:0] win_valid,
+    input win_t     [   SEGS-1:0] win_win,
+    input logic     [        2:0] win_room,
+    input logic                   slot_req,
+    input slot_t                  slot_slot,
+    input logic                   slot_issue,
+    input lane_in_t [        1:0] lane,
+    input logic     [        2:0] hq_overflow,
+    input logic     [COUNT_W-1:0] count_q
 );
 
   // Shadow of the IDs in the queue, deep enough for a full queue and one
   // cycle of writes.
-  localparam int SHADOW   = 64;
+  localparam int SHADOW = 64;
   localparam int SH_PTR_W = $clog2(SHADOW);
 
-  logic [ID_W-1:0]     shadow_q [SHADOW];
+  logic [    ID_W-1:0] shadow_q [SHADOW];
   logic [SH_PTR_W-1:0] wr_q;
   logic [SH_PTR_W-1:0] rd_q;
-  logic [SH_PTR_W:0]   held_q;
+  logic [  SH_PTR_W:0] held_q;
 
   // ACCEPTED AND SENT
-  logic [2:0] offered;
-  logic [2:0] accepted;
-  logic [1:0] sent;
-  logic       order_ok;
+  logic [         2:0] offered;
+  logic [         2:0] accepted;
+  logic [         1:0] sent;
+  logic                order_ok;
 
   always_comb begin
     offered  = 3'($countones(win_valid));
@@ -40,7 +40,23 @@ module ppu_hq_chk
     sent     = 2'(lane[0].pkt) + 2'(lane[1].pkt);
     order_ok = 1'b1;
     if (lane[0].pkt && lane[0].meta.id != shadow_q[rd_q]) order_ok = 1'b0;
-    if (lane[1].pkt && lane[1].meta.id != shadow_q[rd_q + 1'b1]) order_ok = 1'b0;
+    if (lane[1].pkt && lane[1].meta.id != shadow_q[rd_q+1'b1]) order_ok = 1'b0;
+  end
+
+  // LAST CYCLE
+  logic  [2:0] refused_q;
+  logic        issued_q;
+  slot_t       slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refused_q <= '0;
+      issued_q  <= 1'b0;
+    end else begin
+      refused_q <= offered - accepted;
+      issued_q  <= slot_issue;
+    end
+    slot_q <= slot_slot;
   end
 
   always_ff @(posedge clk) begin
@@ -50,7 +66,7 @@ module ppu_hq_chk
       held_q <= '0;
     end else begin
       for (int k = 0; k < SEGS; k++) begin
-        if (k < int'(accepted)) shadow_q[wr_q + SH_PTR_W'(k)] <= win_win[k].meta.id;
+        if (k < int'(accepted)) shadow_q[wr_q+SH_PTR_W'(k)] <= win_win[k].meta.id;
       end
       wr_q   <= wr_q + SH_PTR_W'(accepted);
       rd_q   <= rd_q + SH_PTR_W'(sent);
@@ -59,51 +75,64 @@ module ppu_hq_chk
   end
 
   // ORDER AND CONSERVATION
-  a_order: assert property (@(posedge clk) disable iff (!rst_n) order_ok);
+  a_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok);
 
-  a_no_loss: assert property (@(posedge clk) disable iff (!rst_n)
+  a_no_loss :
+  assert property (@(posedge clk) disable iff (!rst_n)
     (SH_PTR_W + 1)'(count_q) == held_q - (SH_PTR_W + 1)'(sent));
 
-  a_not_over_full: assert property (@(posedge clk) disable iff (!rst_n)
-    count_q <= COUNT_W'(DEPTH));
+  a_not_over_full :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= COUNT_W'(DEPTH));
 
-  a_room: assert property (@(posedge clk) disable iff (!rst_n)
+  a_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
     int'(win_room) <= DEPTH - int'(count_q) && win_room <= 3'(SEGS));
 
-  a_room_in_reset: assert property (@(posedge clk) !rst_n |-> win_room == '0);
+  a_room_in_reset :
+  assert property (@(posedge clk) !rst_n |-> win_room == '0);
 
-  a_refusals_counted: assert property (@(posedge clk) disable iff (!rst_n)
-    $past(rst_n) |-> hq_overflow == $past(offered - accepted));
+  a_refusals_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) hq_overflow == refused_q);
 
   // LANES
-  a_lane1_with_lane0: assert property (@(posedge clk) disable iff (!rst_n)
-    lane[1].pkt |-> lane[0].pkt);
+  a_lane1_with_lane0 :
+  assert property (@(posedge clk) disable iff (!rst_n) lane[1].pkt |-> lane[0].pkt);
 
-  a_slot_no_packet: assert property (@(posedge clk) disable iff (!rst_n)
+  a_slot_no_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
     lane[0].slot || lane[1].slot |->
       lane[0].slot && lane[1].slot && !lane[0].pkt && !lane[1].pkt);
 
-  a_never_both: assert property (@(posedge clk) disable iff (!rst_n)
+  a_never_both :
+  assert property (@(posedge clk) disable iff (!rst_n)
     !(lane[0].slot && lane[0].pkt) && !(lane[1].slot && lane[1].pkt));
 
-  a_progress: assert property (@(posedge clk) disable iff (!rst_n)
-    count_q != '0 && !slot_req |=> lane[0].pkt);
+  a_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q != '0 && !slot_req |=> lane[0].pkt);
 
-  a_progress_two: assert property (@(posedge clk) disable iff (!rst_n)
+  a_progress_two :
+  assert property (@(posedge clk) disable iff (!rst_n)
     count_q >= COUNT_W'(2) && !slot_req |=> lane[1].pkt);
 
   // MAINTENANCE SLOTS
-  a_issue_at_once: assert property (@(posedge clk) disable iff (!rst_n)
-    slot_req |-> slot_issue);
+  a_issue_at_once :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_req |-> slot_issue);
 
-  a_issue_only_on_req: assert property (@(posedge clk)
-    slot_issue |-> slot_req && rst_n);
+  a_issue_only_on_req :
+  assert property (@(posedge clk) slot_issue |-> slot_req && rst_n);
 
-  a_slot_enters: assert property (@(posedge clk) disable iff (!rst_n)
-    slot_issue |=> lane[0].slot && lane[0].data[SLOT_W-1:0] == $past(slot_slot)
-      && lane[1].data[SLOT_W-1:0] == $past(slot_slot));
+  a_slot_enters :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_issue |=> lane[0].slot);
 
-  a_slot_rest_zero: assert property (@(posedge clk) disable iff (!rst_n)
+  a_slot_lane0 :
+  assert property (@(posedge clk) disable iff (!rst_n) issued_q |-> lane[0].data[SLOT_W-1:0] == slot_q);
+
+  a_slot_lane1 :
+  assert property (@(posedge clk) disable iff (!rst_n) issued_q |-> lane[1].data[SLOT_W-1:0] == slot_q);
+
+  a_slot_rest_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
     lane[0].slot |-> lane[0].data[WIN_W-1:SLOT_W] == '0 && lane[0].meta == '0
       && lane[1].data[WIN_W-1:SLOT_W] == '0 && lane[1].meta == '0);
 

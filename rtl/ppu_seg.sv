@@ -2,19 +2,19 @@
 module ppu_seg
   import ppu_pkg::*;
 (
-  input  logic            clk,
-  input  logic            rst_n,
-  input  logic [TS_W-1:0] ts,
-  ppu_sbus_if.dst         rx,
-  ppu_sbus_if.src         pbw,
-  ppu_win_if.src          win,
-  ppu_evt_if.seg          evt
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic           [TS_W-1:0] ts,
+          ppu_sbus_if.dst            rx,
+          ppu_sbus_if.src            pbw,
+          ppu_win_if.src             win,
+          ppu_evt_if.seg             evt
 );
 
   localparam int SEG_IDX_W = $clog2(SEGS);
-  localparam int CANDS     = SEGS + 1;  // the pending window, then one per start segment
+  localparam int CANDS = SEGS + 1;  // the pending window, then one per start segment
   localparam int POSITIONS = 2 * SEGS;  // held SOP beat, then the current beat
-  localparam int POS_W     = $clog2(POSITIONS);
+  localparam int POS_W = $clog2(POSITIONS);
 
   typedef struct packed {
     logic [SEGS-1:0]                valid;
@@ -34,9 +34,9 @@ module ppu_seg
   } mark_t;
 
   // INPUT REGISTER
-  beat_t           in_q;
-  logic [BUS_W-1:0] in_data_q;
-  logic [TS_W-1:0]  in_ts_q;
+  beat_t             in_q;
+  logic  [BUS_W-1:0] in_data_q;
+  logic  [ TS_W-1:0] in_ts_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -59,23 +59,23 @@ module ppu_seg
   assign rx.ready = 1'b1;
 
   // RECEIVER STATE
-  logic              open_q;      // a packet runs past the last beat
-  logic              pend_q;      // and its window still waits for the next beat
-  logic [SEG_IDX_W-1:0] pend_seg_q;
-  win_meta_t         pend_meta_q;
-  logic              seen_q;      // an SOP was accepted since reset
-  logic [ID_W-1:0]   next_id_q;
+  logic                      open_q;  // a packet runs past the last beat
+  logic                      pend_q;  // and its window still waits for the next beat
+  logic      [SEG_IDX_W-1:0] pend_seg_q;
+  win_meta_t                 pend_meta_q;
+  logic                      seen_q;  // an SOP was accepted since reset
+  logic      [     ID_W-1:0] next_id_q;
 
   // SEGMENT CLASSIFICATION
-  logic            open_next;
-  logic            seen_next;
-  logic [SEGS-1:0] member;
-  logic [SEGS-1:0] start;
-  logic [SEGS-1:0] merge;
-  logic [SEGS-1:0] ignore;
-  logic [SEGS-1:0] idle_data;
-  logic [SEGS-1:0] eop_idle;
-  logic [SEGS-1:0] close;
+  logic                      open_next;
+  logic                      seen_next;
+  logic      [     SEGS-1:0] member;
+  logic      [     SEGS-1:0] start;
+  logic      [     SEGS-1:0] merge;
+  logic      [     SEGS-1:0] ignore;
+  logic      [     SEGS-1:0] idle_data;
+  logic      [     SEGS-1:0] eop_idle;
+  logic      [     SEGS-1:0] close;
 
   always_comb begin
     open_next = open_q;
@@ -103,10 +103,10 @@ module ppu_seg
   end
 
   // PACKET ENDS
-  logic [SEGS-1:0]                ends;      // the packet started at s ends in this beat
-  logic [SEGS-1:0][SEG_IDX_W-1:0] end_seg;
-  logic                           open_ends;
-  logic [SEG_IDX_W-1:0]           open_end_seg;
+  logic [     SEGS-1:0]                ends;  // the packet started at s ends in this beat
+  logic [     SEGS-1:0][SEG_IDX_W-1:0] end_seg;
+  logic                                open_ends;
+  logic [SEG_IDX_W-1:0]                open_end_seg;
 
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
@@ -136,18 +136,18 @@ module ppu_seg
   end
 
   // WINDOW CANDIDATES
-  logic                       pend_done;
-  logic [CANDS-1:0]           cand_valid;
-  win_meta_t [CANDS-1:0]      cand_meta;
-  logic [CANDS-1:0][POS_W-1:0] cand_pos;
+  logic                             pend_done;
+  logic      [CANDS-1:0]            cand_valid;
+  win_meta_t [CANDS-1:0]            cand_meta;
+  logic      [CANDS-1:0][POS_W-1:0] cand_pos;
 
   assign pend_done = pend_q & (|in_q.valid);
 
   always_comb begin
-    cand_valid[0]     = pend_done;
-    cand_pos[0]       = POS_W'(pend_seg_q);
-    cand_meta[0]      = pend_meta_q;
-    cand_meta[0].wlen = WLEN_W'(WIN_BYTES);
+    cand_valid[0]      = pend_done;
+    cand_pos[0]        = POS_W'(pend_seg_q);
+    cand_meta[0]       = pend_meta_q;
+    cand_meta[0].wlen  = WLEN_W'(WIN_BYTES);
     cand_meta[0].trunc = 1'b1;
     if (open_ends && open_end_seg < pend_seg_q) begin
       cand_meta[0].wlen  = WLEN_W'(SEGS) * WLEN_W'(SEG_BYTES)
@@ -175,11 +175,11 @@ module ppu_seg
   // SLOT ASSIGNMENT
   // Candidates are already in packet order, so each takes the count of valid
   // candidates before it as its slot.
-  logic [CANDS-1:0][SEG_IDX_W:0]      cand_slot;
-  logic [SEG_IDX_W:0]                 count;
-  logic [SEGS-1:0]                    slot_valid;
-  win_meta_t [SEGS-1:0]               slot_meta;
-  logic [SEGS-1:0][SEGS-1:0][POSITIONS-1:0] slot_sel;   // slot, window segment, source
+  logic      [  CANDS-1:0][SEG_IDX_W:0]                cand_slot;
+  logic      [SEG_IDX_W:0]                             count;
+  logic      [   SEGS-1:0]                             slot_valid;
+  win_meta_t [   SEGS-1:0]                             slot_meta;
+  logic      [   SEGS-1:0][   SEGS-1:0][POSITIONS-1:0] slot_sel;  // slot, window segment, source
 
   always_comb begin
     count = '0;
@@ -276,7 +276,7 @@ module ppu_seg
 
   always_ff @(posedge clk) begin
     if (new_pend) begin
-      pend_meta_q <= cand_meta[int'(new_pend_seg) + 1];
+      pend_meta_q <= cand_meta[int'(new_pend_seg)+1];
     end
   end
 
@@ -306,13 +306,13 @@ module ppu_seg
   assign evt.bus_eop_idle  = eop_idle_q;
 
   // CLASSIFIED BEAT REGISTER
-  beat_t                                    cls_q;
-  mark_t                                    cls_mark_q;
-  logic                                     cls_pend_q;
-  logic [SEGS-1:0]                          cls_valid_q;
-  win_meta_t [SEGS-1:0]                     cls_meta_q;
-  logic [SEGS-1:0][SEGS-1:0][POSITIONS-1:0] cls_sel_q;
-  logic [BUS_W-1:0]                         cls_data_q;
+  beat_t                                          cls_q;
+  mark_t                                          cls_mark_q;
+  logic                                           cls_pend_q;
+  logic      [ SEGS-1:0]                          cls_valid_q;
+  win_meta_t [ SEGS-1:0]                          cls_meta_q;
+  logic      [ SEGS-1:0][SEGS-1:0][POSITIONS-1:0] cls_sel_q;
+  logic      [BUS_W-1:0]                          cls_data_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -346,33 +346,33 @@ module ppu_seg
   end
 
   logic [POSITIONS-1:0][SEG_W-1:0] source;
-  logic [SEGS-1:0][WIN_W-1:0]      win_data;
+  logic [     SEGS-1:0][WIN_W-1:0] win_data;
 
   always_comb begin
     for (int p = 0; p < SEGS; p++) begin
-      source[p]        = held_data_q[p*SEG_W +: SEG_W];
-      source[SEGS + p] = cls_data_q[p*SEG_W +: SEG_W];
+      source[p]      = held_data_q[p*SEG_W+:SEG_W];
+      source[SEGS+p] = cls_data_q[p*SEG_W+:SEG_W];
     end
 
     for (int k = 0; k < SEGS; k++) begin
       for (int j = 0; j < SEGS; j++) begin
-        win_data[k][j*SEG_W +: SEG_W] = '0;
+        win_data[k][j*SEG_W+:SEG_W] = '0;
         for (int p = 0; p < POSITIONS; p++) begin
-          win_data[k][j*SEG_W +: SEG_W] |= source[p] & {SEG_W{cls_sel_q[k][j][p]}};
+          win_data[k][j*SEG_W+:SEG_W] |= source[p] & {SEG_W{cls_sel_q[k][j][p]}};
         end
       end
       for (int b = 0; b < WIN_BYTES; b++) begin
-        if (WLEN_W'(b) >= cls_meta_q[k].wlen) win_data[k][8*b +: 8] = '0;
+        if (WLEN_W'(b) >= cls_meta_q[k].wlen) win_data[k][8*b+:8] = '0;
       end
     end
   end
 
   // WINDOW OUTPUT REGISTER
-  beat_t            out_q;
-  mark_t            out_mark_q;
-  logic [SEGS-1:0]  out_valid_q;
-  win_t [SEGS-1:0]  out_win_q;
-  logic [BUS_W-1:0] out_data_q;
+  beat_t             out_q;
+  mark_t             out_mark_q;
+  logic  [ SEGS-1:0] out_valid_q;
+  win_t  [ SEGS-1:0] out_win_q;
+  logic  [BUS_W-1:0] out_data_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -422,9 +422,9 @@ module ppu_seg
   end
 
   // PACKET BUFFER OUTPUT REGISTER
-  beat_t            pbw_q;
-  logic [SEGS-1:0]  pbw_discard_q;
-  logic [BUS_W-1:0] pbw_data_q;
+  beat_t             pbw_q;
+  logic  [ SEGS-1:0] pbw_discard_q;
+  logic  [BUS_W-1:0] pbw_data_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -2,26 +2,26 @@
 module ppu_seg_chk
   import ppu_pkg::*;
 (
-  input logic                           clk,
-  input logic                           rst_n,
-  input logic [SEGS-1:0]                rx_valid,
-  input logic [SEGS-1:0]                rx_sop,
-  input logic [SEGS-1:0]                rx_eop,
-  input logic [SEGS-1:0][SEG_CNT_W-1:0] rx_bytes,
-  input logic [SEGS-1:0]                rx_err,
-  input logic [BUS_W-1:0]               rx_data,
-  input logic                           rx_ready,
-  input logic [SEGS-1:0]                win_valid,
-  input win_t [SEGS-1:0]                win_win,
-  input logic [2:0]                     win_room,
-  input logic [SEGS-1:0]                pbw_valid,
-  input logic [SEGS-1:0]                pbw_sop,
-  input logic [SEGS-1:0]                pbw_eop,
-  input logic [SEGS-1:0][SEG_CNT_W-1:0] pbw_bytes,
-  input logic [SEGS-1:0]                pbw_err,
-  input logic [SEGS-1:0][ID_W-1:0]      pbw_tag,
-  input logic [SEGS-1:0]                pbw_discard,
-  input logic [BUS_W-1:0]               pbw_data
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [ SEGS-1:0]                rx_valid,
+    input logic [ SEGS-1:0]                rx_sop,
+    input logic [ SEGS-1:0]                rx_eop,
+    input logic [ SEGS-1:0][SEG_CNT_W-1:0] rx_bytes,
+    input logic [ SEGS-1:0]                rx_err,
+    input logic [BUS_W-1:0]                rx_data,
+    input logic                            rx_ready,
+    input logic [ SEGS-1:0]                win_valid,
+    input win_t [ SEGS-1:0]                win_win,
+    input logic [      2:0]                win_room,
+    input logic [ SEGS-1:0]                pbw_valid,
+    input logic [ SEGS-1:0]                pbw_sop,
+    input logic [ SEGS-1:0]                pbw_eop,
+    input logic [ SEGS-1:0][SEG_CNT_W-1:0] pbw_bytes,
+    input logic [ SEGS-1:0]                pbw_err,
+    input logic [ SEGS-1:0][     ID_W-1:0] pbw_tag,
+    input logic [ SEGS-1:0]                pbw_discard,
+    input logic [BUS_W-1:0]                pbw_data
 );
 
   localparam int PBW_DELAY = 4;
@@ -77,52 +77,66 @@ module ppu_seg_chk
 
   // WINDOWS
   for (genvar k = 0; k < SEGS - 1; k++) begin : g_prefix
-    a_win_prefix: assert property (@(posedge clk) disable iff (!rst_n)
-      win_valid[k+1] |-> win_valid[k]);
+    a_win_prefix :
+    assert property (@(posedge clk) disable iff (!rst_n) win_valid[k+1] |-> win_valid[k]);
   end
 
   for (genvar k = 0; k < SEGS; k++) begin : g_win
-    a_wlen_range: assert property (@(posedge clk) disable iff (!rst_n)
+    a_wlen_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
       win_valid[k] |-> win_win[k].meta.wlen != '0 && win_win[k].meta.wlen <= WLEN_W'(WIN_BYTES));
 
-    a_trunc_full: assert property (@(posedge clk) disable iff (!rst_n)
+    a_trunc_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
       win_valid[k] && win_win[k].meta.trunc |-> win_win[k].meta.wlen == WLEN_W'(WIN_BYTES));
   end
 
-  a_win_ids: assert property (@(posedge clk) disable iff (!rst_n) win_ids_ok);
+  a_win_ids :
+  assert property (@(posedge clk) disable iff (!rst_n) win_ids_ok);
 
-  a_room_range: assert property (@(posedge clk) win_room <= 3'(SEGS));
+  a_room_range :
+  assert property (@(posedge clk) win_room <= 3'(SEGS));
 
-  a_rx_ready: assert property (@(posedge clk) rx_ready);
+  a_rx_ready :
+  assert property (@(posedge clk) rx_ready);
 
   // PACKET BUFFER COPY
   logic pbw_live;
 
   assign pbw_live = rst_n && settled_q == 3'(PBW_DELAY);
 
-  a_pbw_data: assert property (@(posedge clk) pbw_live |->
-    pbw_data == $past(rx_data, PBW_DELAY));
+  a_pbw_data :
+  assert property (@(posedge clk) pbw_live |-> pbw_data == $past(rx_data, PBW_DELAY));
 
-  a_pbw_fields: assert property (@(posedge clk) pbw_live |->
-    pbw_eop == $past(rx_eop, PBW_DELAY) && pbw_bytes == $past(rx_bytes, PBW_DELAY)
-    && pbw_err == $past(rx_err, PBW_DELAY));
+  a_pbw_eop :
+  assert property (@(posedge clk) pbw_live |-> pbw_eop == $past(rx_eop, PBW_DELAY));
 
-  a_pbw_valid: assert property (@(posedge clk) pbw_live |->
-    (pbw_valid & ~$past(rx_valid, PBW_DELAY)) == '0);
+  a_pbw_bytes :
+  assert property (@(posedge clk) pbw_live |-> pbw_bytes == $past(rx_bytes, PBW_DELAY));
 
-  a_pbw_sop: assert property (@(posedge clk) pbw_live |->
-    (pbw_sop & ~$past(rx_sop, PBW_DELAY)) == '0);
+  a_pbw_err :
+  assert property (@(posedge clk) pbw_live |-> pbw_err == $past(rx_err, PBW_DELAY));
 
-  a_pbw_ids: assert property (@(posedge clk) disable iff (!rst_n) pbw_ids_ok);
+  a_pbw_valid :
+  assert property (@(posedge clk) pbw_live |-> (pbw_valid & ~$past(rx_valid, PBW_DELAY)) == '0);
+
+  a_pbw_sop :
+  assert property (@(posedge clk) pbw_live |-> (pbw_sop & ~$past(rx_sop, PBW_DELAY)) == '0);
+
+  a_pbw_ids :
+  assert property (@(posedge clk) disable iff (!rst_n) pbw_ids_ok);
 
   for (genvar s = 0; s < SEGS; s++) begin : g_pbw
-    a_tag_at_sop: assert property (@(posedge clk) disable iff (!rst_n)
+    a_tag_at_sop :
+    assert property (@(posedge clk) disable iff (!rst_n)
       pbw_tag[s] != '0 |-> pbw_valid[s] && pbw_sop[s]);
 
-    a_discard_at_eop: assert property (@(posedge clk) disable iff (!rst_n)
+    a_discard_at_eop :
+    assert property (@(posedge clk) disable iff (!rst_n)
       pbw_discard[s] |-> pbw_valid[s] && pbw_eop[s]);
   end
 
-  a_pbw_quiet_in_reset: assert property (@(posedge clk) !rst_n |-> pbw_valid == '0);
+  a_pbw_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> pbw_valid == '0);
 
 endmodule

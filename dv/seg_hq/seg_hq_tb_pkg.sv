@@ -1,9 +1,9 @@
 package seg_hq_tb_pkg;
   import ppu_pkg::*;
 
-  localparam int WIRE_EXTRA   = 24;         // preamble, FCS and gap
-  localparam int METER_CREDIT = 150;        // wire bytes a cycle at 400 Gb/s
-  localparam int METER_CAP    = 4 * 84;
+  localparam int WIRE_EXTRA = 24;  // preamble, FCS and gap
+  localparam int METER_CREDIT = 150;  // wire bytes a cycle at 400 Gb/s
+  localparam int METER_CAP = 4 * 84;
 
   // One beat of the receive bus
   typedef struct packed {
@@ -25,17 +25,17 @@ package seg_hq_tb_pkg;
   // Expected packet buffer beat. The discard mark is settled when the beat
   // is checked, from the fate of the packet's window.
   typedef struct {
-    longint                    cycle;
-    bit                        live;
-    bus_beat_t                 beat;
-    bit [SEGS-1:0]             pkt_eop;
-    bit [SEGS-1:0][ID_W-1:0]   eop_id;
-    bit [SEGS-1:0]             late_eop;
+    longint                  cycle;
+    bit                      live;
+    bus_beat_t               beat;
+    bit [SEGS-1:0]           pkt_eop;
+    bit [SEGS-1:0][ID_W-1:0] eop_id;
+    bit [SEGS-1:0]           late_eop;
   } exp_pbw_t;
 
   function automatic logic [SEG_W-1:0] random_segment();
     logic [SEG_W-1:0] value;
-    for (int w = 0; w < SEG_W / 32; w++) value[32*w +: 32] = $urandom;
+    for (int w = 0; w < SEG_W / 32; w++) value[32*w+:32] = $urandom;
     return value;
   endfunction
 
@@ -43,35 +43,35 @@ package seg_hq_tb_pkg;
   // Follows the specification segment by segment. Each packet's bytes are
   // appended to its window until 256 bytes or the EOP, whichever comes first.
   class seg_model;
-    bit              open;
-    bit              seen;
-    bit [ID_W-1:0]   next_id;
+    bit                    open;
+    bit                    seen;
+    bit       [  ID_W-1:0] next_id;
 
-    bit [ID_W-1:0]   cur_id;
-    bit [PORT_W-1:0] cur_port;
-    bit [TS_W-1:0]   cur_ts;
-    longint          cur_sop_cycle;
-    bit [WIN_W-1:0]  cur_data;
-    int              cur_len;
-    bit              cur_done;
-    longint          cur_done_cycle;
+    bit       [  ID_W-1:0] cur_id;
+    bit       [PORT_W-1:0] cur_port;
+    bit       [  TS_W-1:0] cur_ts;
+    longint                cur_sop_cycle;
+    bit       [ WIN_W-1:0] cur_data;
+    int                    cur_len;
+    bit                    cur_done;
+    longint                cur_done_cycle;
 
-    longint          pkts_in;
-    longint          idle_data;
-    longint          sop_open;
-    longint          eop_idle;
+    longint                pkts_in;
+    longint                idle_data;
+    longint                sop_open;
+    longint                eop_idle;
 
-    exp_win_t        wins[$];
+    exp_win_t              wins             [   $];
 
     // coverage
-    int              starts_at[SEGS];
-    int              four_sop_beats;
-    int              uncounted;
-    int              spanning;
-    int              spanning_idle;
-    int              exact_full;
-    int              first_cycle_sops;
-    bit              after_reset;
+    int                    starts_at        [SEGS];
+    int                    four_sop_beats;
+    int                    uncounted;
+    int                    spanning;
+    int                    spanning_idle;
+    int                    exact_full;
+    int                    first_cycle_sops;
+    bit                    after_reset;
 
     function new();
       reset();
@@ -115,10 +115,10 @@ package seg_hq_tb_pkg;
     endfunction
 
     function exp_pbw_t take(bus_beat_t b, bit [TS_W-1:0] ts, longint cycle);
-      exp_pbw_t e;
-      int       starts;
-      int       count;
-      logic [SEG_W-1:0] bytes_in;
+      exp_pbw_t             e;
+      int                   starts;
+      int                   count;
+      logic     [SEG_W-1:0] bytes_in;
 
       e.cycle    = cycle + 4;
       e.live     = 1;
@@ -163,7 +163,7 @@ package seg_hq_tb_pkg;
         count    = b.eop[s] ? int'(b.bytes[s]) : SEG_BYTES;
         bytes_in = b.data[SEG_W*s +: SEG_W];
         if (count < SEG_BYTES) bytes_in &= (SEG_W'(1) << (8 * count)) - 1'b1;
-        if (cur_len < WIN_BYTES) cur_data[8*cur_len +: SEG_W] = bytes_in;
+        if (cur_len < WIN_BYTES) cur_data[8*cur_len+:SEG_W] = bytes_in;
         cur_len += count;
 
         if (!cur_done && (cur_len >= WIN_BYTES || b.eop[s])) begin
@@ -188,13 +188,13 @@ package seg_hq_tb_pkg;
   // Lays packets onto beats under the bus rules. With the meter on, a packet
   // starts only at a balance of at least zero and is debited its wire length.
   class bus_builder;
-    bus_beat_t beats[$];
+    bus_beat_t beats                                                           [$];
     bus_beat_t cur;
     int        seg;
     bit        meter_on;
     int        balance;
     bit        noise;
-    int        idle_pct;     // chance of idle beats between two beats of a packet
+    int        idle_pct;  // chance of idle beats between two beats of a packet
     int        port_next;
 
     function new();
@@ -216,9 +216,9 @@ package seg_hq_tb_pkg;
         b.eop = SEGS'($urandom);
         b.err = SEGS'($urandom);
         for (int s = 0; s < SEGS; s++) begin
-          b.bytes[s]              = SEG_CNT_W'($urandom);
-          b.tag[s]                = ID_W'($urandom_range(0, 255));
-          b.data[SEG_W*s +: SEG_W] = random_segment();
+          b.bytes[s]             = SEG_CNT_W'($urandom);
+          b.tag[s]               = ID_W'($urandom_range(0, 255));
+          b.data[SEG_W*s+:SEG_W] = random_segment();
         end
       end
       return b;
@@ -235,7 +235,8 @@ package seg_hq_tb_pkg;
       beats.push_back(cur);
       cur = idle_beat();
       seg = 0;
-      if (meter_on) balance = (balance + METER_CREDIT > METER_CAP) ? METER_CAP : balance + METER_CREDIT;
+      if (meter_on)
+        balance = (balance + METER_CREDIT > METER_CAP) ? METER_CAP : balance + METER_CREDIT;
     endfunction
 
     function void flush();
@@ -248,13 +249,13 @@ package seg_hq_tb_pkg;
     endfunction
 
     function void place(int s, bit sop, bit eop, int count, bit err, int port);
-      cur.valid[s]               = 1'b1;
-      cur.sop[s]                 = sop;
-      cur.eop[s]                 = eop;
-      cur.err[s]                 = eop ? err : 1'($urandom);
-      cur.bytes[s]               = eop ? SEG_CNT_W'(count) : SEG_CNT_W'($urandom);
-      cur.tag[s]                 = ID_W'(port);
-      cur.data[SEG_W*s +: SEG_W] = random_segment();
+      cur.valid[s]             = 1'b1;
+      cur.sop[s]               = sop;
+      cur.eop[s]               = eop;
+      cur.err[s]               = eop ? err : 1'($urandom);
+      cur.bytes[s]             = eop ? SEG_CNT_W'(count) : SEG_CNT_W'($urandom);
+      cur.tag[s]               = ID_W'(port);
+      cur.data[SEG_W*s+:SEG_W] = random_segment();
     endfunction
 
     // Lay one packet of len bytes. start picks the SOP segment (-1 for the

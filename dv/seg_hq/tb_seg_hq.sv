@@ -2,11 +2,11 @@ module tb_seg_hq;
   import ppu_pkg::*;
   import seg_hq_tb_pkg::*;
 
-  localparam int     DEPTH       = HQ_DEPTH;
-  localparam longint WATCHDOG    = 300000;
-  localparam int     WIN_AGE_MAX = 8;     // completing beat to the window port
-  localparam int     LANE_BOUND  = 16;    // SOP beat to lane entry at line rate
-  localparam int     MAX_ERRORS  = 40;
+  localparam int DEPTH = HQ_DEPTH;
+  localparam longint WATCHDOG = 300000;
+  localparam int WIN_AGE_MAX = 8;  // completing beat to the window port
+  localparam int LANE_BOUND = 16;  // SOP beat to lane entry at line rate
+  localparam int MAX_ERRORS = 40;
 
   // CLOCK AND RESET
   logic            clk = 1'b0;
@@ -18,74 +18,74 @@ module tb_seg_hq;
   // UNITS
   ppu_sbus_if rx ();
   ppu_sbus_if pbw ();
-  ppu_win_if  windows ();
+  ppu_win_if windows ();
   ppu_slot_if slots ();
   ppu_lane_if lanes ();
-  ppu_evt_if  events ();
+  ppu_evt_if events ();
 
   assign pbw.ready  = 1'b1;
   assign rx.discard = '0;
 
   ppu_seg u_seg (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .ts    (ts),
-    .rx    (rx.dst),
-    .pbw   (pbw.src),
-    .win   (windows.src),
-    .evt   (events.seg)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .ts   (ts),
+      .rx   (rx.dst),
+      .pbw  (pbw.src),
+      .win  (windows.src),
+      .evt  (events.seg)
   );
 
   ppu_hq #(
-    .DEPTH (DEPTH)
+      .DEPTH(DEPTH)
   ) u_hq (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .win   (windows.dst),
-    .slot  (slots.hq),
-    .lanes (lanes.src),
-    .evt   (events.hq)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .win  (windows.dst),
+      .slot (slots.hq),
+      .lanes(lanes.src),
+      .evt  (events.hq)
   );
 
   // CHECKERS
   // Bound as u_seg.u_seg_chk and u_hq.u_hq_chk.
   bind ppu_seg ppu_seg_chk u_seg_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .rx_valid    (rx.valid),
-    .rx_sop      (rx.sop),
-    .rx_eop      (rx.eop),
-    .rx_bytes    (rx.bytes),
-    .rx_err      (rx.err),
-    .rx_data     (rx.data),
-    .rx_ready    (rx.ready),
-    .win_valid   (win.valid),
-    .win_win     (win.win),
-    .win_room    (win.room),
-    .pbw_valid   (pbw.valid),
-    .pbw_sop     (pbw.sop),
-    .pbw_eop     (pbw.eop),
-    .pbw_bytes   (pbw.bytes),
-    .pbw_err     (pbw.err),
-    .pbw_tag     (pbw.tag),
-    .pbw_discard (pbw.discard),
-    .pbw_data    (pbw.data)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .rx_valid   (rx.valid),
+      .rx_sop     (rx.sop),
+      .rx_eop     (rx.eop),
+      .rx_bytes   (rx.bytes),
+      .rx_err     (rx.err),
+      .rx_data    (rx.data),
+      .rx_ready   (rx.ready),
+      .win_valid  (win.valid),
+      .win_win    (win.win),
+      .win_room   (win.room),
+      .pbw_valid  (pbw.valid),
+      .pbw_sop    (pbw.sop),
+      .pbw_eop    (pbw.eop),
+      .pbw_bytes  (pbw.bytes),
+      .pbw_err    (pbw.err),
+      .pbw_tag    (pbw.tag),
+      .pbw_discard(pbw.discard),
+      .pbw_data   (pbw.data)
   );
 
   bind ppu_hq ppu_hq_chk #(
-    .DEPTH (DEPTH)
+      .DEPTH(DEPTH)
   ) u_hq_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .win_valid   (win.valid),
-    .win_win     (win.win),
-    .win_room    (win.room),
-    .slot_req    (slot.req),
-    .slot_slot   (slot.slot),
-    .slot_issue  (slot.issue),
-    .lane        (lanes.lane),
-    .hq_overflow (evt.hq_overflow),
-    .count_q     (count_q)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .win_valid  (win.valid),
+      .win_win    (win.win),
+      .win_room   (win.room),
+      .slot_req   (slot.req),
+      .slot_slot  (slot.slot),
+      .slot_issue (slot.issue),
+      .lane       (lanes.lane),
+      .hq_overflow(evt.hq_overflow),
+      .count_q    (count_q)
   );
 
   // TEST STATE
@@ -105,41 +105,41 @@ module tb_seg_hq;
   } slot_mode_e;
 
   slot_mode_e slot_mode;
-  longint     last_issue;
-  bit         issue_seen;
-  bit         long_window_seen;
+  longint last_issue;
+  bit issue_seen;
+  bit long_window_seen;
 
   // scoreboard
-  exp_pbw_t   exp_pbw[$];
-  exp_win_t   exp_lane[$];
-  int         occupancy;
-  int         lane_sends;       // packets the dispatcher owes the lanes next cycle
-  bit         lane_slot;
-  slot_t      lane_slot_value;
-  bit [1:0]   id_fate [int];    // 1 accepted, 2 refused
-  longint     refusals;
-  longint     phase_refusals;
-  bit         prev_rst_n;
+  exp_pbw_t exp_pbw[$];
+  exp_win_t exp_lane[$];
+  int occupancy;
+  int lane_sends;  // packets the dispatcher owes the lanes next cycle
+  bit lane_slot;
+  slot_t lane_slot_value;
+  bit [1:0] id_fate[int];  // 1 accepted, 2 refused
+  longint refusals;
+  longint phase_refusals;
+  bit prev_rst_n;
 
-  longint     act_pkts_in;
-  longint     act_idle_data;
-  longint     act_sop_open;
-  longint     act_eop_idle;
-  longint     act_overflow;
+  longint act_pkts_in;
+  longint act_idle_data;
+  longint act_sop_open;
+  longint act_eop_idle;
+  longint act_overflow;
 
   // latency, SOP beat to lane entry
-  int         lat_min;
-  int         lat_max;
-  longint     lat_count;
+  int lat_min;
+  int lat_max;
+  longint lat_count;
 
   // coverage
-  int         late_discards;
-  int         slots_when_full;
-  int         slots_issued;
-  int         resets_mid_packet;
-  bit         id_wrapped;
+  int late_discards;
+  int slots_when_full;
+  int slots_issued;
+  int resets_mid_packet;
+  bit id_wrapped;
   bit [ID_W-1:0] last_win_id;
-  bit         last_win_id_known;
+  bit last_win_id_known;
 
   function automatic void fail(string text);
     errors++;
@@ -160,7 +160,7 @@ module tb_seg_hq;
 
   function automatic slot_t random_slot();
     logic [SLOT_W+31:0] bits;
-    for (int w = 0; w < SLOT_W; w += 32) bits[w +: 32] = $urandom;
+    for (int w = 0; w < SLOT_W; w += 32) bits[w+:32] = $urandom;
     return slot_t'(bits[SLOT_W-1:0]);
   endfunction
 
@@ -246,14 +246,28 @@ module tb_seg_hq;
           || pbw.err[s] !== exp_beat.err[s] || pbw.tag[s] !== exp_beat.tag[s]
           || pbw.discard[s] !== exp_discard
           || pbw.data[SEG_W*s +: SEG_W] !== exp_beat.data[SEG_W*s +: SEG_W]) begin
-        fail($sformatf({"packet buffer segment %0d: got v%b s%b e%b n%0d r%b id%0h d%b, ",
-                        "expected v%b s%b e%b n%0d r%b id%0h d%b, data %s"}, s,
-                       pbw.valid[s], pbw.sop[s], pbw.eop[s], pbw.bytes[s], pbw.err[s],
-                       pbw.tag[s], pbw.discard[s], exp_beat.valid[s], exp_beat.sop[s],
-                       exp_beat.eop[s], exp_beat.bytes[s], exp_beat.err[s], exp_beat.tag[s],
-                       exp_discard,
-                       pbw.data[SEG_W*s +: SEG_W] === exp_beat.data[SEG_W*s +: SEG_W]
-                         ? "equal" : "differs"));
+        fail($sformatf(
+             {
+               "packet buffer segment %0d: got v%b s%b e%b n%0d r%b id%0h d%b, ",
+               "expected v%b s%b e%b n%0d r%b id%0h d%b, data %s"
+             },
+             s,
+             pbw.valid[s],
+             pbw.sop[s],
+             pbw.eop[s],
+             pbw.bytes[s],
+             pbw.err[s],
+             pbw.tag[s],
+             pbw.discard[s],
+             exp_beat.valid[s],
+             exp_beat.sop[s],
+             exp_beat.eop[s],
+             exp_beat.bytes[s],
+             exp_beat.err[s],
+             exp_beat.tag[s],
+             exp_discard,
+             pbw.data[SEG_W*s+:SEG_W] === exp_beat.data[SEG_W*s+:SEG_W] ? "equal" : "differs"
+             ));
       end
     end
   endfunction
@@ -268,15 +282,27 @@ module tb_seg_hq;
     end
     w = model.wins.pop_front();
     if (got !== w.win) begin
-      fail($sformatf({"window: got id %0h port %0h wlen %0d trunc %b ts %0h data %s, ",
-                      "expected id %0h port %0h wlen %0d trunc %b ts %0h"},
-                     got.meta.id, got.meta.port, got.meta.wlen, got.meta.trunc, got.meta.ts,
-                     got.data === w.win.data ? "equal" : "differs", w.win.meta.id,
-                     w.win.meta.port, w.win.meta.wlen, w.win.meta.trunc, w.win.meta.ts));
+      fail($sformatf(
+           {
+             "window: got id %0h port %0h wlen %0d trunc %b ts %0h data %s, ",
+             "expected id %0h port %0h wlen %0d trunc %b ts %0h"
+           },
+           got.meta.id,
+           got.meta.port,
+           got.meta.wlen,
+           got.meta.trunc,
+           got.meta.ts,
+           got.data === w.win.data ? "equal" : "differs",
+           w.win.meta.id,
+           w.win.meta.port,
+           w.win.meta.wlen,
+           w.win.meta.trunc,
+           w.win.meta.ts
+           ));
     end
     if (cycle - w.done_cycle > WIN_AGE_MAX) begin
-      fail($sformatf("window %0h came %0d cycles after its last beat", w.win.meta.id,
-                     cycle - w.done_cycle));
+      fail($sformatf(
+           "window %0h came %0d cycles after its last beat", w.win.meta.id, cycle - w.done_cycle));
     end
     if (last_win_id_known && last_win_id == '1 && w.win.meta.id == '0) id_wrapped = 1;
     last_win_id       = w.win.meta.id;
@@ -306,16 +332,21 @@ module tb_seg_hq;
         w = exp_lane.pop_front();
         if (got.pkt !== 1'b1 || got.slot !== 1'b0 || got.meta !== w.win.meta
             || got.data !== w.win.data) begin
-          fail($sformatf("lane %0d: got pkt %b id %0h, expected id %0h", k, got.pkt,
-                         got.meta.id, w.win.meta.id));
+          fail(
+              $sformatf(
+              "lane %0d: got pkt %b id %0h, expected id %0h", k, got.pkt, got.meta.id, w.win.meta.id
+              ));
         end
         latency = int'(cycle - w.sop_cycle);
         if (latency < lat_min) lat_min = latency;
         if (latency > lat_max) lat_max = latency;
         lat_count++;
         if (cycle - w.done_cycle > LANE_BOUND) begin
-          fail($sformatf("window %0h reached its lane %0d cycles after its last beat",
-                         w.win.meta.id, cycle - w.done_cycle));
+          fail($sformatf(
+               "window %0h reached its lane %0d cycles after its last beat",
+               w.win.meta.id,
+               cycle - w.done_cycle
+               ));
         end
       end else if (got.pkt !== 1'b0 || got.slot !== 1'b0) begin
         fail($sformatf("lane %0d busy with nothing owed", k));
@@ -336,7 +367,7 @@ module tb_seg_hq;
       if (slots.issue !== 1'b0) fail("slot issued in reset");
       while (exp_pbw.size() > 0 && exp_pbw[0].cycle <= cycle) void'(exp_pbw.pop_front());
       exp_pbw.push_back('{cycle: cycle + 4, live: 0, beat: '0, pkt_eop: '0, eop_id: '0,
-                          late_eop: '0});
+                        late_eop: '0});
       prev_rst_n = 0;
     end else begin
       prev_rst_n = 1;
@@ -392,11 +423,11 @@ module tb_seg_hq;
       occupancy += accepted - lane_sends;
 
       // events
-      act_pkts_in   += events.pkts_in;
+      act_pkts_in += events.pkts_in;
       act_idle_data += events.bus_idle_data;
-      act_sop_open  += events.bus_sop_open;
-      act_eop_idle  += events.bus_eop_idle;
-      act_overflow  += events.hq_overflow;
+      act_sop_open += events.bus_sop_open;
+      act_eop_idle += events.bus_eop_idle;
+      act_overflow += events.hq_overflow;
 
       if (model.wins.size() > 0 && cycle - model.wins[0].done_cycle > 2 * WIN_AGE_MAX) begin
         $fatal(1, "window %0h never reached the window port", model.wins[0].win.meta.id);
@@ -422,16 +453,16 @@ module tb_seg_hq;
     if (model.wins.size() != 0) fail($sformatf("%0d windows never came", model.wins.size()));
     if (exp_lane.size() != 0) fail($sformatf("%0d windows never left", exp_lane.size()));
     if (occupancy != 0) fail("queue model not empty");
-    if (act_pkts_in != model.pkts_in) fail($sformatf("PKTS_IN %0d, expected %0d", act_pkts_in,
-                                                      model.pkts_in));
-    if (act_idle_data != model.idle_data) fail($sformatf("BUS_IDLE_DATA %0d, expected %0d",
-                                                          act_idle_data, model.idle_data));
-    if (act_sop_open != model.sop_open) fail($sformatf("BUS_SOP_OPEN %0d, expected %0d",
-                                                        act_sop_open, model.sop_open));
-    if (act_eop_idle != model.eop_idle) fail($sformatf("BUS_EOP_IDLE %0d, expected %0d",
-                                                        act_eop_idle, model.eop_idle));
-    if (act_overflow != refusals) fail($sformatf("HQ_OVERFLOW %0d, expected %0d",
-                                                 act_overflow, refusals));
+    if (act_pkts_in != model.pkts_in)
+      fail($sformatf("PKTS_IN %0d, expected %0d", act_pkts_in, model.pkts_in));
+    if (act_idle_data != model.idle_data)
+      fail($sformatf("BUS_IDLE_DATA %0d, expected %0d", act_idle_data, model.idle_data));
+    if (act_sop_open != model.sop_open)
+      fail($sformatf("BUS_SOP_OPEN %0d, expected %0d", act_sop_open, model.sop_open));
+    if (act_eop_idle != model.eop_idle)
+      fail($sformatf("BUS_EOP_IDLE %0d, expected %0d", act_eop_idle, model.eop_idle));
+    if (act_overflow != refusals)
+      fail($sformatf("HQ_OVERFLOW %0d, expected %0d", act_overflow, refusals));
   endtask
 
   task automatic begin_phase(string name);
@@ -531,7 +562,9 @@ module tb_seg_hq;
     gen.stray(1);
     gen.put(130, 1, 2);
     repeat (40) begin
-      case ($urandom_range(0, 3))
+      case ($urandom_range(
+          0, 3
+      ))
         0: gen.stray(0);
         1: gen.stray(1);
         2: gen.put(random_length(), -1, $urandom_range(1, 8));
@@ -608,8 +641,9 @@ module tb_seg_hq;
     checkpoint();
     slot_mode    = SLOTS_OFF;
     gen.meter_on = 0;
-    $display("64-byte line rate: %0d packets, SOP beat to lane entry min %0d max %0d cycles, %0d refused",
-             lat_count, lat_min, lat_max, phase_refusals);
+    $display(
+        "64-byte line rate: %0d packets, SOP beat to lane entry min %0d max %0d cycles, %0d refused",
+        lat_count, lat_min, lat_max, phase_refusals);
     if (phase_refusals != 0) fail("the queue overflowed at line rate");
     if (lat_max > LANE_BOUND) fail("latency above the bound at line rate");
   endtask
@@ -621,7 +655,9 @@ module tb_seg_hq;
     gen.idle_pct = 20;
     slot_mode    = SLOTS_RANDOM;
     for (int n = 0; n < packets; n++) begin
-      case ($urandom_range(0, 39))
+      case ($urandom_range(
+          0, 39
+      ))
         0: gen.stray(0);
         1: gen.stray(1);
         2: gen.idle($urandom_range(1, 4));
@@ -654,9 +690,9 @@ module tb_seg_hq;
     int random_packets;
     bit wrap;
 
-    model     = new();
-    gen       = new();
-    slot_mode = SLOTS_OFF;
+    model      = new();
+    gen        = new();
+    slot_mode  = SLOTS_OFF;
     last_issue = -SLOT_GAP;
     if (!$value$plusargs("line_packets=%d", line_packets)) line_packets = 20000;
     if (!$value$plusargs("random_packets=%d", random_packets)) random_packets = 20000;
