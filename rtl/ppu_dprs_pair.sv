@@ -147,7 +147,7 @@ module ppu_dprs_pair
   logic [NW-1:0]            rq_hlen_new [RECS];
   logic [BW-1:0]            rq_shift [RECS];
   logic [QW-1:0]            rq_qd [RECS];
-  logic [HB*8-1:0]          rq_hdr [RECS];
+  logic [RECS-1:0][HB*8-1:0] rq_hdr;
   logic [RP_W-1:0]          rq_wp;
   logic [RP_W-1:0]          rq_rp;
   logic [RC_W-1:0]          rq_count;

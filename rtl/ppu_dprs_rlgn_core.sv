@@ -156,14 +156,15 @@ module ppu_dprs_rlgn_core
   );
 
   // SEGMENT STORE AND JOB TABLE
-  logic [SEG_W_L-1:0] store_q [STORE];
+  // Flops, not RAM, because every cycle reads eight segments and four regions
+  logic [STORE-1:0][SEG_W_L-1:0] store_q;
 
   logic [ID_W-1:0]    job_id [JOBS];
   logic [PORT_W-1:0]  job_port [JOBS];
   logic               job_bank [JOBS];
   logic [NW-1:0]      job_hlen_new [JOBS];
   logic [BW-1:0]      job_shift [JOBS];
-  logic [HB*8-1:0]    job_hdr [JOBS];
+  logic [JOBS-1:0][HB*8-1:0] job_hdr;
   logic [AW-1:0]      job_base [JOBS];       // first segment of the packet
   logic [AW-1:0]      job_start [JOBS];      // segment under egress chunk 0
   logic [AW-1:0]      job_end [JOBS];        // chunk count bound once the EOP is in
