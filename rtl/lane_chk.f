@@ -1,0 +1,1 @@
+rtl/ppu_lane_chk.sv
