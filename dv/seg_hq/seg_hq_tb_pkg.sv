@@ -40,7 +40,7 @@ package seg_hq_tb_pkg;
   endfunction
 
   // REFERENCE MODEL
-  // Follows the specification segment by segment. Each packet's bytes are
+  // Works one segment at a time on the bus bytes. Each packet's bytes are
   // appended to its window until 256 bytes or the EOP, whichever comes first.
   class seg_model;
     bit                    open;
