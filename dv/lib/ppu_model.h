@@ -1,0 +1,96 @@
+#ifndef PPU_MODEL_H
+#define PPU_MODEL_H
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "ppu_loader.h"
+
+namespace ppu {
+
+// PHV METADATA
+constexpr int kMetaBits = 356;
+constexpr int kMetaWords = 12;
+
+struct Meta {
+  uint32_t id = 0;
+  uint32_t port = 0;
+  uint64_t ts = 0;
+  uint32_t wlen = 0;
+  bool trunc = false;
+  uint32_t err_code = 0;
+  uint32_t err_flags = 0;
+  uint32_t stop_stage = 0;
+  uint64_t hv = 0;
+  uint64_t hv_parse = 0;
+  uint32_t pay_off = 0;
+  uint16_t l4len[2] = {0, 0};
+  uint32_t csum_valid = 0;     // bit r for role r
+  uint16_t sum[4] = {0, 0, 0, 0};
+  uint32_t egr_port = 0;
+  bool drop = false;
+};
+
+void pack_meta(const Meta &meta, uint32_t *words);
+Meta unpack_meta(const uint32_t *words);
+
+enum ParseError { kErrNone = 0, kErrNoMatch = 1, kErrOverrun = 2, kErrDepth = 3, kErrParity = 4, kErrCsum = 5 };
+
+// PARSER
+// Interprets the tables stage by stage. The window holds wlen bytes and reads
+// as zero past them. id, port, ts and trunc are copied into the metadata.
+struct ParseOut {
+  uint8_t phv[kPhvBytes];
+  Meta meta;
+  std::vector<std::string> trace;   // one line a stage when tracing
+};
+
+void model_parse(const Tables &tables, const uint8_t *window, int wlen, bool trunc, ParseOut &out,
+                 bool trace = false);
+
+// DEPARSER
+enum DeparseStatus { kSent = 0, kDropped = 1, kCapacity = 2, kNoProgram = 3 };
+
+struct DeparseOut {
+  int status = kSent;
+  std::vector<uint8_t> bytes;       // egress packet, padded to 60
+  std::vector<uint8_t> known;       // 0 where the byte comes from an unmapped template byte
+  uint32_t port = 0;
+  int header_len = 0;               // H'
+};
+
+// packet holds the buffer packet. loaded is false when the active bank has
+// not been loaded since reset.
+void model_deparse(const DeparseProgram &program, bool loaded, const uint8_t *phv, const Meta &meta,
+                   const std::vector<uint8_t> &packet, DeparseOut &out);
+
+// CHECKSUM HELPERS
+// Residue of an IPv4 header and the L4 body sum as the specification defines
+// them, on a plain byte array.
+uint16_t ipv4_residue(const uint8_t *header, int bytes);
+bool ipv4_header_ok(const uint8_t *header, int bytes);
+
+// DISSECTION
+// One packet of the generator's dissection: layer name and field = hex value.
+struct Layer {
+  std::string name;
+  std::vector<std::pair<std::string, std::string>> fields;
+};
+using Dissection = std::vector<Layer>;
+
+// Compares a PHV and its metadata with scapy's dissection through the field
+// table of the graph. Every valid header must match its layer, and every
+// layer the graph knows must be valid when the parse had no error. Returns
+// the number of mismatches and appends a line for each to report.
+int check_dissection(const Graph &graph, const Dissection &layers, const uint8_t *phv, const Meta &meta,
+                     std::vector<std::string> &report);
+
+// Reads the packet and dissection files of dv/gen/gen_packets.py.
+bool read_packets(const std::string &path, std::vector<std::vector<uint8_t>> &packets,
+                  std::vector<std::string> &kinds);
+bool read_dissections(const std::string &path, std::vector<Dissection> &dissections);
+
+}  // namespace ppu
+
+#endif

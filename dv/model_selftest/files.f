@@ -1,0 +1,1 @@
+dv/model_selftest/tb_model_selftest.sv

@@ -1,0 +1,763 @@
+#include <cstdio>
+#include <cstring>
+#include <string>
+#include <vector>
+
+#include "ppu_graph.h"
+#include "ppu_model.h"
+#include "ppu_net.h"
+#include "ppu_util.h"
+
+using namespace ppu;
+
+namespace {
+
+int failures_seen = 0;
+
+void fail(const std::string &what) {
+  if (failures_seen < 40) std::printf("selftest mismatch: %s\n", what.c_str());
+  failures_seen++;
+}
+
+std::string hex(uint64_t v) {
+  char text[24];
+  std::snprintf(text, sizeof(text), "%llx", static_cast<unsigned long long>(v));
+  return text;
+}
+
+void expect(bool ok, const std::string &what) {
+  if (!ok) fail(what);
+}
+
+void expect_eq(uint64_t got, uint64_t want, const std::string &what) {
+  if (got != want) fail(what + " got " + hex(got) + " want " + hex(want));
+}
+
+// SPEC DECODE
+// Field positions typed from the interface specification, not taken from
+// the register header, so the two are checked against each other.
+
+uint32_t key_from_words(const uint32_t *w, int lsb, const uint8_t *la) {
+  uint64_t key_in = 0;
+  for (int k = 0; k < 8; k++) {
+    int sel = static_cast<int>(get_bits(w, lsb + 6 * k, 6));
+    if (get_bits(w, lsb + 48 + k, 1)) key_in |= static_cast<uint64_t>(la[sel]) << (8 * k);
+  }
+  Bits control(192);
+  for (int i = 0; i < 192; i++) control[i] = static_cast<uint8_t>(get_bits(w, lsb + 56 + i, 1));
+  std::vector<int> out = net_eval(key_ibfly_shape(), control);
+  uint32_t key = 0;
+  for (int j = 0; j < 32; j++) key |= static_cast<uint32_t>((key_in >> out[j]) & 1) << j;
+  return key;
+}
+
+uint32_t key_from_model(const KeyControl &k, const uint8_t *la) {
+  uint64_t key_in = 0, select = 0;
+  for (size_t i = 0; i < k.bytes.size(); i++) {
+    key_in |= static_cast<uint64_t>(la[k.bytes[i].byte]) << (8 * i);
+    select |= static_cast<uint64_t>(k.bytes[i].mask) << (8 * i);
+  }
+  return static_cast<uint32_t>(pext64(key_in, select));
+}
+
+void check_kctl_words(const uint32_t *w, int lsb, const KeyControl &k, Rng &rng, const std::string &where) {
+  int bits = k.key_bits();
+  uint32_t low = bits >= 32 ? ~0u : ((1u << bits) - 1);
+  for (int trial = 0; trial < 8; trial++) {
+    uint8_t la[64];
+    for (uint8_t &b : la) b = static_cast<uint8_t>(rng.next());
+    uint32_t hw = key_from_words(w, lsb, la) & low;
+    expect_eq(hw, key_from_model(k, la) & low, where + " key");
+  }
+  expect_eq(get_bits(w, lsb + 248, 6), static_cast<uint64_t>(k.len_byte), where + " len_byte");
+  expect_eq(get_bits(w, lsb + 254, 3), static_cast<uint64_t>(k.len_shift), where + " len_shift");
+  expect_eq(get_bits(w, lsb + 257, 4), static_cast<uint64_t>(k.len_width), where + " len_width");
+}
+
+void check_entry_image(const Entry &e, const Words &img, Rng &rng, const std::string &where) {
+  const uint32_t *w = img.data();
+  uint64_t mask = get_bits(w, 40, 40);
+  uint64_t value = get_bits(w, 0, 40);
+  expect_eq(mask, (0xFFull << 32) | e.key_mask, where + " tcam mask");
+  expect_eq(value, ((static_cast<uint64_t>(e.state) << 32) | e.key_value) & mask, where + " tcam value");
+  expect_eq(get_bits(w, 80, 1), e.valid, where + " valid");
+
+  const Action &a = e.action;
+  const uint32_t *s = w + 3;
+  expect_eq(get_bits(s, 0, 2), static_cast<uint64_t>(a.len_mode), where + " len_mode");
+  expect_eq(get_bits(s, 2, 9), static_cast<uint64_t>(a.len_const), where + " len_const");
+  expect_eq(get_bits(s, 11, 1), a.round4, where + " round4");
+  expect_eq(get_bits(s, 12, 8), static_cast<uint64_t>(a.next_state), where + " next_state");
+  expect_eq(get_bits(s, 20, 1), a.accept, where + " accept");
+  expect_eq(get_bits(s, 21, 2), static_cast<uint64_t>(a.stack_op), where + " stack_op");
+  expect_eq(get_bits(s, 23, 1), a.mark_en, where + " mark_en");
+  expect_eq(get_bits(s, 24, 8), static_cast<uint64_t>(a.mark_const), where + " mark_const");
+
+  const uint32_t *x = w + 4;
+  check_kctl_words(x, 0, e.next_kctl, rng, where + " next_kctl");
+
+  // extraction through the network
+  Bits control(352);
+  for (int i = 0; i < 352; i++) control[i] = static_cast<uint8_t>(get_bits(x, 261 + i, 1));
+  std::vector<int> out = net_eval(xtr_benes_shape(), control);
+  for (const Move &m : a.moves) expect_eq(static_cast<uint64_t>(out[m.dst]), static_cast<uint64_t>(m.src), where + " benes");
+  expect_eq(get_bits(x, 613, 4), static_cast<uint64_t>(a.slice), where + " slice");
+  expect_eq(get_bits(x, 617, 32), a.byte_mask(), where + " byte_mask");
+  expect_eq(get_bits(x, 649, 2), static_cast<uint64_t>(a.stack_sel), where + " stack_sel");
+  expect_eq(get_bits(x, 651, 4), static_cast<uint64_t>(a.stack_stride), where + " stack_stride");
+  expect_eq(get_bits(x, 655, 4), static_cast<uint64_t>(a.const_mask), where + " const_mask");
+  expect_eq(get_bits(x, 659, 5), static_cast<uint64_t>(a.const_pos), where + " const_pos");
+  for (int k = 0; k < 4; k++) expect_eq(get_bits(x, 664 + 8 * k, 8), a.const_val[k], where + " const_val");
+  expect_eq(get_bits(x, 696, 1), a.hv_en, where + " hv_en");
+  expect_eq(get_bits(x, 697, 6), static_cast<uint64_t>(a.hv_idx), where + " hv_idx");
+  expect_eq(get_bits(x, 703, 4), static_cast<uint64_t>(a.csum_kind), where + " csum_kind");
+  expect_eq(get_bits(x, 707, 1), a.v4_verify, where + " v4_verify");
+}
+
+// FULL CHECKSUMS
+// Written the textbook way over a whole packet, for comparison with the
+// incremental rules of the model.
+
+struct Offsets {
+  int tags = 0;
+  int ip = -1;
+  bool v6 = false;
+  int l4 = -1;
+  int proto = -1;
+  int l4_len = 0;      // from the IP header
+  int header_end = 0;  // expected payload offset
+};
+
+Offsets locate(const std::vector<uint8_t> &p) {
+  Offsets o;
+  int at = 12;
+  int type = p[at] << 8 | p[at + 1];
+  while ((type == 0x8100 || type == 0x88A8) && o.tags < 2) {
+    o.tags++;
+    at += 4;
+    type = p[at] << 8 | p[at + 1];
+  }
+  o.header_end = at + 2;
+  if (type == 0x0800) {
+    o.ip = at + 2;
+    int ihl = p[o.ip] & 15;
+    o.proto = p[o.ip + 9];
+    o.l4 = o.ip + 4 * ihl;
+    o.l4_len = (p[o.ip + 2] << 8 | p[o.ip + 3]) - 4 * ihl;
+    o.header_end = o.l4;
+  } else if (type == 0x86DD) {
+    o.ip = at + 2;
+    o.v6 = true;
+    o.proto = p[o.ip + 6];
+    o.l4 = o.ip + 40;
+    o.l4_len = p[o.ip + 4] << 8 | p[o.ip + 5];
+    o.header_end = o.l4;
+  }
+  if (o.proto == 6) o.header_end = o.l4 + 4 * (p[o.l4 + 12] >> 4);
+  if (o.proto == 17) o.header_end = o.l4 + 8;
+  return o;
+}
+
+uint16_t l4_checksum(const std::vector<uint8_t> &p, const Offsets &o) {
+  uint64_t total = o.v6 ? word_sum(p.data(), o.ip + 8, o.ip + 40) : word_sum(p.data(), o.ip + 12, o.ip + 20);
+  total += static_cast<uint64_t>(o.proto) + static_cast<uint64_t>(o.l4_len);
+  int at = o.l4 + (o.proto == 17 ? 6 : 16);
+  total += word_sum(p.data(), o.l4, o.l4 + o.l4_len);
+  total -= static_cast<uint64_t>(p[at] << 8 | p[at + 1]);
+  uint16_t c = inv16(fold(total));
+  return (o.proto == 17 && c == 0) ? 0xFFFF : c;
+}
+
+bool l4_ok(const std::vector<uint8_t> &p, const Offsets &o) {
+  int at = o.l4 + (o.proto == 17 ? 6 : 16);
+  return (p[at] << 8 | p[at + 1]) == l4_checksum(p, o);
+}
+
+bool same_mod(uint16_t a, uint16_t b) { return a % 65535 == b % 65535; }
+
+// RUN HELPERS
+
+struct Run {
+  ParseOut parsed;
+  DeparseOut sent;
+};
+
+void parse_packet(const Tables &t, const std::vector<uint8_t> &p, ParseOut &out) {
+  uint8_t window[kWindowBytes] = {};
+  int wlen = static_cast<int>(std::min<size_t>(p.size(), kWindowBytes));
+  std::memcpy(window, p.data(), static_cast<size_t>(wlen));
+  model_parse(t, window, wlen, p.size() > kWindowBytes, out);
+}
+
+// A hand-made Ethernet, IPv4, UDP packet with good checksums.
+std::vector<uint8_t> udp_packet(int payload, uint16_t sport) {
+  std::vector<uint8_t> p(14 + 20 + 8 + static_cast<size_t>(payload), 0);
+  const uint8_t eth[14] = {0x02, 0, 0, 0, 0, 1, 0x02, 0, 0, 0, 0, 2, 0x08, 0x00};
+  std::memcpy(p.data(), eth, 14);
+  uint8_t *ip = &p[14];
+  int total = 28 + payload;
+  const uint8_t hdr[20] = {0x45, 0, static_cast<uint8_t>(total >> 8), static_cast<uint8_t>(total), 0x12, 0x34, 0x40, 0,
+                           0x40, 17, 0, 0, 10, 0, 0, 1, 10, 0, 0, 2};
+  std::memcpy(ip, hdr, 20);
+  uint16_t hc = inv16(fold(word_sum(ip, 0, 20)));
+  ip[10] = static_cast<uint8_t>(hc >> 8);
+  ip[11] = static_cast<uint8_t>(hc);
+  uint8_t *udp = &p[34];
+  udp[0] = static_cast<uint8_t>(sport >> 8);
+  udp[1] = static_cast<uint8_t>(sport);
+  udp[2] = 0x13;
+  udp[3] = 0x88;
+  udp[4] = static_cast<uint8_t>((8 + payload) >> 8);
+  udp[5] = static_cast<uint8_t>(8 + payload);
+  for (int i = 0; i < payload; i++) udp[8 + i] = static_cast<uint8_t>(0x31 * i + 7);
+  Offsets o = locate(p);
+  uint16_t c = l4_checksum(p, o);
+  udp[6] = static_cast<uint8_t>(c >> 8);
+  udp[7] = static_cast<uint8_t>(c);
+  return p;
+}
+
+const HeaderInfo &header_named(const Graph &g, const std::string &name) {
+  for (const HeaderInfo &h : g.headers)
+    if (h.name == name) return h;
+  return g.headers.front();
+}
+
+}  // namespace
+
+extern "C" {
+
+int ppu_selftest_net(int seed, int count) { return net_selftest(static_cast<uint32_t>(seed), count); }
+
+// LOADER
+
+int ppu_selftest_loader(int seed) {
+  failures_seen = 0;
+  Rng rng(static_cast<uint32_t>(seed));
+  Graph g = fixed_graph();
+  Tables t;
+  std::string why = build_tables(g, t);
+  expect(why.empty(), "fixed graph does not load: " + why);
+
+  // every entry image decodes to the entry
+  int used = 0;
+  for (int s = 0; s < kStages; s++)
+    for (int i = 0; i < kEntries; i++) {
+      if (!t.entry[s][i].valid) continue;
+      used++;
+      check_entry_image(t.entry[s][i], staging_image(t.entry[s][i]), rng,
+                        "stage " + std::to_string(s) + " entry " + std::to_string(i));
+    }
+  expect(used > 12, "fixed graph placed only " + std::to_string(used) + " entries");
+
+  // random key controls and extractions
+  for (int n = 0; n < 300; n++) {
+    Entry e;
+    e.valid = true;
+    e.state = static_cast<int>(rng.below(256));
+    int budget = 32;
+    int bytes = static_cast<int>(rng.below(9));
+    for (int k = 0; k < bytes && budget > 0; k++) {
+      uint8_t m = static_cast<uint8_t>(rng.next());
+      while (__builtin_popcount(m) > budget) m &= static_cast<uint8_t>(m - 1);
+      budget -= __builtin_popcount(m);
+      e.next_kctl.bytes.push_back({static_cast<int>(rng.below(64)), m});
+    }
+    e.next_kctl.len_byte = static_cast<int>(rng.below(64));
+    e.next_kctl.len_shift = static_cast<int>(rng.below(8));
+    e.next_kctl.len_width = static_cast<int>(rng.below(9));
+    int bits = e.next_kctl.key_bits();
+    e.key_mask = static_cast<uint32_t>(rng.next()) & (bits >= 32 ? ~0u : ((1u << bits) - 1));
+    e.key_value = static_cast<uint32_t>(rng.next()) & e.key_mask;
+    Action &a = e.action;
+    a.len_mode = static_cast<int>(rng.below(4));
+    a.len_const = static_cast<int>(rng.below(512));
+    a.round4 = rng.chance(50);
+    a.next_state = static_cast<int>(rng.below(256));
+    a.accept = rng.chance(50);
+    a.stack_op = static_cast<int>(rng.below(3));
+    a.mark_en = rng.chance(50);
+    a.mark_const = static_cast<int>(rng.below(256));
+    a.slice = static_cast<int>(rng.below(16));
+    std::vector<int> src(64), dst(32);
+    for (int i = 0; i < 64; i++) src[i] = i;
+    for (int i = 0; i < 32; i++) dst[i] = i;
+    for (int i = 63; i > 0; i--) std::swap(src[i], src[rng.below(i + 1)]);
+    for (int i = 31; i > 0; i--) std::swap(dst[i], dst[rng.below(i + 1)]);
+    int moves = static_cast<int>(rng.below(17));
+    for (int i = 0; i < moves; i++) a.moves.push_back({src[i], dst[i]});
+    a.stack_sel = static_cast<int>(rng.below(3));
+    a.stack_stride = static_cast<int>(rng.below(16));
+    a.hv_en = rng.chance(50);
+    a.hv_idx = static_cast<int>(rng.below(64));
+    a.csum_kind = static_cast<int>(rng.below(9));
+    a.v4_verify = rng.chance(50);
+    check_entry_image(e, staging_image(e), rng, "random entry " + std::to_string(n));
+  }
+
+  // start entry
+  Words start = start_image(t.start_state, t.start_kctl);
+  expect_eq(get_bits(start.data(), 0, 8), static_cast<uint64_t>(t.start_state), "start state");
+  check_kctl_words(start.data(), 8, t.start_kctl, rng, "start kctl");
+
+  // the write list rebuilds every entry in the staging buffer
+  std::vector<RegWrite> writes = parser_writes(t, false);
+  uint32_t staging[64] = {};
+  int entry_cmds = 0, start_cmds = 0, limit_cmds = 0;
+  for (const RegWrite &w : writes) {
+    if (w.addr >= 0x100 && w.addr <= 0x1FC) {
+      staging[(w.addr - 0x100) / 4] = w.data;
+      continue;
+    }
+    if (w.addr != 0x20) {
+      fail("parser write to " + hex(w.addr));
+      continue;
+    }
+    int op = w.data & 3, table = (w.data >> 2) & 3, parts = (w.data >> 4) & 7;
+    int stage = (w.data >> 8) & 15, index = (w.data >> 16) & 31;
+    expect_eq(static_cast<uint64_t>(op), 1, "cmd op");
+    expect_eq((w.data >> 7) & 1, 0, "cmd bad_par");
+    if (table == 0) {
+      entry_cmds++;
+      expect_eq(static_cast<uint64_t>(parts), 7, "cmd parts");
+      Words image = staging_image(t.entry[stage][index]);
+      for (int k = 0; k < 27; k++)
+        expect_eq(staging[k], image[k], "staged word " + std::to_string(k) + " of entry " + std::to_string(index));
+    } else if (table == 1) {
+      start_cmds++;
+      for (int k = 0; k < 9; k++) expect_eq(staging[k], start[k], "staged start word");
+    } else if (table == 2) {
+      limit_cmds++;
+      expect_eq(staging[0] & 0xFF, static_cast<uint64_t>(g.vlan_limit | g.mpls_limit << 4), "staged limits");
+    }
+  }
+  expect_eq(static_cast<uint64_t>(entry_cmds), static_cast<uint64_t>(used), "entry commits");
+  expect_eq(static_cast<uint64_t>(start_cmds), 1, "start commits");
+  expect_eq(static_cast<uint64_t>(limit_cmds), 12, "limit commits");
+
+  // deparse bank
+  std::string reason;
+  writes = deparser_writes(g.deparse, 1, reason);
+  expect(reason.empty(), "deparse program does not route: " + reason);
+  expect_eq(writes.size(), 201, "deparse writes");
+  if (writes.size() == 201) {
+    uint32_t bank[200];
+    for (int k = 0; k < 200; k++) {
+      expect_eq(writes[k].addr, 0x1800u + 4u * static_cast<uint32_t>(k), "bank address");
+      bank[k] = writes[k].data;
+    }
+    expect_eq(writes[200].addr, 0x14, "switch address");
+    expect_eq(writes[200].data, 1, "switch data");
+    Bits control(4352);
+    for (int i = 0; i < 4352; i++) control[i] = static_cast<uint8_t>(get_bits(bank, i, 1));
+    std::vector<int> out = net_eval(dprs_benes_shape(), control);
+    for (int j = 0; j < 512; j++)
+      if (g.deparse.template_source[j] >= 0)
+        expect_eq(static_cast<uint64_t>(out[j]), static_cast<uint64_t>(g.deparse.template_source[j]),
+                  "template byte " + std::to_string(j));
+    for (size_t k = 0; k < 32; k++) {
+      const uint32_t *sw = bank + 136 + 2 * k;
+      DeparseSlot s = k < g.deparse.slots.size() ? g.deparse.slots[k] : DeparseSlot();
+      std::string where = "slot " + std::to_string(k);
+      expect_eq(get_bits(sw, 0, 1), s.en, where + " en");
+      expect_eq(get_bits(sw, 1, 6), static_cast<uint64_t>(s.hv_idx), where + " hv_idx");
+      expect_eq(get_bits(sw, 7, 9), static_cast<uint64_t>(s.pos), where + " pos");
+      expect_eq(get_bits(sw, 16, 9), static_cast<uint64_t>(s.cap), where + " cap");
+      expect_eq(get_bits(sw, 25, 2), static_cast<uint64_t>(s.len_mode), where + " len_mode");
+      expect_eq(get_bits(sw, 27, 9), static_cast<uint64_t>(s.len_byte), where + " len_byte");
+      expect_eq(get_bits(sw, 36, 3), static_cast<uint64_t>(s.len_shift), where + " len_shift");
+      expect_eq(get_bits(sw, 39, 4), static_cast<uint64_t>(s.len_width), where + " len_width");
+      expect_eq(get_bits(sw, 43, 9), static_cast<uint64_t>(s.len_const), where + " len_const");
+      expect_eq(get_bits(sw, 52, 4), static_cast<uint64_t>(s.csum_kind), where + " csum_kind");
+    }
+  }
+
+  // a graph that cannot load says why
+  Graph wide = g;
+  wide.states[0].kctl.bytes.assign(5, KeyByte{0, 0xFF});
+  expect(!build_tables(wide, t).empty(), "a 40-bit key was accepted");
+  return failures_seen;
+}
+
+// CHECKSUM RULES
+
+int ppu_selftest_checksum(void) {
+  failures_seen = 0;
+  expect_eq(fold(0), 0, "fold 0");
+  expect_eq(fold(0xFFFF), 0xFFFF, "fold ffff");
+  expect_eq(fold(0x10000), 1, "fold 10000");
+  expect_eq(fold(0x1FFFE), 0xFFFF, "fold 1fffe");
+  expect_eq(fold(0x2FFFD), 0xFFFF, "fold 2fffd");
+
+  // RFC 1071 style header
+  const uint8_t header[20] = {0x45, 0x00, 0x00, 0x73, 0x00, 0x00, 0x40, 0x00, 0x40, 0x11,
+                              0xb8, 0x61, 0xc0, 0xa8, 0x00, 0x01, 0xc0, 0xa8, 0x00, 0xc7};
+  expect(ipv4_header_ok(header, 20), "good IPv4 header fails verify");
+  expect_eq(ipv4_residue(header, 20), 0xFFFF, "residue of a good header");
+  uint8_t bad[20];
+  std::memcpy(bad, header, 20);
+  bad[11] ^= 1;
+  expect(!ipv4_header_ok(bad, 20), "bad IPv4 header passes verify");
+
+  Graph g = fixed_graph();
+  Tables t;
+  build_tables(g, t);
+  const HeaderInfo &udp = header_named(g, "udp");
+  const HeaderInfo &ipv4 = header_named(g, "ipv4");
+
+  // UDP sum that comes out as zero is sent as ffff
+  std::vector<uint8_t> p = udp_packet(30, 1000);
+  ParseOut parsed;
+  parse_packet(t, p, parsed);
+  expect_eq(parsed.meta.err_code, 0, "udp packet err_code");
+  expect_eq(parsed.meta.csum_valid, 0x5, "udp packet csum valid");
+  int zero_port = -1;
+  for (int port = 0; port < 65536 && zero_port < 0; port++) {
+    std::vector<uint8_t> q = p;
+    q[34] = static_cast<uint8_t>(port >> 8);
+    q[35] = static_cast<uint8_t>(port);
+    Offsets o = locate(q);
+    uint64_t total = word_sum(q.data(), o.ip + 12, o.ip + 20) + 17 + o.l4_len + word_sum(q.data(), o.l4, o.l4 + o.l4_len) -
+                     (q[40] << 8 | q[41]);
+    if (inv16(fold(total)) == 0) zero_port = port;
+  }
+  expect(zero_port >= 0, "no port gives a zero UDP sum");
+  if (zero_port >= 0) {
+    uint8_t phv[kPhvBytes];
+    std::memcpy(phv, parsed.phv, kPhvBytes);
+    phv[udp.phv_byte[0]] = static_cast<uint8_t>(zero_port >> 8);
+    phv[udp.phv_byte[1]] = static_cast<uint8_t>(zero_port);
+    DeparseOut sent;
+    model_deparse(g.deparse, true, phv, parsed.meta, p, sent);
+    expect_eq(sent.status, kSent, "zero sum status");
+    expect_eq(static_cast<uint64_t>(sent.bytes[40] << 8 | sent.bytes[41]), 0xFFFF, "UDP zero sum sent as ffff");
+  }
+
+  // odd payload offset: UDP takes one payload byte into its header
+  Graph odd = g;
+  for (State &s : odd.states) {
+    if (s.name != "udp") continue;
+    Action &a = s.transitions[0].action;
+    a.moves.push_back({8, 12});
+    a.len_const = 9;
+  }
+  DeparseSlot &slot = odd.deparse.slots.back();
+  slot.cap = 9;
+  slot.len_const = 9;
+  odd.deparse.template_source[slot.pos + 8] = 13 * kSliceBytes + 12;
+  Tables odd_tables;
+  expect(build_tables(odd, odd_tables).empty(), "odd graph does not load");
+  for (int payload : {18, 19, 20, 37, 300}) {
+    std::vector<uint8_t> q = udp_packet(payload, 4242);
+    ParseOut out;
+    parse_packet(odd_tables, q, out);
+    int h = 34 + 9;
+    std::string where = "odd offset, payload " + std::to_string(payload);
+    expect_eq(out.meta.pay_off, static_cast<uint64_t>(h), where + " pay_off");
+    expect_eq(out.meta.l4len[0], q.size() - static_cast<size_t>(h), where + " l4len");
+    expect(same_mod(out.meta.sum[2], fold(word_sum(q.data(), h, static_cast<int>(q.size())))), where + " body sum");
+    DeparseOut sent;
+    model_deparse(odd.deparse, true, out.phv, out.meta, q, sent);
+    expect(sent.bytes == q, where + " egress differs from ingress");
+    uint8_t phv[kPhvBytes];
+    std::memcpy(phv, out.phv, kPhvBytes);
+    phv[udp.phv_byte[2]] ^= 0x5A;
+    phv[ipv4.phv_byte[8]] -= 1;
+    model_deparse(odd.deparse, true, phv, out.meta, q, sent);
+    Offsets o = locate(sent.bytes);
+    expect(ipv4_header_ok(&sent.bytes[14], 20), where + " edited IPv4 sum");
+    expect(l4_ok(sent.bytes, o), where + " edited UDP sum");
+  }
+  return failures_seen;
+}
+
+// PARSE ERRORS AND DEPARSE CASES
+
+int ppu_selftest_errors(void) {
+  failures_seen = 0;
+  Graph g = fixed_graph();
+  Tables t;
+  build_tables(g, t);
+  std::vector<uint8_t> p = udp_packet(40, 7);
+  ParseOut out;
+
+  // clean parse
+  parse_packet(t, p, out);
+  expect_eq(out.meta.err_code, 0, "clean err_code");
+  expect_eq(out.meta.stop_stage, 3, "clean stop_stage");
+  expect_eq(out.meta.pay_off, 42, "clean pay_off");
+  expect_eq(out.meta.hv, (1u << kHvEthernet) | (1u << kHvIpv4) | (1u << kHvUdp), "clean hv");
+  expect_eq(out.meta.hv_parse, out.meta.hv, "clean hv_parse");
+
+  // three tags against a limit of two
+  std::vector<uint8_t> tagged(p.begin(), p.begin() + 12);
+  for (int k = 0; k < 3; k++) {
+    const uint8_t tag[4] = {0x81, 0x00, 0x00, static_cast<uint8_t>(k + 1)};
+    tagged.insert(tagged.end(), tag, tag + 4);
+  }
+  tagged.insert(tagged.end(), p.begin() + 12, p.end());
+  parse_packet(t, tagged, out);
+  expect_eq(out.meta.err_code, kErrDepth, "three tags err_code");
+  expect_eq(out.meta.err_flags, 1u << 2, "three tags err_flags");
+  expect_eq(out.meta.stop_stage, 3, "three tags stop_stage");
+  expect_eq(out.meta.pay_off, 22, "three tags pay_off");
+  expect_eq(out.meta.hv, 0x7, "three tags hv");
+  expect_eq(out.phv[kSliceBytes + 4 + 1], 1, "tag 0 in the PHV");
+  expect_eq(out.phv[kSliceBytes + 8 + 1], 2, "tag 1 in the PHV");
+
+  // window ends inside IPv4: bad checksum first, then overrun
+  uint8_t window[kWindowBytes] = {};
+  std::memcpy(window, p.data(), 20);
+  model_parse(t, window, 20, false, out);
+  expect_eq(out.meta.err_code, kErrCsum, "short window err_code");
+  expect_eq(out.meta.err_flags, (1u << 4) | (1u << 1), "short window err_flags");
+  expect_eq(out.meta.stop_stage, 2, "short window stop_stage");
+  expect_eq(out.meta.pay_off, 14, "short window pay_off");
+  expect_eq(out.meta.wlen, 20, "short window wlen");
+
+  // no match once the default branch is gone
+  Tables cut = t;
+  for (Entry &e : cut.entry[0])
+    if (e.valid && e.key_mask == 0) e.valid = false;
+  std::vector<uint8_t> other = p;
+  other[12] = 0x88;
+  other[13] = 0xB5;
+  parse_packet(cut, other, out);
+  expect_eq(out.meta.err_code, kErrNoMatch, "no match err_code");
+  expect_eq(out.meta.stop_stage, 0, "no match stop_stage");
+  expect_eq(out.meta.pay_off, 0, "no match pay_off");
+  expect_eq(out.meta.hv, 0, "no match hv");
+
+  // parity: entries above the match do not count, the matched wide action does
+  int hit = -1;
+  for (int i = 0; i < kEntries; i++)
+    if (t.entry[0][i].valid && t.entry[0][i].key_value == 0x0800 && t.entry[0][i].key_mask) hit = i;
+  struct Case {
+    int index;
+    int part;
+    uint32_t code;
+  };
+  const Case cases[] = {{hit + 1, 0, 0}, {hit, 0, kErrParity}, {0, 1, kErrParity}, {hit + 1, 1, 0},
+                        {0, 2, 0},       {hit, 2, kErrParity}};
+  for (const Case &c : cases) {
+    Tables par = t;
+    Entry &e = par.entry[0][c.index];
+    (c.part == 0 ? e.bad_tcam : c.part == 1 ? e.bad_short : e.bad_wide) = true;
+    parse_packet(par, p, out);
+    std::string where = "parity at entry " + std::to_string(c.index) + " part " + std::to_string(c.part);
+    expect_eq(out.meta.err_code, c.code, where);
+    if (c.code) expect_eq(out.meta.pay_off, 0, where + " pay_off");
+  }
+  Tables par = t;
+  par.entry[0][31].bad_tcam = true;
+  parse_packet(par, other, out);
+  expect_eq(out.meta.err_code, 0, "parity of an unused entry after a match");
+  parse_packet(par, tagged, out);
+  expect_eq(out.meta.err_code, kErrDepth, "parity of stage 0 while stage 3 stops");
+
+  // twelve stages without an accept
+  Tables deep = t;
+  deep.vlan_limit = 15;
+  std::vector<uint8_t> many(p.begin(), p.begin() + 12);
+  for (int k = 0; k < 12; k++) {
+    const uint8_t tag[4] = {0x81, 0x00, 0x00, static_cast<uint8_t>(k)};
+    many.insert(many.end(), tag, tag + 4);
+  }
+  many.insert(many.end(), p.begin() + 12, p.end());
+  parse_packet(deep, many, out);
+  expect_eq(out.meta.err_code, kErrDepth, "deep err_code");
+  expect_eq(out.meta.stop_stage, 12, "deep stop_stage");
+  expect_eq(out.meta.pay_off, 14 + 11 * 4, "deep pay_off");
+  expect_eq(out.meta.hv, 0xFFF, "deep hv");
+
+  // payload mark, then a stop before it
+  Tables marked = t;
+  for (Entry &e : marked.entry[0]) {
+    e.action.mark_en = true;
+    e.action.mark_const = 6;
+  }
+  parse_packet(marked, p, out);
+  expect_eq(out.meta.pay_off, 6, "mark pay_off");
+  expect_eq(out.meta.err_code, 0, "mark err_code");
+  model_parse(marked, window, 20, false, out);
+  expect_eq(out.meta.pay_off, 6, "mark with a stop pay_off");
+
+  // deparse: drop, no program, capacity, padding
+  parse_packet(t, p, out);
+  DeparseOut sent;
+  Meta m = out.meta;
+  m.egr_port = 9;
+  model_deparse(g.deparse, true, out.phv, m, p, sent);
+  expect_eq(sent.status, kSent, "plain status");
+  expect(sent.bytes == p, "plain egress differs");
+  expect_eq(sent.port, 9, "plain port");
+  m.drop = true;
+  model_deparse(g.deparse, true, out.phv, m, p, sent);
+  expect_eq(sent.status, kDropped, "drop status");
+  m.drop = false;
+  model_deparse(g.deparse, false, out.phv, m, p, sent);
+  expect_eq(sent.status, kNoProgram, "no program status");
+  DeparseProgram small = g.deparse;
+  for (DeparseSlot &s : small.slots)
+    if (s.csum_kind == 1) s.cap = 16;
+  model_deparse(small, true, out.phv, m, p, sent);
+  expect_eq(sent.status, kCapacity, "capacity status");
+
+  std::vector<uint8_t> tiny = udp_packet(0, 99);
+  tiny.resize(60, 0);
+  parse_packet(t, tiny, out);
+  m = out.meta;
+  m.hv &= ~(1ull << kHvUdp);
+  model_deparse(g.deparse, true, out.phv, m, tiny, sent);
+  expect_eq(sent.bytes.size(), 60, "padded length");
+  bool tail_zero = true;
+  for (size_t i = 34 + 18; i < sent.bytes.size(); i++) tail_zero &= sent.bytes[i] == 0;
+  expect(tail_zero, "padding bytes");
+  expect(std::equal(tiny.begin(), tiny.begin() + 34, sent.bytes.begin()), "headers before removed UDP");
+  expect(std::equal(tiny.begin() + 42, tiny.end(), sent.bytes.begin() + 34), "bytes after removed UDP");
+  return failures_seen;
+}
+
+// SCAPY PACKETS
+
+int ppu_selftest_packets(const char *packet_path, const char *dissect_path) {
+  failures_seen = 0;
+  std::vector<std::vector<uint8_t>> packets;
+  std::vector<std::string> kinds;
+  std::vector<Dissection> dissections;
+  if (!read_packets(packet_path, packets, kinds) || !read_dissections(dissect_path, dissections)) {
+    fail("cannot read the generator files");
+    return failures_seen;
+  }
+  expect(!packets.empty(), "no packets");
+  expect_eq(packets.size(), dissections.size(), "dissection count");
+
+  Graph g = fixed_graph();
+  Tables t;
+  build_tables(g, t);
+  const HeaderInfo &eth = header_named(g, "eth");
+  const HeaderInfo &vlan = header_named(g, "vlan");
+  const HeaderInfo &ipv4 = header_named(g, "ipv4");
+  const HeaderInfo &ipv6 = header_named(g, "ipv6");
+  const HeaderInfo &l4tcp = header_named(g, "tcp");
+  const HeaderInfo &l4udp = header_named(g, "udp");
+
+  for (size_t n = 0; n < packets.size() && n < dissections.size(); n++) {
+    const std::vector<uint8_t> &p = packets[n];
+    const std::string &kind = kinds[n];
+    std::string where = "packet " + std::to_string(n) + " " + kind;
+    bool badsum = kind.find("badsum") != std::string::npos;
+    bool nosum = kind.find("nosum") != std::string::npos;
+    Offsets o = locate(p);
+
+    ParseOut out;
+    parse_packet(t, p, out);
+    const Meta &m = out.meta;
+
+    // metadata against the packet itself
+    expect_eq(m.err_code, badsum ? kErrCsum : kErrNone, where + " err_code");
+    expect_eq(m.pay_off, static_cast<uint64_t>(o.header_end), where + " pay_off");
+    expect_eq(m.wlen, std::min<size_t>(p.size(), 256), where + " wlen");
+    expect_eq(m.trunc, p.size() > 256, where + " trunc");
+    bool v4 = o.ip >= 0 && !o.v6;
+    bool l4 = o.proto == 6 || o.proto == 17;
+    expect_eq(m.csum_valid, (v4 ? 1u : 0u) | ((l4 && !nosum) ? 4u : 0u), where + " csum valid");
+    if (v4) expect_eq(m.sum[0] == 0xFFFF, !badsum, where + " IPv4 residue");
+    if (l4) {
+      int end = o.l4 + o.l4_len;
+      expect_eq(m.l4len[0], static_cast<uint64_t>(end - o.header_end), where + " l4len");
+      if (!nosum)
+        expect(same_mod(m.sum[2], fold(word_sum(p.data(), o.header_end, end))),
+               where + " body sum " + hex(m.sum[2]));
+    }
+
+    // fields against scapy
+    std::vector<std::string> report;
+    if (check_dissection(g, dissections[n], out.phv, m, report))
+      for (const std::string &line : report) fail(where + " " + line);
+
+    // unedited egress is the ingress packet
+    DeparseOut sent;
+    model_deparse(g.deparse, true, out.phv, m, p, sent);
+    expect_eq(sent.status, kSent, where + " status");
+    if (sent.bytes != p) fail(where + " unedited egress differs");
+
+    // edited fields with the checksums rebuilt
+    uint8_t phv[kPhvBytes];
+    std::memcpy(phv, out.phv, kPhvBytes);
+    phv[eth.phv_byte[0]] ^= 0x02;
+    std::vector<uint8_t> want = p;
+    want[0] ^= 0x02;
+    if (v4) {
+      phv[ipv4.phv_byte[8]] -= 1;
+      want[o.ip + 8] -= 1;
+      phv[ipv4.phv_byte[15]] ^= 0x11;
+      want[o.ip + 15] ^= 0x11;
+    }
+    if (o.v6) {
+      phv[ipv6.phv_byte[7]] -= 1;
+      want[o.ip + 7] -= 1;
+      phv[ipv6.phv_byte[39]] ^= 0x80;
+      want[o.ip + 39] ^= 0x80;
+    }
+    if (l4) {
+      const HeaderInfo &h = o.proto == 6 ? l4tcp : l4udp;
+      phv[h.phv_byte[1]] += 3;
+      want[o.l4 + 1] += 3;
+    }
+    model_deparse(g.deparse, true, phv, m, p, sent);
+    if (sent.bytes.size() != want.size()) {
+      fail(where + " edited egress length");
+      continue;
+    }
+    if (v4) {
+      expect_eq(ipv4_header_ok(&sent.bytes[o.ip], o.l4 - o.ip), !badsum, where + " edited IPv4 header sum");
+      want[o.ip + 10] = sent.bytes[o.ip + 10];
+      want[o.ip + 11] = sent.bytes[o.ip + 11];
+    }
+    if (l4) {
+      int at = o.l4 + (o.proto == 17 ? 6 : 16);
+      if (nosum) {
+        expect_eq(static_cast<uint64_t>(sent.bytes[at] << 8 | sent.bytes[at + 1]), 0, where + " UDP zero sum kept");
+      } else {
+        expect(l4_ok(sent.bytes, o), where + " edited L4 sum");
+        want[at] = sent.bytes[at];
+        want[at + 1] = sent.bytes[at + 1];
+      }
+    }
+    if (sent.bytes != want) fail(where + " edited egress differs outside the checksums");
+
+    // tag removal and insertion
+    if (o.tags == 1) {
+      std::memcpy(phv, out.phv, kPhvBytes);
+      Meta edit = m;
+      edit.hv &= ~(1ull << kHvVlan);
+      phv[eth.phv_byte[12]] = p[16];
+      phv[eth.phv_byte[13]] = p[17];
+      model_deparse(g.deparse, true, phv, edit, p, sent);
+      std::vector<uint8_t> untagged(p.begin(), p.begin() + 12);
+      untagged.insert(untagged.end(), p.begin() + 16, p.end());
+      if (untagged.size() < 60) untagged.resize(60, 0);
+      if (sent.bytes != untagged) fail(where + " tag removal");
+    } else if (o.tags == 0) {
+      std::memcpy(phv, out.phv, kPhvBytes);
+      Meta edit = m;
+      edit.hv |= 1ull << kHvVlan;
+      const uint8_t tag[4] = {0x20, 0x05, p[12], p[13]};
+      for (int i = 0; i < 4; i++) phv[vlan.phv_byte[i]] = tag[i];
+      phv[eth.phv_byte[12]] = 0x81;
+      phv[eth.phv_byte[13]] = 0x00;
+      model_deparse(g.deparse, true, phv, edit, p, sent);
+      std::vector<uint8_t> tagged(p.begin(), p.begin() + 12);
+      const uint8_t head[2] = {0x81, 0x00};
+      tagged.insert(tagged.end(), head, head + 2);
+      tagged.insert(tagged.end(), tag, tag + 4);
+      tagged.insert(tagged.end(), p.begin() + 14, p.end());
+      if (sent.bytes != tagged) fail(where + " tag insertion");
+    }
+  }
+  if (failures_seen > 40) std::printf("selftest: %d mismatches in all\n", failures_seen);
+  return failures_seen;
+}
+
+}  // extern "C"
