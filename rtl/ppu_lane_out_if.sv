@@ -4,7 +4,7 @@ interface ppu_lane_out_if;
 
   lane_out_t [1:0] lane;
 
-  modport src (output lane);
-  modport dst (input lane);
-  modport mon (input lane);
+  modport src(output lane);
+  modport dst(input lane);
+  modport mon(input lane);
 endinterface

@@ -2,71 +2,71 @@
 package ppu_pkg;
 
   // BUS AND WINDOW GEOMETRY
-  localparam int SEGS        = 4;     // ingress and egress segments a beat
-  localparam int RD_SEGS     = 6;     // packet buffer read segments a beat
-  localparam int SEG_BYTES   = 64;
-  localparam int SEG_W       = SEG_BYTES * 8;
-  localparam int BUS_W       = SEGS * SEG_W;
-  localparam int RD_BUS_W    = RD_SEGS * SEG_W;
-  localparam int SEG_CNT_W   = 7;     // valid bytes in a segment, 1 to 64
-  localparam int WIN_BYTES   = 256;
-  localparam int WIN_W       = WIN_BYTES * 8;
-  localparam int LA_BYTES    = 64;    // lookahead presented to a stage
-  localparam int LA_W        = LA_BYTES * 8;
-  localparam int HQ_DEPTH    = 16;
+  localparam int SEGS = 4;  // ingress and egress segments a beat
+  localparam int RD_SEGS = 6;  // packet buffer read segments a beat
+  localparam int SEG_BYTES = 64;
+  localparam int SEG_W = SEG_BYTES * 8;
+  localparam int BUS_W = SEGS * SEG_W;
+  localparam int RD_BUS_W = RD_SEGS * SEG_W;
+  localparam int SEG_CNT_W = 7;  // valid bytes in a segment, 1 to 64
+  localparam int WIN_BYTES = 256;
+  localparam int WIN_W = WIN_BYTES * 8;
+  localparam int LA_BYTES = 64;  // lookahead presented to a stage
+  localparam int LA_W = LA_BYTES * 8;
+  localparam int HQ_DEPTH = 16;
 
   // IDENTIFIERS
-  localparam int ID_W        = 16;
-  localparam int PORT_W      = 8;
-  localparam int TS_W        = 64;
-  localparam int WLEN_W      = 9;     // window length, 1 to 256
-  localparam int OFF_W       = 9;     // header offset, 0 to 256
-  localparam int NOFF_W      = 10;    // next offset before the window check
+  localparam int ID_W = 16;
+  localparam int PORT_W = 8;
+  localparam int TS_W = 64;
+  localparam int WLEN_W = 9;  // window length, 1 to 256
+  localparam int OFF_W = 9;  // header offset, 0 to 256
+  localparam int NOFF_W = 10;  // next offset before the window check
 
   // PARSE GRAPH
-  localparam int STAGES      = 12;
-  localparam int STAGE_W     = 4;
-  localparam int ENTRIES     = 32;
-  localparam int IDX_W       = 5;
-  localparam int STATE_W     = 8;
-  localparam int KEY_W       = 32;
-  localparam int TKEY_W      = STATE_W + KEY_W;
-  localparam int KBYTES      = 8;     // key bytes picked from the lookahead
-  localparam int KSEL_W      = 6;
-  localparam int IBFLY_N     = 64;
+  localparam int STAGES = 12;
+  localparam int STAGE_W = 4;
+  localparam int ENTRIES = 32;
+  localparam int IDX_W = 5;
+  localparam int STATE_W = 8;
+  localparam int KEY_W = 32;
+  localparam int TKEY_W = STATE_W + KEY_W;
+  localparam int KBYTES = 8;  // key bytes picked from the lookahead
+  localparam int KSEL_W = 6;
+  localparam int IBFLY_N = 64;
   localparam int IBFLY_CTL_W = 6 * (IBFLY_N / 2);
-  localparam int XBENES_N    = 64;
+  localparam int XBENES_N = 64;
   localparam int XBENES_CTL_W = 11 * (XBENES_N / 2);
-  localparam int CNT_W       = 4;     // stack counters and limits
-  localparam int HV_W        = 64;
-  localparam int HV_IDX_W    = 6;
-  localparam int XTR_LAT     = 3;     // wide action data to extraction result
-  localparam int CSUM_LAT    = 2;     // wide action data to checksum state
+  localparam int CNT_W = 4;  // stack counters and limits
+  localparam int HV_W = 64;
+  localparam int HV_IDX_W = 6;
+  localparam int XTR_LAT = 3;  // wide action data to extraction result
+  localparam int CSUM_LAT = 2;  // wide action data to checksum state
 
   // PHV
-  localparam int PHV_BYTES   = 512;
-  localparam int PHV_W       = PHV_BYTES * 8;
-  localparam int SLICES      = 16;
+  localparam int PHV_BYTES = 512;
+  localparam int PHV_W = PHV_BYTES * 8;
+  localparam int SLICES = 16;
   localparam int SLICE_IDX_W = 4;
   localparam int SLICE_BYTES = 32;
-  localparam int SLICE_W     = SLICE_BYTES * 8;
+  localparam int SLICE_W = SLICE_BYTES * 8;
   localparam int XTR_MAX_BYTES = 16;  // bytes written by one stage
 
   // DEPARSER
-  localparam int DP_SLOTS    = 32;
-  localparam int DP_BENES_N  = 512;
+  localparam int DP_SLOTS = 32;
+  localparam int DP_BENES_N = 512;
   localparam int DP_BENES_CTL_W = 17 * (DP_BENES_N / 2);
   localparam int DP_BENES_WORDS = DP_BENES_CTL_W / 32;  // 136
-  localparam int DP_SLOT_WORDS  = 2;
-  localparam int DP_BANK_WORDS  = DP_BENES_WORDS + DP_SLOTS * DP_SLOT_WORDS;  // 200
-  localparam int DP_ADDR_W   = 8;
-  localparam int HLEN_W      = 10;    // new header region, 0 to 512
+  localparam int DP_SLOT_WORDS = 2;
+  localparam int DP_BANK_WORDS = DP_BENES_WORDS + DP_SLOTS * DP_SLOT_WORDS;  // 200
+  localparam int DP_ADDR_W = 8;
+  localparam int HLEN_W = 10;  // new header region, 0 to 512
 
   // REGISTER PORT
-  localparam int AXI_ADDR_W  = 16;
-  localparam int AXI_DATA_W  = 32;
-  localparam int SLOT_GAP    = 16;    // cycles between maintenance slots
-  localparam int STAGE_WORDS = 64;    // entry staging and readback buffers
+  localparam int AXI_ADDR_W = 16;
+  localparam int AXI_DATA_W = 32;
+  localparam int SLOT_GAP = 16;  // cycles between maintenance slots
+  localparam int STAGE_WORDS = 64;  // entry staging and readback buffers
 
   // ERROR CODES
   typedef enum logic [2:0] {
@@ -78,7 +78,7 @@ package ppu_pkg;
     ERR_CSUM     = 3'd5
   } err_code_e;
 
-  localparam int ERR_CLASSES = 5;     // flag bit n is code n + 1
+  localparam int ERR_CLASSES = 5;  // flag bit n is code n + 1
 
   // SHORT ACTION ENCODINGS
   typedef enum logic [1:0] {
@@ -96,99 +96,99 @@ package ppu_pkg;
 
   // CHECKSUM KINDS (parse entries and deparse slots)
   typedef enum logic [3:0] {
-    CK_NONE        = 4'd0,
-    CK_OUTER_IPV4  = 4'd1,
-    CK_INNER_IPV4  = 4'd2,
-    CK_OUTER_IPV6  = 4'd3,
-    CK_INNER_IPV6  = 4'd4,
-    CK_OUTER_UDP   = 4'd5,
-    CK_OUTER_TCP   = 4'd6,
-    CK_INNER_UDP   = 4'd7,
-    CK_INNER_TCP   = 4'd8
+    CK_NONE       = 4'd0,
+    CK_OUTER_IPV4 = 4'd1,
+    CK_INNER_IPV4 = 4'd2,
+    CK_OUTER_IPV6 = 4'd3,
+    CK_INNER_IPV6 = 4'd4,
+    CK_OUTER_UDP  = 4'd5,
+    CK_OUTER_TCP  = 4'd6,
+    CK_INNER_UDP  = 4'd7,
+    CK_INNER_TCP  = 4'd8
   } csum_kind_e;
 
   // checksum roles carried in the PHV metadata
-  localparam int ROLES       = 4;
+  localparam int ROLES = 4;
   localparam int ROLE_OUTER_IPV4 = 0;
   localparam int ROLE_INNER_IPV4 = 1;
-  localparam int ROLE_OUTER_L4   = 2;
-  localparam int ROLE_INNER_L4   = 3;
+  localparam int ROLE_OUTER_L4 = 2;
+  localparam int ROLE_INNER_L4 = 3;
 
   // PARSE-GRAPH ENTRY
   // Packed structs list fields from the most significant bit down.
   typedef struct packed {
-    logic [3:0]                       len_width;   // 0 to 8
-    logic [2:0]                       len_shift;
-    logic [KSEL_W-1:0]                len_byte;
-    logic [IBFLY_CTL_W-1:0]           ibfly;
-    logic [KBYTES-1:0]                byte_use;
-    logic [KBYTES-1:0][KSEL_W-1:0]    byte_sel;
+    logic [3:0]                    len_width;  // 0 to 8
+    logic [2:0]                    len_shift;
+    logic [KSEL_W-1:0]             len_byte;
+    logic [IBFLY_CTL_W-1:0]        ibfly;
+    logic [KBYTES-1:0]             byte_use;
+    logic [KBYTES-1:0][KSEL_W-1:0] byte_sel;
   } kctl_t;
 
   localparam int KCTL_W = $bits(kctl_t);  // 261
 
   typedef struct packed {
     logic              valid;
-    logic [TKEY_W-1:0] mask;     // 1 compares, 0 ignores
-    logic [TKEY_W-1:0] value;    // {state, key}
+    logic [TKEY_W-1:0] mask;   // 1 compares, 0 ignores
+    logic [TKEY_W-1:0] value;  // {state, key}
   } tcam_word_t;
 
   typedef struct packed {
-    logic                    parity;
-    tcam_word_t              word;
+    logic       parity;
+    tcam_word_t word;
   } tcam_t;
 
   typedef struct packed {
-    logic [7:0]              mark_const;
-    logic                    mark_en;
-    stack_op_e               stack_op;
-    logic                    accept;
-    logic [STATE_W-1:0]      next_state;
-    logic                    round4;
-    logic [8:0]              len_const;
-    len_mode_e               len_mode;
+    logic [7:0]         mark_const;
+    logic               mark_en;
+    stack_op_e          stack_op;
+    logic               accept;
+    logic [STATE_W-1:0] next_state;
+    logic               round4;
+    logic [8:0]         len_const;
+    len_mode_e          len_mode;
   } sact_body_t;
 
   typedef struct packed {
-    logic                    parity;
-    sact_body_t              body;
+    logic       parity;
+    sact_body_t body;
   } sact_t;
 
   typedef struct packed {
-    logic [31:0]                 const_val;   // const byte k at bits 8k+7:8k
-    logic [4:0]                  const_pos;
-    logic [3:0]                  const_mask;
-    logic [3:0]                  stack_stride; // bytes per stack element
-    stack_op_e                   stack_sel;    // counter that offsets the element
-    logic [SLICE_BYTES-1:0]      byte_mask;
-    logic [SLICE_IDX_W-1:0]      slice;
-    logic [XBENES_CTL_W-1:0]     benes;
+    logic [31:0]             const_val;     // const byte k at bits 8k+7:8k
+    logic [4:0]              const_pos;
+    logic [3:0]              const_mask;
+    logic [3:0]              stack_stride;  // bytes per stack element
+    stack_op_e               stack_sel;     // counter that offsets the element
+    logic [SLICE_BYTES-1:0]  byte_mask;
+    logic [SLICE_IDX_W-1:0]  slice;
+    logic [XBENES_CTL_W-1:0] benes;
   } xctl_t;
 
   typedef struct packed {
-    logic                    v4_verify;
-    csum_kind_e              csum_kind;
-    logic [HV_IDX_W-1:0]     hv_idx;
-    logic                    hv_en;
-    xctl_t                   xctl;
-    kctl_t                   next_kctl;
+    logic                v4_verify;
+    csum_kind_e          csum_kind;
+    logic [HV_IDX_W-1:0] hv_idx;
+    logic                hv_en;
+    xctl_t               xctl;
+    kctl_t               next_kctl;
   } wact_body_t;
 
   typedef struct packed {
-    logic                    parity;
-    wact_body_t              body;
+    logic       parity;
+    wact_body_t body;
   } wact_t;
 
-  localparam int TCAM_BODY_W = $bits(tcam_word_t);   // 81
-  localparam int SACT_BODY_W = $bits(sact_body_t);   // 32
-  localparam int WACT_BODY_W = $bits(wact_body_t);   // 708
+  localparam int TCAM_BODY_W = $bits(tcam_word_t);  // 81
+  localparam int SACT_BODY_W = $bits(sact_body_t);  // 32
+  localparam int WACT_BODY_W = $bits(wact_body_t);  // 708
   localparam int TCAM_W = $bits(tcam_t);
   localparam int SACT_W = $bits(sact_t);
   localparam int WACT_W = $bits(wact_t);
 
   typedef struct packed {
-    kctl_t               kctl;
-    logic [STATE_W-1:0]  state;
+    kctl_t              kctl;
+    logic [STATE_W-1:0] state;
   } start_t;
 
   typedef struct packed {
@@ -216,58 +216,58 @@ package ppu_pkg;
   // Carried in the window field of an empty lane cycle. A readback fills
   // tcam, sact and wact (parity bits as stored) on its way down lane 0.
   typedef struct packed {
-    limits_t             limits;
-    start_t              start;
-    wact_t               wact;
-    sact_t               sact;
-    tcam_t               tcam;
-    logic                bad_parity;   // commit stores inverted parity
-    logic [IDX_W-1:0]    index;
-    logic [STAGE_W-1:0]  stage;
-    logic [2:0]          parts;
-    table_e              tbl;
-    slot_op_e            op;
+    limits_t            limits;
+    start_t             start;
+    wact_t              wact;
+    sact_t              sact;
+    tcam_t              tcam;
+    logic               bad_parity;  // commit stores inverted parity
+    logic [IDX_W-1:0]   index;
+    logic [STAGE_W-1:0] stage;
+    logic [2:0]         parts;
+    table_e             tbl;
+    slot_op_e           op;
   } slot_t;
 
   localparam int SLOT_W = $bits(slot_t);
 
   // WINDOWS AND LANES
   typedef struct packed {
-    logic                trunc;
-    logic [WLEN_W-1:0]   wlen;
-    logic [TS_W-1:0]     ts;
-    logic [PORT_W-1:0]   port;
-    logic [ID_W-1:0]     id;
+    logic              trunc;
+    logic [WLEN_W-1:0] wlen;
+    logic [TS_W-1:0]   ts;
+    logic [PORT_W-1:0] port;
+    logic [ID_W-1:0]   id;
   } win_meta_t;
 
   typedef struct packed {
-    logic [WIN_W-1:0]    data;   // byte b at bits 8b+7:8b
-    win_meta_t           meta;
+    logic [WIN_W-1:0] data;  // byte b at bits 8b+7:8b
+    win_meta_t        meta;
   } win_t;
 
   // One lane cycle from the dispatcher. A slot cycle carries slot_t in the
   // low bits of data and no packet.
   typedef struct packed {
-    logic [WIN_W-1:0]    data;
-    win_meta_t           meta;
-    logic                slot;
-    logic                pkt;
+    logic [WIN_W-1:0] data;
+    win_meta_t        meta;
+    logic             slot;
+    logic             pkt;
   } lane_in_t;
 
   // One stage's extraction result, merged into the PHV at the lane end
   typedef struct packed {
-    logic [HV_IDX_W-1:0]     hv_idx;
-    logic                    hv_en;
-    logic [SLICE_W-1:0]      data;
-    logic [SLICE_BYTES-1:0]  mask;
-    logic [SLICE_IDX_W-1:0]  slice;
-    logic                    valid;
+    logic [HV_IDX_W-1:0]    hv_idx;
+    logic                   hv_en;
+    logic [SLICE_W-1:0]     data;
+    logic [SLICE_BYTES-1:0] mask;
+    logic [SLICE_IDX_W-1:0] slice;
+    logic                   valid;
   } xres_t;
 
   typedef struct packed {
-    logic [ROLES-1:0][15:0]  sum;
-    logic [ROLES-1:0]        valid;
-    logic [1:0][15:0]        l4len;   // outer, inner
+    logic [ROLES-1:0][15:0] sum;
+    logic [ROLES-1:0]       valid;
+    logic [1:0][15:0]       l4len;  // outer, inner
   } csum_meta_t;
 
   typedef enum logic [1:0] {
@@ -278,83 +278,83 @@ package ppu_pkg;
 
   // Checksum state carried down a lane, index 0 outer and 1 inner
   typedef struct packed {
-    logic [1:0][15:0]        l4len;
-    l4_kind_e [1:0]          l4kind;
-    logic [1:0][OFF_W-1:0]   l4start;
-    logic [1:0][OFF_W-1:0]   ip_pend;    // first byte after the IP header
-    logic [1:0][15:0]        ip_plen;    // IP payload length field
-    logic [1:0][15:0]        pseudo;     // address words of the pseudo-header
-    logic [1:0]              ip4valid;
-    logic [1:0][15:0]        ip4sum;     // residue fold(~HC + ~S)
+    logic [1:0][15:0]      l4len;
+    l4_kind_e [1:0]        l4kind;
+    logic [1:0][OFF_W-1:0] l4start;
+    logic [1:0][OFF_W-1:0] ip_pend;   // first byte after the IP header
+    logic [1:0][15:0]      ip_plen;   // IP payload length field
+    logic [1:0][15:0]      pseudo;    // address words of the pseudo-header
+    logic [1:0]            ip4valid;
+    logic [1:0][15:0]      ip4sum;    // residue fold(~HC + ~S)
   } csum_run_t;
 
   // Lane end, into ppu_phv. A slot cycle carries slot_t in the low bits
   // of data; a packet cycle carries its window.
   typedef struct packed {
-    logic [WIN_W-1:0]        data;
-    xres_t [STAGES-1:0]      res;
-    csum_run_t               csum;
-    logic [OFF_W-1:0]        pay_off;
-    logic [STAGE_W-1:0]      stop_stage;
-    logic [ERR_CLASSES-1:0]  err_flags;
-    err_code_e               err_code;
-    win_meta_t               meta;
-    logic                    slot;
-    logic                    pkt;
+    logic [WIN_W-1:0]       data;
+    xres_t [STAGES-1:0]     res;
+    csum_run_t              csum;
+    logic [OFF_W-1:0]       pay_off;
+    logic [STAGE_W-1:0]     stop_stage;
+    logic [ERR_CLASSES-1:0] err_flags;
+    err_code_e              err_code;
+    win_meta_t              meta;
+    logic                   slot;
+    logic                   pkt;
   } lane_out_t;
 
   // PHV METADATA (output and return)
   typedef struct packed {
-    logic                    drop;
-    logic [PORT_W-1:0]       egr_port;
-    csum_meta_t              csum;
-    logic [OFF_W-1:0]        pay_off;
-    logic [HV_W-1:0]         hv_parse;
-    logic [HV_W-1:0]         hv;
-    logic [STAGE_W-1:0]      stop_stage;
-    logic [ERR_CLASSES-1:0]  err_flags;
-    err_code_e               err_code;
-    logic                    trunc;
-    logic [WLEN_W-1:0]       wlen;
-    logic [TS_W-1:0]         ts;
-    logic [PORT_W-1:0]       port;
-    logic [ID_W-1:0]         id;
+    logic                   drop;
+    logic [PORT_W-1:0]      egr_port;
+    csum_meta_t             csum;
+    logic [OFF_W-1:0]       pay_off;
+    logic [HV_W-1:0]        hv_parse;
+    logic [HV_W-1:0]        hv;
+    logic [STAGE_W-1:0]     stop_stage;
+    logic [ERR_CLASSES-1:0] err_flags;
+    err_code_e              err_code;
+    logic                   trunc;
+    logic [WLEN_W-1:0]      wlen;
+    logic [TS_W-1:0]        ts;
+    logic [PORT_W-1:0]      port;
+    logic [ID_W-1:0]        id;
   } phv_meta_t;
 
   localparam int META_W = $bits(phv_meta_t);
 
   // DEPARSE PROGRAM
   typedef struct packed {
-    csum_kind_e              csum_kind;
-    logic [8:0]              len_const;
-    logic [3:0]              len_width;
-    logic [2:0]              len_shift;
-    logic [8:0]              len_byte;    // PHV byte address
-    len_mode_e               len_mode;
-    logic [8:0]              cap;         // capacity in bytes
-    logic [8:0]              pos;         // first template byte
-    logic [HV_IDX_W-1:0]     hv_idx;
-    logic                    en;
+    csum_kind_e          csum_kind;
+    logic [8:0]          len_const;
+    logic [3:0]          len_width;
+    logic [2:0]          len_shift;
+    logic [8:0]          len_byte;   // PHV byte address
+    len_mode_e           len_mode;
+    logic [8:0]          cap;        // capacity in bytes
+    logic [8:0]          pos;        // first template byte
+    logic [HV_IDX_W-1:0] hv_idx;
+    logic                en;
   } dp_slot_t;
 
   localparam int DP_SLOT_W = $bits(dp_slot_t);  // 56
 
   typedef enum logic [1:0] {
     DPE_NONE     = 2'd0,
-    DPE_CAPACITY = 2'd1,    // a slot longer than its capacity
-    DPE_NO_PROG  = 2'd2     // the active bank was never loaded
+    DPE_CAPACITY = 2'd1,  // a slot longer than its capacity
+    DPE_NO_PROG  = 2'd2   // the active bank was never loaded
   } dp_err_e;
 
   // Header record from the header engines to the realigner
   typedef struct packed {
-    logic [PHV_W-1:0]        hdr;       // new header region, byte b at 8b+7:8b
-    logic [HLEN_W-1:0]       hlen_new;  // H'
-    logic [OFF_W-1:0]        hlen_old;  // H, the payload offset
-    logic                    bank;
-    dp_err_e                 err;
-    logic                    drop;
-    logic [PORT_W-1:0]       egr_port;
-    logic [ID_W-1:0]         id;
+    logic [PHV_W-1:0]  hdr;       // new header region, byte b at 8b+7:8b
+    logic [HLEN_W-1:0] hlen_new;  // H'
+    logic [OFF_W-1:0]  hlen_old;  // H, the payload offset
+    logic              bank;
+    dp_err_e           err;
+    logic              drop;
+    logic [PORT_W-1:0] egr_port;
+    logic [ID_W-1:0]   id;
   } hdr_rec_t;
 
   // COUNTERS
@@ -378,7 +378,7 @@ package ppu_pkg;
   } counter_e;
 
   localparam int COUNTERS = 16;
-  localparam int CNT_INC_W = 3;      // up to 6 events a cycle
+  localparam int CNT_INC_W = 3;  // up to 6 events a cycle
 
   // parity report from a stage
   typedef enum logic [1:0] {
