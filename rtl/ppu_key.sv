@@ -2,26 +2,26 @@
 module ppu_key
   import ppu_pkg::*;
 (
-  input  logic                 clk,
-  input  logic [LA_W-1:0]      la,
-  input  logic [LA_BYTES-1:0]  la_valid,
-  input  kctl_t                kctl,
-  output logic [KEY_W-1:0]     key,
-  output logic                 overrun
+    input  logic                 clk,
+    input  logic  [    LA_W-1:0] la,
+    input  logic  [LA_BYTES-1:0] la_valid,
+    input  kctl_t                kctl,
+    output logic  [   KEY_W-1:0] key,
+    output logic                 overrun
 );
 
   localparam int COLUMNS = 6;
-  localparam int HALF    = IBFLY_N / 2;
+  localparam int HALF = IBFLY_N / 2;
 
-  logic [KBYTES*8-1:0]     picked;
-  logic [KBYTES-1:0]       byte_bad;
-  logic [COLUMNS:0][IBFLY_N-1:0] column;
+  logic [KBYTES*8-1:0]              picked;
+  logic [  KBYTES-1:0]              byte_bad;
+  logic [   COLUMNS:0][IBFLY_N-1:0] column;
 
   // BYTE PICK
   always_comb begin
     for (int k = 0; k < KBYTES; k++) begin
-      picked[8*k +: 8] = kctl.byte_use[k] ? la[8*kctl.byte_sel[k] +: 8] : 8'h00;
-      byte_bad[k]      = kctl.byte_use[k] && !la_valid[kctl.byte_sel[k]];
+      picked[8*k+:8] = kctl.byte_use[k] ? la[8*kctl.byte_sel[k]+:8] : 8'h00;
+      byte_bad[k]    = kctl.byte_use[k] && !la_valid[kctl.byte_sel[k]];
     end
   end
 
@@ -34,7 +34,7 @@ module ppu_key
       localparam int P0 = ((j >> c) << (c + 1)) | (j & ((1 << c) - 1));
       localparam int P1 = P0 + (1 << c);
       logic swap;
-      assign swap = kctl.ibfly[c*HALF + j];
+      assign swap = kctl.ibfly[c*HALF+j];
       assign column[c+1][P0] = swap ? column[c][P1] : column[c][P0];
       assign column[c+1][P1] = swap ? column[c][P0] : column[c][P1];
     end

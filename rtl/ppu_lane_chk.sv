@@ -2,12 +2,12 @@
 module ppu_lane_chk
   import ppu_pkg::*;
 #(
-  parameter int STAGES = 12
+    parameter int STAGES = 12
 ) (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  lane_in_t [1:0]   lane_in,
-  input  lane_out_t [1:0]  lane_out
+    input logic            clk,
+    input logic            rst_n,
+    input lane_in_t  [1:0] lane_in,
+    input lane_out_t [1:0] lane_out
 );
 
   localparam int LATENCY = 4 * STAGES + 4;
@@ -28,52 +28,65 @@ module ppu_lane_chk
 
   // LANE ENTRY
   for (genvar lane = 0; lane < 2; lane++) begin : g_lane
-    a_slot_no_pkt: assert property (@(posedge clk) disable iff (!rst_n)
-      lane_in[lane].slot |-> !lane_in[lane].pkt);
+    a_slot_no_pkt :
+    assert property (@(posedge clk) disable iff (!rst_n) lane_in[lane].slot |-> !lane_in[lane].pkt);
 
-    a_end_slot_no_pkt: assert property (@(posedge clk) disable iff (!rst_n)
+    a_end_slot_no_pkt :
+    assert property (@(posedge clk) disable iff (!rst_n)
       lane_out[lane].slot |-> !lane_out[lane].pkt);
 
     // Fixed latency, which also keeps every packet in lane entry order
-    a_latency_pkt: assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset >= LATENCY |-> lane_out[lane].pkt == $past(lane_in[lane].pkt, LATENCY));
+    a_latency_pkt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= LATENCY |-> lane_out[lane].pkt == $past(
+        lane_in[lane].pkt, LATENCY
+    ));
 
-    a_latency_slot: assert property (@(posedge clk) disable iff (!rst_n)
-      since_reset >= LATENCY |-> lane_out[lane].slot == $past(lane_in[lane].slot, LATENCY));
+    a_latency_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= LATENCY |-> lane_out[lane].slot == $past(
+        lane_in[lane].slot, LATENCY
+    ));
 
-    a_latency_id: assert property (@(posedge clk) disable iff (!rst_n)
+    a_latency_id :
+    assert property (@(posedge clk) disable iff (!rst_n)
       since_reset >= LATENCY && lane_out[lane].pkt |->
-        lane_out[lane].meta.id == $past(lane_in[lane].meta.id, LATENCY));
+        lane_out[lane].meta.id == $past(
+        lane_in[lane].meta.id, LATENCY
+    ));
 
-    a_pkt_after_reset: assert property (@(posedge clk) disable iff (!rst_n)
+    a_pkt_after_reset :
+    assert property (@(posedge clk) disable iff (!rst_n)
       since_reset < LATENCY |-> !lane_out[lane].pkt && !lane_out[lane].slot);
   end
 
-  a_lane1_pkt: assert property (@(posedge clk) disable iff (!rst_n)
-    lane_in[1].pkt |-> lane_in[0].pkt);
+  a_lane1_pkt :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_in[1].pkt |-> lane_in[0].pkt);
 
-  a_lane1_end: assert property (@(posedge clk) disable iff (!rst_n)
-    lane_out[1].pkt |-> lane_out[0].pkt);
+  a_lane1_end :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_out[1].pkt |-> lane_out[0].pkt);
 
   // SLOTS
   // One command per slot, and slots far enough apart that no stage ever
   // holds two of them.
-  a_slot_op: assert property (@(posedge clk) disable iff (!rst_n)
+  a_slot_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
     lane_in[0].slot |-> slot.op inside {SLOT_COMMIT, SLOT_READBACK});
 
-  a_slot_gap: assert property (@(posedge clk) disable iff (!rst_n)
+  a_slot_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
     lane_in[0].slot |=> !lane_in[0].slot [*SLOT_GAP-1]);
 
-  a_slot_lanes: assert property (@(posedge clk) disable iff (!rst_n)
-    lane_in[1].slot |-> lane_in[0].slot);
+  a_slot_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_in[1].slot |-> lane_in[0].slot);
 
 endmodule
 
 bind ppu_parser ppu_lane_chk #(
-  .STAGES (STAGES)
+    .STAGES(STAGES)
 ) u_lane_chk (
-  .clk      (clk),
-  .rst_n    (rst_n),
-  .lane_in  (lanes.lane),
-  .lane_out (lane_out.lane)
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .lane_in (lanes.lane),
+    .lane_out(lane_out.lane)
 );

@@ -3,75 +3,76 @@ module ppu_len
   import ppu_pkg::*;
   import ppu_lane_pkg::*;
 #(
-  parameter int STAGE_ID = 0
+    parameter int STAGE_ID = 0
 ) (
-  input  logic                 clk,
-  input  logic                 rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // c1
-  input  logic [LA_W-1:0]      la,
-  input  logic [LA_BYTES-1:0]  la_valid,
-  input  logic [KSEL_W-1:0]    len_byte,
-  input  logic [2:0]           len_shift,
-  input  logic [3:0]           len_width,
-  input  parse_t               parse_c1,
+    // c1
+    input logic   [    LA_W-1:0] la,
+    input logic   [LA_BYTES-1:0] la_valid,
+    input logic   [  KSEL_W-1:0] len_byte,
+    input logic   [         2:0] len_shift,
+    input logic   [         3:0] len_width,
+    input parse_t                parse_c1,
 
-  // c2
-  input  logic [WLEN_W-1:0]    wlen,
-  input  logic                 key_overrun,
-  input  limits_t              limits,
-  input  logic                 v4_bad,            // from the stage before
+    // c2
+    input logic    [WLEN_W-1:0] wlen,
+    input logic                 key_overrun,
+    input limits_t              limits,
+    input logic                 v4_bad,       // from the stage before
 
-  // c3
-  input  logic                 pkt,
-  input  logic                 hit,
-  input  sact_body_t           sact,
-  input  logic                 par,
-  output logic                 read_wact,
+    // c3
+    input  logic       pkt,
+    input  logic       hit,
+    input  sact_body_t sact,
+    input  logic       par,
+    output logic       read_wact,
 
-  // c4
-  output rec_t                 rec,
-  output logic                 undo_armed,
-  output logic                 writes,            // the stage extracts
-  output logic [OFF_W-1:0]     off_c4,
-  output logic [CNT_W-1:0]     vlan_c4,
-  output logic [CNT_W-1:0]     mpls_c4
+    // c4
+    output rec_t             rec,
+    output logic             undo_armed,
+    output logic             writes,      // the stage extracts
+    output logic [OFF_W-1:0] off_c4,
+    output logic [CNT_W-1:0] vlan_c4,
+    output logic [CNT_W-1:0] mpls_c4
 );
 
   localparam int MODES = 4;
 
   // c1 to c2
-  logic [7:0]              field_d;
-  logic [7:0]              field;
-  logic                    field_overrun_d, field_overrun;
-  parse_t                  parse_c2;
+  logic [7:0] field_d;
+  logic [7:0] field;
+  logic field_overrun_d, field_overrun;
+  parse_t parse_c2;
 
   // c2 to c3
-  logic [MODES-1:0][LEN_W-1:0]  base_d, base;      // offset plus field term
+  logic [MODES-1:0][LEN_W-1:0] base_d, base;  // offset plus field term
   logic signed [MODES-1:0][LEN_W:0] room_d, room;  // window left past the base
-  logic [1:0]              field_low;
-  logic [CNT_W-1:0]        vlan_inc, mpls_inc;
-  logic                    vlan_over, mpls_over;
-  logic                    key_overrun_c3, field_overrun_c3;
-  parse_t                  parse_c3;
+  logic [1:0] field_low;
+  logic [CNT_W-1:0] vlan_inc, mpls_inc;
+  logic vlan_over, mpls_over;
+  logic key_overrun_c3, field_overrun_c3;
+  parse_t parse_c3;
 
   // c3
-  logic                    live;
-  logic [1:0]              term_low, round_up;
-  logic [LEN_W-1:0]        base_sel;
-  logic signed [LEN_W:0]   room_sel;
-  logic [LEN_W-1:0]        length_add;
-  logic [OFF_W-1:0]        next_off;
-  logic                    overrun, no_match, depth, stop, accept;
-  err_code_e               err;
-  parse_t                  parse_d;
-  undo_t                   undo_d;
+  logic   live;
+  logic [1:0] term_low, round_up;
+  logic        [LEN_W-1:0] base_sel;
+  logic signed [  LEN_W:0] room_sel;
+  logic        [LEN_W-1:0] length_add;
+  logic signed [  LEN_W:0] length_signed;
+  logic        [OFF_W-1:0] next_off;
+  logic overrun, no_match, depth, stop, accept;
+  err_code_e err;
+  parse_t    parse_d;
+  undo_t     undo_d;
 
   // LENGTH FIELD (c1)
   always_comb begin
     logic [7:0] mask;
     mask = (len_width >= 4'd8) ? 8'hFF : 8'((9'd1 << len_width) - 9'd1);
-    field_d = (la[8*len_byte +: 8] >> len_shift) & mask;
+    field_d = (la[8*len_byte+:8] >> len_shift) & mask;
     field_overrun_d = !la_valid[len_byte];
   end
 
@@ -112,24 +113,25 @@ module ppu_len
   // NEXT OFFSET (c3)
   // Only the low two bits of the field term decide the round-up, and only in
   // mode x1, so the increment is a two-bit add on the constant.
-  assign live     = pkt && !parse_c3.done;
+  assign live = pkt && !parse_c3.done;
   assign base_sel = base[sact.len_mode];
   assign room_sel = room[sact.len_mode];
   assign term_low = (sact.len_mode == LEN_X1) ? field_low : 2'b00;
   assign round_up = sact.round4 ? -(term_low + sact.len_const[1:0]) : 2'b00;
 
   assign length_add = LEN_W'(sact.len_const) + LEN_W'(round_up);
-  assign next_off   = OFF_W'(base_sel + length_add);
+  assign next_off = OFF_W'(base_sel + length_add);
+  assign length_signed = {1'b0, length_add};
 
   // STOP DECISION
   assign no_match = !hit;
   assign overrun  = key_overrun_c3 ||
                     (hit && sact.len_mode != LEN_FIXED && field_overrun_c3) ||
-                    (hit && $signed({1'b0, length_add}) > room_sel);
+                    (hit && length_signed > room_sel);
   assign depth    = hit && ((sact.stack_op == STK_VLAN && vlan_over) ||
                             (sact.stack_op == STK_MPLS && mpls_over));
-  assign stop     = par || overrun || no_match || depth;
-  assign accept   = !stop && sact.accept;
+  assign stop = par || overrun || no_match || depth;
+  assign accept = !stop && sact.accept;
 
   always_comb begin
     if (par) begin

@@ -3,32 +3,32 @@ module ppu_parser
   import ppu_pkg::*;
   import ppu_lane_pkg::*;
 #(
-  parameter int STAGES = ppu_pkg::STAGES
+    parameter int STAGES = ppu_pkg::STAGES
 ) (
-  input  logic          clk,
-  input  logic          rst_n,
-  ppu_lane_if.dst       lanes,
-  ppu_lane_out_if.src   lane_out,
-  ppu_evt_if.lane       evt
+    input logic               clk,
+    input logic               rst_n,
+          ppu_lane_if.dst     lanes,
+          ppu_lane_out_if.src lane_out,
+          ppu_evt_if.lane     evt
 );
 
   // STAGE CONNECTIONS
   // Index s is the input of stage s, index STAGES the lane end.
-  lane_in_t [1:0]     win   [STAGES+1];
-  rec_t [1:0]         rec   [STAGES+1];
-  logic [1:0]         fix   [STAGES+1];
-  fill_t              fill  [STAGES+1];
-  kctl_t [1:0]        kctl  [STAGES+1];
-  csum_run_t [1:0]    csum  [STAGES+1];
-  logic [1:0]         v4_bad [STAGES+1];
-  xres_t [1:0]        res   [STAGES];
-  par_evt_t           stage_evt [STAGES];
+  lane_in_t  [1:0] win         [STAGES+1];
+  rec_t      [1:0] rec         [STAGES+1];
+  logic      [1:0] fix         [STAGES+1];
+  fill_t           fill        [STAGES+1];
+  kctl_t     [1:0] kctl        [STAGES+1];
+  csum_run_t [1:0] csum        [STAGES+1];
+  logic      [1:0] v4_bad      [STAGES+1];
+  xres_t     [1:0] res         [  STAGES];
+  par_evt_t        stage_evt   [  STAGES];
 
   // LANE ENTRY
-  start_t             start_q;
-  slot_t              entry_slot;
-  lane_in_t           entry_lane0;
-  kctl_t [1:0]        entry_kctl;
+  start_t          start_q;
+  slot_t           entry_slot;
+  lane_in_t        entry_lane0;
+  kctl_t     [1:0] entry_kctl;
 
   assign entry_slot = slot_t'(lanes.lane[0].data[SLOT_W-1:0]);
 
@@ -77,33 +77,33 @@ module ppu_parser
   // STAGES
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
     ppu_stage #(
-      .STAGE_ID (s)
+        .STAGE_ID(s)
     ) u_stage (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .win_in     (win[s]),
-      .rec_in     (rec[s]),
-      .fix_in     (fix[s]),
-      .fill_in    (fill[s]),
-      .kctl_in    (kctl[s]),
-      .csum_in    (csum[s]),
-      .v4_bad_in  (v4_bad[s]),
-      .win_out    (win[s+1]),
-      .rec_out    (rec[s+1]),
-      .fix_out    (fix[s+1]),
-      .fill_out   (fill[s+1]),
-      .kctl_out   (kctl[s+1]),
-      .csum_out   (csum[s+1]),
-      .v4_bad_out (v4_bad[s+1]),
-      .res        (res[s]),
-      .evt        (stage_evt[s])
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .win_in    (win[s]),
+        .rec_in    (rec[s]),
+        .fix_in    (fix[s]),
+        .fill_in   (fill[s]),
+        .kctl_in   (kctl[s]),
+        .csum_in   (csum[s]),
+        .v4_bad_in (v4_bad[s]),
+        .win_out   (win[s+1]),
+        .rec_out   (rec[s+1]),
+        .fix_out   (fix[s+1]),
+        .fill_out  (fill[s+1]),
+        .kctl_out  (kctl[s+1]),
+        .csum_out  (csum[s+1]),
+        .v4_bad_out(v4_bad[s+1]),
+        .res       (res[s]),
+        .evt       (stage_evt[s])
     );
   end
 
   // RESULT DELAY
   // Stage s finishes its extraction 4 x (STAGES - 1 - s) cycles before the
   // lane end.
-  xres_t [1:0]        res_end [ppu_pkg::STAGES];
+  xres_t [1:0] res_end[ppu_pkg::STAGES];
 
   for (genvar s = 0; s < ppu_pkg::STAGES; s++) begin : g_res
     localparam int DELAY = 4 * (STAGES - 1 - s);
@@ -113,7 +113,7 @@ module ppu_parser
     end else if (DELAY == 0) begin : g_direct
       assign res_end[s] = res[s];
     end else begin : g_delay
-      xres_t [1:0] pipe [DELAY];
+      xres_t [1:0] pipe[DELAY];
 
       always_ff @(posedge clk) begin
         pipe[0] <= res[s];
@@ -133,12 +133,12 @@ module ppu_parser
   end
 
   // LANE END
-  lane_in_t [1:0]     tail_win1, tail_win2, end_win;
-  parse_t [1:0]       tail_parse1, tail_parse2, end_parse;
-  csum_run_t [1:0]    end_csum;
-  logic [1:0][OFF_W-1:0] end_pay;
+  lane_in_t [1:0] tail_win1, tail_win2, end_win;
+  parse_t [1:0] tail_parse1, tail_parse2, end_parse;
+  csum_run_t [1:0]            end_csum;
+  logic      [1:0][OFF_W-1:0] end_pay;
 
-  lane_in_t [1:0]     tail_win1_d;
+  lane_in_t  [1:0]            tail_win1_d;
 
   always_comb begin
     slot_t fill_slot;
@@ -194,7 +194,7 @@ module ppu_parser
 
     always_ff @(posedge clk) begin
       end_parse[lane] <= final_parse;
-      end_csum[lane]  <= csum[STAGES][lane];
+      end_csum[lane] <= csum[STAGES][lane];
       end_pay[lane]   <= (final_parse.mark_set && final_parse.mark < MARK_W'(final_parse.off)) ?
                          final_parse.mark[OFF_W-1:0] : final_parse.off;
     end
@@ -232,7 +232,7 @@ module ppu_parser
       for (int s = 0; s < STAGES; s++) begin
         total = total + 6'(stage_evt[s].count);
         if (!found && stage_evt[s].count != '0) begin
-          found          = 1'b1;
+          found = 1'b1;
           evt.par_stage <= STAGE_W'(s);
           evt.par_table <= stage_evt[s].table_id;
           evt.par_index <= stage_evt[s].index;

@@ -3,78 +3,78 @@ module ppu_stage
   import ppu_pkg::*;
   import ppu_lane_pkg::*;
 #(
-  parameter int STAGE_ID = 0
+    parameter int STAGE_ID = 0
 ) (
-  input  logic                  clk,
-  input  logic                  rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // FROM THE STAGE BEFORE
-  input  lane_in_t [1:0]        win_in,      // c0
-  input  rec_t [1:0]            rec_in,      // c0
-  input  logic [1:0]            fix_in,      // c0, its wide action was bad
-  input  fill_t                 fill_in,     // c0, lane 0
-  input  kctl_t [1:0]           kctl_in,     // c1
-  input  csum_run_t [1:0]       csum_in,     // c2
-  input  logic [1:0]            v4_bad_in,   // c2
+    // FROM THE STAGE BEFORE
+    input lane_in_t  [1:0] win_in,    // c0
+    input rec_t      [1:0] rec_in,    // c0
+    input logic      [1:0] fix_in,    // c0, its wide action was bad
+    input fill_t           fill_in,   // c0, lane 0
+    input kctl_t     [1:0] kctl_in,   // c1
+    input csum_run_t [1:0] csum_in,   // c2
+    input logic      [1:0] v4_bad_in, // c2
 
-  // TO THE STAGE AFTER
-  output lane_in_t [1:0]        win_out,     // c4
-  output rec_t [1:0]            rec_out,     // c4
-  output logic [1:0]            fix_out,     // c4
-  output fill_t                 fill_out,    // c4
-  output kctl_t [1:0]           kctl_out,    // c5
-  output csum_run_t [1:0]       csum_out,    // c6
-  output logic [1:0]            v4_bad_out,  // c6
+    // TO THE STAGE AFTER
+    output lane_in_t  [1:0] win_out,    // c4
+    output rec_t      [1:0] rec_out,    // c4
+    output logic      [1:0] fix_out,    // c4
+    output fill_t           fill_out,   // c4
+    output kctl_t     [1:0] kctl_out,   // c5
+    output csum_run_t [1:0] csum_out,   // c6
+    output logic      [1:0] v4_bad_out, // c6
 
-  // RESULTS
-  output xres_t [1:0]           res,         // c7
-  output par_evt_t              evt
+    // RESULTS
+    output xres_t    [1:0] res,  // c7
+    output par_evt_t       evt
 );
 
   localparam logic [STAGE_W-1:0] ME = STAGE_W'(STAGE_ID);
 
   // WINDOW PIPELINE
-  lane_in_t [1:0]          win_c1, win_c2, win_c3;
-  lane_in_t [1:0]          win_c1_d, win_c3_d, win_c4_d;
-  slot_t                   slot_c2, slot_c3;
-  slot_cmd_t               cmd_c2, cmd_c3;
-  logic                    slot_c2_valid, slot_c3_valid;
+  lane_in_t [1:0] win_c1, win_c2, win_c3;
+  lane_in_t [1:0] win_c1_d, win_c3_d, win_c4_d;
+  slot_t slot_c2, slot_c3;
+  slot_cmd_t cmd_c2, cmd_c3;
+  logic slot_c2_valid, slot_c3_valid;
 
   // TABLES
-  limits_t                 limits_q;
-  tcam_t                   rb_tcam;
-  sact_t                   rb_sact;
-  logic [1:0][TKEY_W-1:0]  tkey;
-  logic [1:0]              hit, par;
-  logic [1:0][IDX_W-1:0]   index;
-  sact_body_t [1:0]        sact;
-  logic                    tcam_ev_valid;
-  par_table_e              tcam_ev_table;
-  logic [IDX_W-1:0]        tcam_ev_index;
+  limits_t                   limits_q;
+  tcam_t                     rb_tcam;
+  sact_t                     rb_sact;
+  logic    [1:0][TKEY_W-1:0] tkey;
+  logic [1:0] hit, par;
+  logic       [      1:0][  IDX_W-1:0] index;
+  sact_body_t [      1:0]              sact;
+  logic                                tcam_ev_valid;
+  par_table_e                          tcam_ev_table;
+  logic       [IDX_W-1:0]              tcam_ev_index;
 
   // PER LANE
-  parse_t [1:0]            parse_c1;
-  logic [1:0][STATE_W-1:0] state_c2;
-  logic [1:0][LA_W-1:0]    la_c1, la_c2, la_c3, la_c4;
+  parse_t     [      1:0]              parse_c1;
+  logic       [      1:0][STATE_W-1:0] state_c2;
+  logic [1:0][LA_W-1:0] la_c1, la_c2, la_c3, la_c4;
   logic [1:0][LA_BYTES-1:0] la_valid_c1;
-  logic [1:0][KEY_W-1:0]   key_c2;
-  logic [1:0]              key_overrun_c2;
-  logic [1:0]              read_wact;
-  logic [1:0]              undo_armed, writes;
-  logic [1:0][OFF_W-1:0]   off_c4;
-  logic [1:0][CNT_W-1:0]   vlan_c4, mpls_c4;
-  csum_run_t [1:0]         csum_c3, csum_c4;
+  logic [1:0][   KEY_W-1:0] key_c2;
+  logic [1:0]               key_overrun_c2;
+  logic [1:0]               read_wact;
+  logic [1:0] undo_armed, writes;
+  logic [1:0][OFF_W-1:0] off_c4;
+  logic [1:0][CNT_W-1:0] vlan_c4, mpls_c4;
+  csum_run_t [1:0] csum_c3, csum_c4;
 
   // WIDE ACTION
-  logic                    wact_we, wact_readback;
-  wact_t                   wact_wdata;
-  logic [1:0]              ram_ce;
-  logic [1:0][IDX_W-1:0]   ram_addr, ram_addr_q;
-  logic [1:0]              ram_read_q;
-  wact_t [1:0]             wact;
-  logic [1:0]              wact_bad, wact_bad_read;
-  logic [1:0]              extract;
-  logic                    fill_valid_q;
+  logic wact_we, wact_readback;
+  wact_t       wact_wdata;
+  logic  [1:0] ram_ce;
+  logic [1:0][IDX_W-1:0] ram_addr, ram_addr_q;
+  logic  [1:0] ram_read_q;
+  wact_t [1:0] wact;
+  logic [1:0] wact_bad, wact_bad_read;
+  logic [1:0] extract;
+  logic       fill_valid_q;
 
   // SLOT DECODE (lane 0)
   assign slot_c2       = slot_t'(win_c2[0].data[SLOT_W-1:0]);
@@ -102,7 +102,7 @@ module ppu_stage
   // after its slot has left that stage.
   always_comb begin
     slot_t fill_slot;
-    win_c1_d  = win_in;
+    win_c1_d = win_in;
     fill_slot = slot_t'(win_in[0].data[SLOT_W-1:0]);
     fill_slot.wact = fill_in.wact;
     if (fill_in.valid) win_c1_d[0].data[SLOT_W-1:0] = fill_slot;
@@ -162,26 +162,26 @@ module ppu_stage
   end
 
   ppu_tcam #(
-    .STAGE_ID (STAGE_ID)
+      .STAGE_ID(STAGE_ID)
   ) u_tcam (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .slot_c2_valid (slot_c2_valid),
-    .slot_c2       (cmd_c2),
-    .slot_tcam     (slot_c2.tcam.word),
-    .slot_c3_valid (slot_c3_valid),
-    .slot_c3       (cmd_c3),
-    .slot_sact     (slot_c3.sact.body),
-    .rb_tcam       (rb_tcam),
-    .rb_sact       (rb_sact),
-    .tkey          (tkey),
-    .hit           (hit),
-    .index         (index),
-    .sact          (sact),
-    .par           (par),
-    .ev_valid      (tcam_ev_valid),
-    .ev_table      (tcam_ev_table),
-    .ev_index      (tcam_ev_index)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slot_c2_valid(slot_c2_valid),
+      .slot_c2      (cmd_c2),
+      .slot_tcam    (slot_c2.tcam.word),
+      .slot_c3_valid(slot_c3_valid),
+      .slot_c3      (cmd_c3),
+      .slot_sact    (slot_c3.sact.body),
+      .rb_tcam      (rb_tcam),
+      .rb_sact      (rb_sact),
+      .tkey         (tkey),
+      .hit          (hit),
+      .index        (index),
+      .sact         (sact),
+      .par          (par),
+      .ev_valid     (tcam_ev_valid),
+      .ev_table     (tcam_ev_table),
+      .ev_index     (tcam_ev_index)
   );
 
   // WIDE ACTION WRITE AND READBACK (c3)
@@ -191,7 +191,7 @@ module ppu_stage
   assign wact_readback = slot_c3_valid && cmd_c3.op == SLOT_READBACK &&
                          cmd_c3.tbl == TBL_ENTRY && cmd_c3.parts[PART_WACT] && cmd_c3.stage == ME;
 
-  assign wact_wdata.body   = slot_c3.wact.body;
+  assign wact_wdata.body = slot_c3.wact.body;
   assign wact_wdata.parity = ^slot_c3.wact.body ^ cmd_c3.bad_parity;
 
   always_comb begin
@@ -236,22 +236,22 @@ module ppu_stage
     end
 
     ppu_align u_align (
-      .clk      (clk),
-      .win      (win_in[lane].data),
-      .wlen     (win_in[lane].meta.wlen),
-      .off      (rec_in[lane].parse.off),
-      .la       (la_c1[lane]),
-      .la_valid (la_valid_c1[lane])
+        .clk     (clk),
+        .win     (win_in[lane].data),
+        .wlen    (win_in[lane].meta.wlen),
+        .off     (rec_in[lane].parse.off),
+        .la      (la_c1[lane]),
+        .la_valid(la_valid_c1[lane])
     );
 
     // c1: key and length field
     ppu_key u_key (
-      .clk      (clk),
-      .la       (la_c1[lane]),
-      .la_valid (la_valid_c1[lane]),
-      .kctl     (kctl_in[lane]),
-      .key      (key_c2[lane]),
-      .overrun  (key_overrun_c2[lane])
+        .clk     (clk),
+        .la      (la_c1[lane]),
+        .la_valid(la_valid_c1[lane]),
+        .kctl    (kctl_in[lane]),
+        .key     (key_c2[lane]),
+        .overrun (key_overrun_c2[lane])
     );
 
     always_ff @(posedge clk) begin
@@ -265,44 +265,44 @@ module ppu_stage
 
     // c1 to c3: length, stack and stop decision
     ppu_len #(
-      .STAGE_ID (STAGE_ID)
+        .STAGE_ID(STAGE_ID)
     ) u_len (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .la          (la_c1[lane]),
-      .la_valid    (la_valid_c1[lane]),
-      .len_byte    (kctl_in[lane].len_byte),
-      .len_shift   (kctl_in[lane].len_shift),
-      .len_width   (kctl_in[lane].len_width),
-      .parse_c1    (parse_c1[lane]),
-      .wlen        (win_c2[lane].meta.wlen),
-      .key_overrun (key_overrun_c2[lane]),
-      .limits      (limits_q),
-      .v4_bad      (v4_bad_in[lane]),
-      .pkt         (win_c3[lane].pkt),
-      .hit         (hit[lane]),
-      .sact        (sact[lane]),
-      .par         (par[lane]),
-      .read_wact   (read_wact[lane]),
-      .rec         (rec_out[lane]),
-      .undo_armed  (undo_armed[lane]),
-      .writes      (writes[lane]),
-      .off_c4      (off_c4[lane]),
-      .vlan_c4     (vlan_c4[lane]),
-      .mpls_c4     (mpls_c4[lane])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .la         (la_c1[lane]),
+        .la_valid   (la_valid_c1[lane]),
+        .len_byte   (kctl_in[lane].len_byte),
+        .len_shift  (kctl_in[lane].len_shift),
+        .len_width  (kctl_in[lane].len_width),
+        .parse_c1   (parse_c1[lane]),
+        .wlen       (win_c2[lane].meta.wlen),
+        .key_overrun(key_overrun_c2[lane]),
+        .limits     (limits_q),
+        .v4_bad     (v4_bad_in[lane]),
+        .pkt        (win_c3[lane].pkt),
+        .hit        (hit[lane]),
+        .sact       (sact[lane]),
+        .par        (par[lane]),
+        .read_wact  (read_wact[lane]),
+        .rec        (rec_out[lane]),
+        .undo_armed (undo_armed[lane]),
+        .writes     (writes[lane]),
+        .off_c4     (off_c4[lane]),
+        .vlan_c4    (vlan_c4[lane]),
+        .mpls_c4    (mpls_c4[lane])
     );
 
     // c3: wide action read, one copy per lane
     ppu_ram_sp #(
-      .DEPTH (ENTRIES),
-      .WIDTH (WACT_W)
+        .DEPTH(ENTRIES),
+        .WIDTH(WACT_W)
     ) u_wact (
-      .clk   (clk),
-      .ce    (ram_ce[lane]),
-      .we    (wact_we),
-      .addr  (ram_addr[lane]),
-      .wdata (wact_wdata),
-      .rdata (wact[lane])
+        .clk  (clk),
+        .ce   (ram_ce[lane]),
+        .we   (wact_we),
+        .addr (ram_addr[lane]),
+        .wdata(wact_wdata),
+        .rdata(wact[lane])
     );
 
     // c4: wide action parity, next key control, extraction and checksum
@@ -316,29 +316,29 @@ module ppu_stage
     end
 
     ppu_xtr u_xtr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (extract[lane]),
-      .la       (la_c4[lane]),
-      .xctl     (wact[lane].body.xctl),
-      .hv_en    (wact[lane].body.hv_en),
-      .hv_idx   (wact[lane].body.hv_idx),
-      .vlan_cnt (vlan_c4[lane]),
-      .mpls_cnt (mpls_c4[lane]),
-      .res      (res[lane])
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .in_valid(extract[lane]),
+        .la      (la_c4[lane]),
+        .xctl    (wact[lane].body.xctl),
+        .hv_en   (wact[lane].body.hv_en),
+        .hv_idx  (wact[lane].body.hv_idx),
+        .vlan_cnt(vlan_c4[lane]),
+        .mpls_cnt(mpls_c4[lane]),
+        .res     (res[lane])
     );
 
     ppu_csum_parse u_csum (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (extract[lane]),
-      .la        (la_c4[lane]),
-      .off       (off_c4[lane]),
-      .kind      (wact[lane].body.csum_kind),
-      .v4_verify (wact[lane].body.v4_verify),
-      .run_in    (csum_c4[lane]),
-      .run_out   (csum_out[lane]),
-      .v4_bad    (v4_bad_out[lane])
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (extract[lane]),
+        .la       (la_c4[lane]),
+        .off      (off_c4[lane]),
+        .kind     (wact[lane].body.csum_kind),
+        .v4_verify(wact[lane].body.v4_verify),
+        .run_in   (csum_c4[lane]),
+        .run_out  (csum_out[lane]),
+        .v4_bad   (v4_bad_out[lane])
     );
   end
 

@@ -3,48 +3,48 @@ module ppu_tcam
   import ppu_pkg::*;
   import ppu_lane_pkg::*;
 #(
-  parameter int STAGE_ID = 0
+    parameter int STAGE_ID = 0
 ) (
-  input  logic                        clk,
-  input  logic                        rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // MAINTENANCE SLOT (lane 0)
-  input  logic                        slot_c2_valid,
-  input  slot_cmd_t                   slot_c2,
-  input  tcam_word_t                  slot_tcam,      // c2
-  input  logic                        slot_c3_valid,
-  input  slot_cmd_t                   slot_c3,
-  input  sact_body_t                  slot_sact,      // c3
-  output tcam_t                       rb_tcam,        // c2
-  output sact_t                       rb_sact,        // c3
+    // MAINTENANCE SLOT (lane 0)
+    input  logic       slot_c2_valid,
+    input  slot_cmd_t  slot_c2,
+    input  tcam_word_t slot_tcam,      // c2
+    input  logic       slot_c3_valid,
+    input  slot_cmd_t  slot_c3,
+    input  sact_body_t slot_sact,      // c3
+    output tcam_t      rb_tcam,        // c2
+    output sact_t      rb_sact,        // c3
 
-  // LOOKUP
-  input  logic [1:0][TKEY_W-1:0]      tkey,           // c2
-  output logic [1:0]                  hit,            // c3
-  output logic [1:0][IDX_W-1:0]       index,          // c3
-  output sact_body_t [1:0]            sact,           // c3
-  output logic [1:0]                  par,            // c3
+    // LOOKUP
+    input  logic       [1:0][TKEY_W-1:0] tkey,   // c2
+    output logic       [1:0]             hit,    // c3
+    output logic       [1:0][ IDX_W-1:0] index,  // c3
+    output sact_body_t [1:0]             sact,   // c3
+    output logic       [1:0]             par,    // c3
 
-  // PARITY DETECTIONS
-  output logic                        ev_valid,
-  output par_table_e                  ev_table,
-  output logic [IDX_W-1:0]            ev_index
+    // PARITY DETECTIONS
+    output logic                   ev_valid,
+    output par_table_e             ev_table,
+    output logic       [IDX_W-1:0] ev_index
 );
 
-  tcam_t                     tcam_q [ENTRIES];
-  sact_t                     sact_q [ENTRIES];
-  logic [ENTRIES-1:0]        tcam_bad_d, tcam_bad_q;
-  logic [ENTRIES-1:0]        sact_bad_d, sact_bad_q;
-  logic [ENTRIES-1:0]        tcam_new_q, sact_new_q;
-  logic                      tcam_we, sact_we;
-  tcam_t                     tcam_wdata;
-  sact_t                     sact_wdata;
-  tcam_t                     tcam_d [ENTRIES];
-  sact_t                     sact_d [ENTRIES];
+  tcam_t tcam_q[ENTRIES];
+  sact_t sact_q[ENTRIES];
+  logic [ENTRIES-1:0] tcam_bad_d, tcam_bad_q;
+  logic [ENTRIES-1:0] sact_bad_d, sact_bad_q;
+  logic [ENTRIES-1:0] tcam_new_q, sact_new_q;
+  logic tcam_we, sact_we;
+  tcam_t tcam_wdata;
+  sact_t sact_wdata;
+  tcam_t tcam_d     [ENTRIES];
+  sact_t sact_d     [ENTRIES];
 
-  logic [1:0][ENTRIES-1:0]   match, covered, onehot;
-  logic [1:0][ENTRIES-1:0]   onehot_q, covered_q;
-  logic [1:0]                hit_q, par_tcam_q;
+  logic [1:0][ENTRIES-1:0] match, covered, onehot;
+  logic [1:0][ENTRIES-1:0] onehot_q, covered_q;
+  logic [1:0] hit_q, par_tcam_q;
 
   // COMMIT
   // Parity is computed here and inverted on request, so a test can plant a
@@ -54,9 +54,9 @@ module ppu_tcam
   assign sact_we = slot_c3_valid && slot_c3.op == SLOT_COMMIT && slot_c3.tbl == TBL_ENTRY &&
                    slot_c3.parts[PART_SACT] && slot_c3.stage == STAGE_W'(STAGE_ID);
 
-  assign tcam_wdata.word   = slot_tcam;
+  assign tcam_wdata.word = slot_tcam;
   assign tcam_wdata.parity = ^slot_tcam ^ slot_c2.bad_parity;
-  assign sact_wdata.body   = slot_sact;
+  assign sact_wdata.body = slot_sact;
   assign sact_wdata.parity = ^slot_sact ^ slot_c3.bad_parity;
 
   // STORAGE
@@ -117,7 +117,7 @@ module ppu_tcam
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < 2; lane++) begin
       onehot_q[lane]   <= onehot[lane];
-      covered_q[lane]   <= covered[lane];
+      covered_q[lane]  <= covered[lane];
       hit_q[lane]      <= |match[lane];
       par_tcam_q[lane] <= |(tcam_bad_q & covered[lane]);
     end

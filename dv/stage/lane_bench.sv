@@ -3,38 +3,38 @@ module lane_bench
   import ppu_pkg::*;
   import lane_model_pkg::*;
 #(
-  parameter int NSTAGES = 12
+    parameter int NSTAGES = 12
 ) ();
 
-  localparam int LATENCY   = 4 * NSTAGES + 4;
-  localparam int WATCHDOG  = 400000;
-  localparam int NSTATES   = 4;
+  localparam int LATENCY = 4 * NSTAGES + 4;
+  localparam int WATCHDOG = 400000;
+  localparam int NSTATES = 4;
 
   typedef struct {
-    int        entry;
-    logic      pkt;
-    logic      slot;
-    lane_in_t  in;
-    result_t   r;
-    slot_t     slot_out;
+    int       entry;
+    logic     pkt;
+    logic     slot;
+    lane_in_t in;
+    result_t  r;
+    slot_t    slot_out;
   } expect_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   int   cycle = 0;
 
-  ppu_lane_if     lanes ();
+  ppu_lane_if lanes ();
   ppu_lane_out_if lane_out ();
-  ppu_evt_if      evt ();
+  ppu_evt_if evt ();
 
   ppu_parser #(
-    .STAGES (NSTAGES)
+      .STAGES(NSTAGES)
   ) u_dut (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .lanes    (lanes.dst),
-    .lane_out (lane_out.src),
-    .evt      (evt.lane)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .lanes   (lanes.dst),
+      .lane_out(lane_out.src),
+      .evt     (evt.lane)
   );
 
   always #1 clk = ~clk;
@@ -45,20 +45,20 @@ module lane_bench
   end
 
   lane_model model = new(NSTAGES);
-  expect_t   pending [2][$];
+  expect_t   pending              [2][$];
   int        errors = 0;
-  int        checked_pkts = 0, checked_slots = 0;
-  int        latency_seen = -1;
-  int        events_seen = 0;
-  logic      events_saturated = 1'b0;
-  int        last_slot = -100;
-  int        next_id = 0;
+  int checked_pkts = 0, checked_slots = 0;
+  int   latency_seen = -1;
+  int   events_seen = 0;
+  logic events_saturated = 1'b0;
+  int   last_slot = -100;
+  int   next_id = 0;
 
   // coverage of the rules, printed at the end
-  int        cov_code [6][ppu_pkg::STAGES + 1];
-  int        cov_mode [4];
-  int        cov_seen [8];
-  int        cov_edge256 = 0, cov_edge255 = 0, cov_res = 0, cov_near_slot = 0, cov_readback = 0;
+  int   cov_code                [6] [ppu_pkg::STAGES + 1];
+  int   cov_mode                [4];
+  int   cov_seen                [8];
+  int cov_edge256 = 0, cov_edge255 = 0, cov_res = 0, cov_near_slot = 0, cov_readback = 0;
 
   // TABLE CONTENTS
   function automatic int pick_small(input int limit);
@@ -69,10 +69,11 @@ module lane_bench
     kctl_t k;
     for (int i = 0; i < KBYTES; i++) k.byte_sel[i] = KSEL_W'(pick_small(63));
     k.byte_use = 8'($urandom);
-    for (int i = 0; i < IBFLY_CTL_W / 32; i++) k.ibfly[32*i +: 32] = $urandom;
-    k.len_byte  = KSEL_W'(pick_small(63));
+    for (int i = 0; i < IBFLY_CTL_W / 32; i++) k.ibfly[32*i+:32] = $urandom;
+    k.len_byte = KSEL_W'(pick_small(63));
     k.len_shift = 3'($urandom_range(0, 7));
-    k.len_width = ($urandom_range(0, 9) == 0) ? 4'($urandom_range(0, 15)) : 4'($urandom_range(0, 5));
+    k.len_width = ($urandom_range(0, 9) == 0) ? 4'($urandom_range(0, 15)) :
+        4'($urandom_range(0, 5));
     return k;
   endfunction
 
@@ -84,8 +85,9 @@ module lane_bench
       repeat ($urandom_range(1, 5)) key_mask[$urandom_range(0, 15)] = 1'b1;
     end
     t.value = {8'(index < 24 ? $urandom_range(0, NSTATES - 1) : index % NSTATES), 32'($urandom)};
-    t.mask  = {8'hFF, key_mask};
-    t.valid = (index < 24) ? ($urandom_range(0, 9) < 6) : (index < 28 && $urandom_range(0, 19) != 0);
+    t.mask = {8'hFF, key_mask};
+    t.valid = (index < 24) ?
+        ($urandom_range(0, 9) < 6) : (index < 28 && $urandom_range(0, 19) != 0);
     return t;
   endfunction
 
@@ -93,14 +95,15 @@ module lane_bench
     sact_body_t a;
     int pick;
     pick = $urandom_range(0, 9);
-    a.len_mode   = (pick < 5) ? LEN_FIXED : (pick < 7) ? LEN_X1 : (pick < 9) ? LEN_X4 : LEN_X8;
-    a.len_const  = ($urandom_range(0, 19) == 0) ? 9'($urandom_range(0, 511)) : 9'($urandom_range(0, 24));
-    a.round4     = 1'($urandom);
+    a.len_mode = (pick < 5) ? LEN_FIXED : (pick < 7) ? LEN_X1 : (pick < 9) ? LEN_X4 : LEN_X8;
+    a.len_const = ($urandom_range(0, 19) == 0) ? 9'($urandom_range(0, 511)) :
+        9'($urandom_range(0, 24));
+    a.round4 = 1'($urandom);
     a.next_state = 8'($urandom_range(0, NSTATES - 1));
-    a.accept     = (stage == NSTAGES - 1) ? ($urandom_range(0, 1) == 0) : ($urandom_range(0, 15) == 0);
+    a.accept = (stage == NSTAGES - 1) ? ($urandom_range(0, 1) == 0) : ($urandom_range(0, 15) == 0);
     pick = $urandom_range(0, 19);
-    a.stack_op   = (pick < 4) ? STK_VLAN : (pick < 7) ? STK_MPLS : STK_NONE;
-    a.mark_en    = ($urandom_range(0, 6) == 0);
+    a.stack_op = (pick < 4) ? STK_VLAN : (pick < 7) ? STK_MPLS : STK_NONE;
+    a.mark_en = ($urandom_range(0, 6) == 0);
     a.mark_const = 8'(pick_small(255));
     return a;
   endfunction
@@ -108,7 +111,7 @@ module lane_bench
   function automatic wact_body_t rand_wact();
     wact_body_t w;
     w.next_kctl = rand_kctl();
-    for (int i = 0; i < XBENES_CTL_W / 32; i++) w.xctl.benes[32*i +: 32] = $urandom;
+    for (int i = 0; i < XBENES_CTL_W / 32; i++) w.xctl.benes[32*i+:32] = $urandom;
     w.xctl.slice        = 4'($urandom);
     w.xctl.byte_mask    = $urandom;
     w.xctl.stack_sel    = stack_op_e'($urandom_range(0, 2));
@@ -129,7 +132,7 @@ module lane_bench
 
   function automatic slot_t blank_slot();
     slot_t s;
-    for (int i = 0; i < (SLOT_W + 31) / 32; i++) s[32*i +: 32] = $urandom;
+    for (int i = 0; i < (SLOT_W + 31) / 32; i++) s[32*i+:32] = $urandom;
     s.bad_parity = 1'b0;
     return s;
   endfunction
@@ -155,17 +158,17 @@ module lane_bench
     lanes.lane = '0;
   endtask
 
-  function automatic lane_in_t rand_window(output byte_t win [WIN_BYTES], output int wlen);
+  function automatic lane_in_t rand_window(output byte_t win[WIN_BYTES], output int wlen);
     lane_in_t l;
     int pick;
     logic garbage;
     pick = $urandom_range(0, 9);
-    wlen = (pick < 2) ? 256 : (pick < 3) ? 255 : (pick < 4) ? $urandom_range(1, 20) :
-           $urandom_range(21, 256);
+    wlen = (pick < 2) ?
+        256 : (pick < 3) ? 255 : (pick < 4) ? $urandom_range(1, 20) : $urandom_range(21, 256);
     garbage = 1'($urandom);
     for (int b = 0; b < WIN_BYTES; b++) begin
       win[b] = (b < wlen || garbage) ? 8'($urandom) : 8'h00;
-      l.data[8*b +: 8] = win[b];
+      l.data[8*b+:8] = win[b];
     end
     l.meta.id    = 16'(next_id++);
     l.meta.port  = 8'($urandom);
@@ -183,7 +186,7 @@ module lane_bench
   task automatic send_packets(input logic both);
     for (int lane = 0; lane < 2; lane++) begin
       expect_t e;
-      byte_t   win [WIN_BYTES];
+      byte_t   win  [WIN_BYTES];
       int      wlen;
       if (lane == 1 && !both) begin
         lanes.lane[1] = '0;
@@ -202,7 +205,7 @@ module lane_bench
   endtask
 
   task automatic send_slot(input slot_t s);
-    expect_t e;
+    expect_t  e;
     lane_in_t l;
     l = '0;
     l.data[SLOT_W-1:0] = s;
@@ -227,7 +230,7 @@ module lane_bench
 
   // One cycle of traffic: a slot when one is due and the gap allows it,
   // otherwise packets at the given load.
-  task automatic step(input int load, ref slot_t queue [$]);
+  task automatic step(input int load, ref slot_t queue[$]);
     @(negedge clk);
     check_outputs();
     if (queue.size() != 0 && cycle - last_slot >= SLOT_GAP) begin
@@ -256,7 +259,7 @@ module lane_bench
         if (latency_seen < 0) latency_seen = cycle - e.entry;
         if (e.slot) begin
           checked_slots++;
-          if (o.data !== {{(WIN_W - SLOT_W){1'b0}}, e.slot_out}) begin
+          if (o.data !== {{(WIN_W - SLOT_W) {1'b0}}, e.slot_out}) begin
             $error("lane %0d entry %0d: slot data differs", lane, e.entry);
             errors++;
           end
@@ -304,12 +307,13 @@ module lane_bench
         bad = got.slice !== want.slice || got.mask !== want.mask || got.hv_en !== want.hv_en ||
               (want.hv_en && got.hv_idx !== want.hv_idx);
         for (int b = 0; b < SLICE_BYTES; b++) begin
-          if (want.mask[b] && got.data[8*b +: 8] !== want.data[8*b +: 8]) bad = 1'b1;
+          if (want.mask[b] && got.data[8*b+:8] !== want.data[8*b+:8]) bad = 1'b1;
         end
         if (bad) begin
-          $error("%s: res[%0d] slice %0d mask %h hv %b/%0d data %h, expected slice %0d mask %h hv %b/%0d data %h",
-                 where, s, got.slice, got.mask, got.hv_en, got.hv_idx, got.data, want.slice, want.mask,
-                 want.hv_en, want.hv_idx, want.data);
+          $error(
+              "%s: res[%0d] slice %0d mask %h hv %b/%0d data %h, expected slice %0d mask %h hv %b/%0d data %h",
+              where, s, got.slice, got.mask, got.hv_en, got.hv_idx, got.data, want.slice,
+              want.mask, want.hv_en, want.hv_idx, want.data);
           errors++;
         end
       end
@@ -319,7 +323,7 @@ module lane_bench
   endtask
 
   // TABLE LOADS
-  slot_t      slots [$];
+  slot_t slots[$];
 
   function automatic void queue_graph();
     slot_t s;
@@ -333,7 +337,7 @@ module lane_bench
     s.op = SLOT_COMMIT;
     s.tbl = TBL_START;
     s.start.state = 8'($urandom_range(0, NSTATES - 1));
-    s.start.kctl  = rand_kctl();
+    s.start.kctl = rand_kctl();
     slots.push_back(s);
     for (int stage = 0; stage < NSTAGES; stage++) begin
       for (int index = 0; index < 28; index++) begin
@@ -344,7 +348,7 @@ module lane_bench
 
   function automatic slot_t rand_slot();
     slot_t s;
-    int    pick, stage, index;
+    int pick, stage, index;
     pick  = $urandom_range(0, 19);
     stage = $urandom_range(0, NSTAGES - 1);
     index = $urandom_range(0, ENTRIES - 1);
@@ -369,10 +373,10 @@ module lane_bench
       if (s.parts == 3'b000) s.parts = 3'b001;
     end else if (pick < 16) begin
       s = blank_slot();
-      s.op  = $urandom_range(0, 1) ? SLOT_COMMIT : SLOT_READBACK;
+      s.op = $urandom_range(0, 1) ? SLOT_COMMIT : SLOT_READBACK;
       s.tbl = TBL_START;
       s.start.state = 8'($urandom_range(0, NSTATES - 1));
-      s.start.kctl  = rand_kctl();
+      s.start.kctl = rand_kctl();
     end else begin
       s = blank_slot();
       s.op    = $urandom_range(0, 1) ? SLOT_COMMIT : SLOT_READBACK;
@@ -393,7 +397,7 @@ module lane_bench
   endtask
 
   task automatic drain();
-    slot_t none [$];
+    slot_t none[$];
     repeat (LATENCY + 4) step(0, none);
   endtask
 
@@ -450,11 +454,13 @@ module lane_bench
       for (int s = 0; s <= NSTAGES; s++) line = {line, $sformatf(" %0d", cov_code[c][s])};
       $display("%s", line);
     end
-    $display("windows of 255: %0d, of 256: %0d, results checked: %0d, readbacks: %0d, packets next to a slot: %0d",
-             cov_edge255, cov_edge256, cov_res, cov_readback, cov_near_slot);
-    $display("round-up on the field %0d, wide parity undo %0d, stop after mark %0d, push to limit %0d, past limit %0d",
-             cov_seen[COV_ROUND_FIELD], cov_seen[COV_WACT_UNDO], cov_seen[COV_MARK_STOP],
-             cov_seen[COV_STACK_LIMIT], cov_seen[COV_PAST_LIMIT]);
+    $display(
+        "windows of 255: %0d, of 256: %0d, results checked: %0d, readbacks: %0d, packets next to a slot: %0d",
+        cov_edge255, cov_edge256, cov_res, cov_readback, cov_near_slot);
+    $display(
+        "round-up on the field %0d, wide parity undo %0d, stop after mark %0d, push to limit %0d, past limit %0d",
+        cov_seen[COV_ROUND_FIELD], cov_seen[COV_WACT_UNDO], cov_seen[COV_MARK_STOP],
+        cov_seen[COV_STACK_LIMIT], cov_seen[COV_PAST_LIMIT]);
     $display("bad entry above the match %0d, below %0d, next offset at the window end %0d",
              cov_seen[COV_PAR_ABOVE], cov_seen[COV_PAR_BELOW], cov_seen[COV_END_EXACT]);
     if (errors == 0) $display("TEST PASSED");

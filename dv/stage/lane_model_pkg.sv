@@ -5,25 +5,25 @@ package lane_model_pkg;
   typedef logic [7:0] byte_t;
 
   typedef struct {
-    logic [ERR_CLASSES-1:0]  flags;
-    err_code_e               code;
-    int                      stop_stage;
-    int                      pay_off;
-    csum_run_t               csum;
-    xres_t                   res [STAGES];
-    int                      wact_reads;     // bad wide actions read
-    int                      stages_run;
-    logic [7:0]              seen;           // rule coverage, COV_* bits
+    logic [ERR_CLASSES-1:0] flags;
+    err_code_e              code;
+    int                     stop_stage;
+    int                     pay_off;
+    csum_run_t              csum;
+    xres_t                  res[STAGES];
+    int                     wact_reads;   // bad wide actions read
+    int                     stages_run;
+    logic [7:0]             seen;         // rule coverage, COV_* bits
   } result_t;
 
-  localparam int COV_ROUND_FIELD = 0;   // round-up that depends on the field
-  localparam int COV_WACT_UNDO   = 1;   // wide action parity after a good match
-  localparam int COV_MARK_STOP   = 2;   // stop after a mark
-  localparam int COV_STACK_LIMIT = 3;   // push up to the limit exactly
-  localparam int COV_PAR_ABOVE   = 4;   // bad entry above the match only
-  localparam int COV_PAR_BELOW   = 5;   // bad entry below the match
-  localparam int COV_END_EXACT   = 6;   // next offset equals the window length
-  localparam int COV_PAST_LIMIT  = 7;   // push past the limit
+  localparam int COV_ROUND_FIELD = 0;  // round-up that depends on the field
+  localparam int COV_WACT_UNDO = 1;  // wide action parity after a good match
+  localparam int COV_MARK_STOP = 2;  // stop after a mark
+  localparam int COV_STACK_LIMIT = 3;  // push up to the limit exactly
+  localparam int COV_PAR_ABOVE = 4;  // bad entry above the match only
+  localparam int COV_PAR_BELOW = 5;  // bad entry below the match
+  localparam int COV_END_EXACT = 6;  // next offset equals the window length
+  localparam int COV_PAST_LIMIT = 7;  // push past the limit
 
   // ARITHMETIC
   function automatic logic [15:0] fold(input longint total);
@@ -31,12 +31,13 @@ package lane_model_pkg;
     return 16'(((total - 1) % 65535) + 1);
   endfunction
 
-  function automatic logic [15:0] word_at(input byte_t la [LA_BYTES], input int index);
+  function automatic logic [15:0] word_at(input byte_t la[LA_BYTES], input int index);
     return {la[2*index], la[2*index+1]};
   endfunction
 
   // NETWORKS
-  function automatic logic [KEY_W-1:0] ibfly(input logic [63:0] in, input logic [IBFLY_CTL_W-1:0] ctl);
+  function automatic logic [KEY_W-1:0] ibfly(input logic [63:0] in,
+                                             input logic [IBFLY_CTL_W-1:0] ctl);
     logic [63:0] port;
     port = in;
     for (int c = 0; c < 6; c++) begin
@@ -45,7 +46,7 @@ package lane_model_pkg;
         logic t;
         p0 = ((j >> c) << (c + 1)) | (j & ((1 << c) - 1));
         p1 = p0 + (1 << c);
-        if (ctl[c*32 + j]) begin
+        if (ctl[c*32+j]) begin
           t = port[p0];
           port[p0] = port[p1];
           port[p1] = t;
@@ -55,12 +56,12 @@ package lane_model_pkg;
     return port[KEY_W-1:0];
   endfunction
 
-  function automatic xres_t extract(input byte_t la [LA_BYTES], input wact_body_t w,
-                                    input int vlan, input int mpls);
+  function automatic xres_t extract(input byte_t la[LA_BYTES], input wact_body_t w, input int vlan,
+                                    input int mpls);
     byte_t port [64];
     byte_t slice_byte [SLICE_BYTES];
     int    dims [11] = '{5, 4, 3, 2, 1, 0, 1, 2, 3, 4, 5};
-    int    e, shift;
+    int e, shift;
     xres_t r;
     for (int i = 0; i < 64; i++) port[i] = la[i];
     for (int c = 0; c < 11; c++) begin
@@ -70,7 +71,7 @@ package lane_model_pkg;
         d  = dims[c];
         p0 = ((j >> d) << (d + 1)) | (j & ((1 << d) - 1));
         p1 = p0 + (1 << d);
-        if (w.xctl.benes[c*32 + j]) begin
+        if (w.xctl.benes[c*32+j]) begin
           t = port[p0];
           port[p0] = port[p1];
           port[p1] = t;
@@ -80,7 +81,7 @@ package lane_model_pkg;
     for (int j = 0; j < SLICE_BYTES; j++) slice_byte[j] = port[j];
     for (int k = 0; k < 4; k++) begin
       if (w.xctl.const_mask[k] && int'(w.xctl.const_pos) + k < SLICE_BYTES) begin
-        slice_byte[w.xctl.const_pos + k] = w.xctl.const_val[8*k +: 8];
+        slice_byte[w.xctl.const_pos+k] = w.xctl.const_val[8*k+:8];
       end
     end
     e = (w.xctl.stack_sel == STK_VLAN) ? vlan : (w.xctl.stack_sel == STK_MPLS) ? mpls : 0;
@@ -88,8 +89,8 @@ package lane_model_pkg;
     r = '0;
     for (int j = 0; j < SLICE_BYTES; j++) begin
       if (j + shift < SLICE_BYTES) begin
-        r.data[8*(j + shift) +: 8] = slice_byte[j];
-        r.mask[j + shift]          = w.xctl.byte_mask[j];
+        r.data[8*(j+shift)+:8] = slice_byte[j];
+        r.mask[j+shift]        = w.xctl.byte_mask[j];
       end
     end
     r.valid  = 1'b1;
@@ -101,17 +102,17 @@ package lane_model_pkg;
 
   // LANE MODEL
   class lane_model;
-    int          stages;
-    tcam_word_t  tcam   [STAGES][ENTRIES];
-    logic        tcam_bad [STAGES][ENTRIES];
-    sact_body_t  sact   [STAGES][ENTRIES];
-    logic        sact_bad [STAGES][ENTRIES];
-    wact_body_t  wact   [STAGES][ENTRIES];
-    logic        wact_bad [STAGES][ENTRIES];
-    logic        wact_known [STAGES][ENTRIES];
-    start_t      start;
-    limits_t     limits;
-    int          new_bad;        // TCAM or short action detections expected
+    int         stages;
+    tcam_word_t tcam                                                 [STAGES][ENTRIES];
+    logic       tcam_bad                                             [STAGES][ENTRIES];
+    sact_body_t sact                                                 [STAGES][ENTRIES];
+    logic       sact_bad                                             [STAGES][ENTRIES];
+    wact_body_t wact                                                 [STAGES][ENTRIES];
+    logic       wact_bad                                             [STAGES][ENTRIES];
+    logic       wact_known                                           [STAGES][ENTRIES];
+    start_t     start;
+    limits_t    limits;
+    int         new_bad;  // TCAM or short action detections expected
 
     function new(int stages);
       this.stages = stages;
@@ -141,7 +142,7 @@ package lane_model_pkg;
       out = sl;
       if (sl.op == SLOT_COMMIT) begin
         case (sl.tbl)
-          TBL_START:  start  = sl.start;
+          TBL_START:  start = sl.start;
           TBL_LIMITS: limits = sl.limits;
           default: begin
             if (sl.stage < stages) begin
@@ -189,12 +190,12 @@ package lane_model_pkg;
     endfunction
 
     // Parses one window with the tables as they stand at its lane entry.
-    function result_t parse(input byte_t win [WIN_BYTES], input int wlen);
-      result_t     r;
-      int          state, off, vlan, mpls, mark;
-      logic        mark_set, done;
-      kctl_t       kctl;
-      byte_t       la [LA_BYTES];
+    function result_t parse(input byte_t win[WIN_BYTES], input int wlen);
+      result_t r;
+      int state, off, vlan, mpls, mark;
+      logic mark_set, done;
+      kctl_t kctl;
+      byte_t la   [LA_BYTES];
 
       r.flags = '0;
       r.code = ERR_NONE;
@@ -214,21 +215,21 @@ package lane_model_pkg;
       for (int s = 0; s < stages && !done; s++) begin
         logic [63:0] key_in;
         logic [KEY_W-1:0] key;
-        logic        key_overrun, hit, par, overrun, depth;
-        int          m, field, length, next_off;
-        sact_body_t  sa;
-        wact_body_t  wa;
-        err_code_e   err;
+        logic key_overrun, hit, par, overrun, depth;
+        int m, field, length, next_off;
+        sact_body_t sa;
+        wact_body_t wa;
+        err_code_e  err;
 
         r.stages_run = s + 1;
-        for (int i = 0; i < LA_BYTES; i++) la[i] = (off + i < wlen) ? win[off + i] : 8'h00;
+        for (int i = 0; i < LA_BYTES; i++) la[i] = (off + i < wlen) ? win[off+i] : 8'h00;
 
         // key
         key_overrun = 1'b0;
         key_in = '0;
         for (int k = 0; k < KBYTES; k++) begin
           if (kctl.byte_use[k]) begin
-            key_in[8*k +: 8] = la[kctl.byte_sel[k]];
+            key_in[8*k+:8] = la[kctl.byte_sel[k]];
             if (off + kctl.byte_sel[k] >= wlen) key_overrun = 1'b1;
           end
         end
@@ -236,12 +237,12 @@ package lane_model_pkg;
 
         // match
         hit = 1'b0;
-        m = ENTRIES;
+        m   = ENTRIES;
         for (int i = 0; i < ENTRIES && !hit; i++) begin
           if (tcam[s][i].valid &&
               ((tcam[s][i].value ^ {STATE_W'(state), key}) & tcam[s][i].mask) == '0) begin
             hit = 1'b1;
-            m = i;
+            m   = i;
           end
         end
         par = 1'b0;
@@ -254,7 +255,8 @@ package lane_model_pkg;
         if (hit && par) r.seen[COV_PAR_BELOW] = 1'b1;
         if (hit && !par && wact_bad[s][m]) r.seen[COV_WACT_UNDO] = 1'b1;
         if (hit) begin
-          if (!wact_known[s][m]) $fatal(1, "model: stage %0d entry %0d wide action never written", s, m);
+          if (!wact_known[s][m])
+            $fatal(1, "model: stage %0d entry %0d wide action never written", s, m);
           if (wact_bad[s][m]) begin
             par = 1'b1;
             r.wact_reads++;
@@ -262,8 +264,8 @@ package lane_model_pkg;
         end
 
         // length
-        sa = sact[s][m % ENTRIES];
-        wa = wact[s][m % ENTRIES];
+        sa = sact[s][m%ENTRIES];
+        wa = wact[s][m%ENTRIES];
         field = (la[kctl.len_byte] >> kctl.len_shift) &
                 ((kctl.len_width >= 8) ? 255 : ((1 << kctl.len_width) - 1));
         case (sa.len_mode)
@@ -287,12 +289,13 @@ package lane_model_pkg;
               depth ? ERR_DEPTH : ERR_NONE;
         if (hit && next_off == wlen) r.seen[COV_END_EXACT] = 1'b1;
         if (hit && ((sa.stack_op == STK_VLAN && vlan + 1 == limits.vlan) ||
-                    (sa.stack_op == STK_MPLS && mpls + 1 == limits.mpls))) r.seen[COV_STACK_LIMIT] = 1'b1;
+                    (sa.stack_op == STK_MPLS && mpls + 1 == limits.mpls)))
+          r.seen[COV_STACK_LIMIT] = 1'b1;
         if (depth) r.seen[COV_PAST_LIMIT] = 1'b1;
         if (err != ERR_NONE) begin
           if (mark_set) r.seen[COV_MARK_STOP] = 1'b1;
           if (r.code == ERR_NONE) r.code = err;
-          r.flags[err - 1] = 1'b1;
+          r.flags[err-1] = 1'b1;
           r.stop_stage = s;
           r.pay_off = (mark_set && mark < off) ? mark : off;
           done = 1'b1;
@@ -308,20 +311,20 @@ package lane_model_pkg;
         if (wa.v4_verify) begin
           int    ihl;
           longint total;
-          ihl = la[0] & 15;
+          ihl   = la[0] & 15;
           total = 0;
           for (int j = 0; j < 2 * ihl; j++) total += word_at(la, j);
           if (ihl < 5 || fold(total) != 16'hFFFF) begin
             if (r.code == ERR_NONE) r.code = ERR_CSUM;
-            r.flags[ERR_CSUM - 1] = 1'b1;
+            r.flags[ERR_CSUM-1] = 1'b1;
           end
         end
         update_csum(r.csum, la, off, wa.csum_kind);
 
         // advance
         state = sa.next_state;
-        kctl = wa.next_kctl;
-        off = next_off;
+        kctl  = wa.next_kctl;
+        off   = next_off;
         if (sa.stack_op == STK_VLAN) vlan++;
         if (sa.stack_op == STK_MPLS) mpls++;
         if (sa.accept) begin
@@ -333,7 +336,7 @@ package lane_model_pkg;
 
       if (!done) begin
         if (r.code == ERR_NONE) r.code = ERR_DEPTH;
-        r.flags[ERR_DEPTH - 1] = 1'b1;
+        r.flags[ERR_DEPTH-1] = 1'b1;
         r.stop_stage = stages;
         r.pay_off = (mark_set && mark < off) ? mark : off;
       end
@@ -341,29 +344,29 @@ package lane_model_pkg;
     endfunction
 
     // Checksum state of the parse, from the checksum state rules
-    function void update_csum(inout csum_run_t c, input byte_t la [LA_BYTES], input int off,
+    function void update_csum(inout csum_run_t c, input byte_t la[LA_BYTES], input int off,
                               input csum_kind_e kind);
       int v;
       v = (kind == CK_INNER_IPV4 || kind == CK_INNER_IPV6 || kind == CK_INNER_UDP ||
            kind == CK_INNER_TCP) ? 1 : 0;
       case (kind)
         CK_OUTER_IPV4, CK_INNER_IPV4: begin
-          int     ihl;
+          int ihl;
           longint s_sum, pseudo;
           logic [15:0] hc, s_fold, not_hc, not_s;
-          ihl = la[0] & 15;
+          ihl   = la[0] & 15;
           s_sum = 0;
           for (int j = 0; j < 2 * ihl; j++) if (j != 5) s_sum += word_at(la, j);
           pseudo = 0;
           for (int j = 6; j < 10; j++) pseudo += word_at(la, j);
           hc = word_at(la, 5);
           s_fold = fold(s_sum);
-          c.pseudo[v]   = fold(pseudo);
-          c.ip_plen[v]  = word_at(la, 1) - 16'(4 * ihl);
-          c.ip_pend[v]  = OFF_W'(off + 4 * ihl);
+          c.pseudo[v] = fold(pseudo);
+          c.ip_plen[v] = word_at(la, 1) - 16'(4 * ihl);
+          c.ip_pend[v] = OFF_W'(off + 4 * ihl);
           not_hc = ~hc;
-          not_s  = ~s_fold;
-          c.ip4sum[v]   = fold(longint'(not_hc) + longint'(not_s));
+          not_s = ~s_fold;
+          c.ip4sum[v] = fold(longint'(not_hc) + longint'(not_s));
           c.ip4valid[v] = 1'b1;
         end
         CK_OUTER_IPV6, CK_INNER_IPV6: begin

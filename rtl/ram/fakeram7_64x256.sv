@@ -1,14 +1,14 @@
 // Simulation model of the ASAP7 fakeram7_64x256 single-port macro.
 module fakeram7_64x256 (
-  input  logic         clk,
-  input  logic         ce_in,
-  input  logic         we_in,
-  input  logic [5:0]   addr_in,
-  input  logic [255:0] wd_in,
-  output logic [255:0] rd_out
+    input  logic         clk,
+    input  logic         ce_in,
+    input  logic         we_in,
+    input  logic [  5:0] addr_in,
+    input  logic [255:0] wd_in,
+    output logic [255:0] rd_out
 );
 
-  logic [255:0] mem [64];
+  logic [255:0] mem[64];
 
   // A write leaves the read port holding its last value.
   always_ff @(posedge clk) begin

@@ -1,17 +1,17 @@
 // Simulation model of the ASAP7 fakeregfile_128x64 one-read one-write macro.
 module fakeregfile_128x64 (
-  input  logic         wclk,
-  input  logic         wen_in,
-  input  logic [6:0]   waddr_in,
-  input  logic [63:0]  wdata_in,
-  input  logic [63:0]  wmask_in,
-  input  logic         rclk,
-  input  logic         ren_in,
-  input  logic [6:0]   raddr_in,
-  output logic [63:0]  rdata_out
+    input  logic        wclk,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in,
+    input  logic        rclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out
 );
 
-  logic [63:0] mem [128];
+  logic [63:0] mem[128];
 
   // WRITE
   always_ff @(posedge wclk) begin
