@@ -218,7 +218,7 @@ data: ``s_axi_awvalid``, ``s_axi_awready``, ``s_axi_awaddr``,
 ``s_axi_wstrb``, ``s_axi_bvalid``, ``s_axi_bready``, ``s_axi_bresp``,
 ``s_axi_arvalid``, ``s_axi_arready``, ``s_axi_araddr``, ``s_axi_arprot``,
 ``s_axi_rvalid``, ``s_axi_rready``, ``s_axi_rdata`` and ``s_axi_rresp``.
-Protection bits are ignored. One write and one read can be in progress at
+Protection bits and address bits 1:0 are ignored. One write and one read can be in progress at
 once, so a write is accepted only after the previous write response has
 been taken. Address and data may arrive in either order. ``bresp`` and
 ``rresp`` are OKAY (0) or SLVERR (2). Bytes with their strobe low are left
@@ -338,7 +338,7 @@ slice        616:613  Destination PHV slice
 byte_mask    648:617  Slice bytes written, at most 16 set
 stack_sel    650:649  0 none, 1 VLAN counter, 2 MPLS counter offsets the element
 stack_stride 654:651  Bytes per stack element
-const_mask   658:655  Constant byte ``k`` replaces routed byte ``const_pos + k``
+const_mask   658:655  Constant byte ``k`` replaces slice byte ``(const_pos + k) mod 32``
 const_pos    663:659  First slice byte of the constants
 const_val    695:664  Constant byte ``k`` at bits ``8k+7:8k``
 hv_en        696      Set a header-valid bit
@@ -417,8 +417,9 @@ parse has already ended.
 4. Stack. ``push VLAN`` adds one to the VLAN counter. A counter above its limit
    after the push is depth exceeded. MPLS works the same way.
 5. Errors stop the parse at this stage with the first of, in this order:
-   parity, overrun, no match, depth exceeded. The stage then writes nothing
-   and the payload offset is ``H = min(off, mark)``.
+   parity, overrun, no match, depth exceeded. Only that error's flag is set.
+   The stage then writes nothing and the payload offset is
+   ``H = min(off, mark)``.
 6. Mark. With ``mark_en`` and no mark yet, ``mark = off + mark_const``.
 7. Extraction. The Benes network routes ``LA`` onto the 32 slice bytes, and
    constant bytes replace routed ones. With ``stack_sel`` set, the element
@@ -688,8 +689,9 @@ not defined, the stage is above 11, an entry command names no part, or a
 committed wide action has more than 16 bits set in ``byte_mask``.
 
 A readback returns, in the readback buffer with the staging layout, the
-entry's parts as stored (wide action from lane 0), the start entry, or the
-limits of the named stage. Word 63 holds the stored parity bits (bit 0 TCAM
+entry parts named in ``parts`` as stored (wide action from lane 0), the
+start entry, or the limits of the named stage. Every other word reads as
+zero. Word 63 holds the stored parity bits (bit 0 TCAM
 word, bit 1 short action, bit 2 wide action). ``STATUS`` bit 0 and
 ``IRQ_STATUS`` bit 5 are set when the data arrives, and a new readback
 command clears ``STATUS`` bit 0.
