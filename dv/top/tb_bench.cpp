@@ -1,0 +1,623 @@
+#include "tb_bench.h"
+#include "tb_glue.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "svdpi.h"
+
+namespace tb {
+
+// METADATA LAYOUT
+namespace {
+
+struct Field {
+  int lsb;
+  int width;
+};
+
+constexpr Field kId{0, 16};
+constexpr Field kPort{16, 8};
+constexpr Field kTs{24, 64};
+constexpr Field kWlen{88, 9};
+constexpr Field kTrunc{97, 1};
+constexpr Field kErrCode{98, 3};
+constexpr Field kErrFlags{101, 5};
+constexpr Field kStopStage{106, 4};
+constexpr Field kHv{110, 64};
+constexpr Field kHvParse{174, 64};
+constexpr Field kPayOff{238, 9};
+constexpr Field kCsum{247, 100};
+constexpr Field kEgrPort{347, 8};
+constexpr Field kDrop{355, 1};
+
+uint64_t get(const uint32_t *words, Field field, int offset = 0) {
+  uint64_t value = 0;
+  for (int i = 0; i < field.width; i++) {
+    int bit = field.lsb + offset + i;
+    value |= static_cast<uint64_t>((words[bit >> 5] >> (bit & 31)) & 1) << i;
+  }
+  return value;
+}
+
+void put(uint32_t *words, Field field, uint64_t value, int offset = 0) {
+  for (int i = 0; i < field.width; i++) {
+    int bit = field.lsb + offset + i;
+    uint32_t mask = 1u << (bit & 31);
+    if ((value >> i) & 1) words[bit >> 5] |= mask;
+    else words[bit >> 5] &= ~mask;
+  }
+}
+
+}  // namespace
+
+Meta meta_unpack(const uint32_t *w) {
+  Meta m;
+  m.id = get(w, kId);
+  m.port = get(w, kPort);
+  m.ts = get(w, kTs);
+  m.wlen = get(w, kWlen);
+  m.trunc = get(w, kTrunc);
+  m.err_code = get(w, kErrCode);
+  m.err_flags = get(w, kErrFlags);
+  m.stop_stage = get(w, kStopStage);
+  m.hv = get(w, kHv);
+  m.hv_parse = get(w, kHvParse);
+  m.pay_off = get(w, kPayOff);
+  m.l4len[0] = get(w, Field{kCsum.lsb, 16});
+  m.l4len[1] = get(w, Field{kCsum.lsb + 16, 16});
+  m.csum_valid = get(w, Field{kCsum.lsb + 32, 4});
+  for (int r = 0; r < 4; r++) m.sum[r] = get(w, Field{kCsum.lsb + 36 + 16 * r, 16});
+  m.egr_port = get(w, kEgrPort);
+  m.drop = get(w, kDrop);
+  return m;
+}
+
+void meta_pack(const Meta &m, uint32_t *w) {
+  for (int i = 0; i < META_WORDS; i++) w[i] = 0;
+  put(w, kId, m.id);
+  put(w, kPort, m.port);
+  put(w, kTs, m.ts);
+  put(w, kWlen, m.wlen);
+  put(w, kTrunc, m.trunc);
+  put(w, kErrCode, m.err_code);
+  put(w, kErrFlags, m.err_flags);
+  put(w, kStopStage, m.stop_stage);
+  put(w, kHv, m.hv);
+  put(w, kHvParse, m.hv_parse);
+  put(w, kPayOff, m.pay_off);
+  put(w, Field{kCsum.lsb, 16}, m.l4len[0]);
+  put(w, Field{kCsum.lsb + 16, 16}, m.l4len[1]);
+  put(w, Field{kCsum.lsb + 32, 4}, m.csum_valid);
+  for (int r = 0; r < 4; r++) put(w, Field{kCsum.lsb + 36 + 16 * r, 16}, m.sum[r]);
+  put(w, kEgrPort, m.egr_port);
+  put(w, kDrop, m.drop);
+}
+
+namespace {
+
+// BENCH STATE
+struct Stats {
+  int64_t min = -1;
+  int64_t max = -1;
+  int64_t count = 0;
+  void add(int64_t value) {
+    if (count == 0 || value < min) min = value;
+    if (count == 0 || value > max) max = value;
+    count++;
+  }
+};
+
+struct Bench {
+  std::string test;
+  int seed = 0;
+  Config config;
+  std::vector<Packet> packets;
+  size_t next_send = 0;
+  int epoch = 0;
+  std::vector<int> order;               // packet index by sequence in this epoch
+  uint32_t phv_next = 0;                // next sequence expected on the PHV port
+  uint32_t egress_next = 0;             // next sequence that may leave
+  std::deque<int> egress_queue;         // packets owed to the egress, in order
+  int tx_current = -1;
+  std::vector<uint8_t> tx_bytes;
+  uint8_t tx_port = 0;
+  bool tx_err = false;
+  int64_t tx_sop_cycle = 0;
+  std::vector<std::vector<uint8_t>> capture;
+  std::vector<std::vector<uint8_t>> model_capture;
+  std::vector<bool> capture_good;
+  Stats lane_latency;
+  Stats bus_latency;
+  Stats deparse_latency;
+  int failures = 0;
+  int phvs = 0;
+  int egress_packets = 0;
+  int discards = 0;
+  int drops = 0;
+  int dp_errors = 0;
+  int cut = 0;
+  int err_count[5] = {0, 0, 0, 0, 0};
+  int graph_switch_seq = -1;           // first sequence parsed by the new graph
+  Rng rng{1};
+};
+
+Bench bench;
+
+void fail(const char *format, const std::string &detail) {
+  bench.failures++;
+  if (bench.failures <= 40) printf(format, detail.c_str());
+  fflush(stdout);
+}
+
+Packet *packet_by_sequence(uint32_t seq) {
+  if (seq >= bench.order.size()) return nullptr;
+  return &bench.packets[bench.order[seq]];
+}
+
+// The ID carries the low 16 bits of the sequence.
+uint32_t sequence_of(uint32_t id, uint32_t from) {
+  return from + ((id - from) & 0xFFFF);
+}
+
+// The latest sequence sent with this ID
+uint32_t recent_sequence(uint32_t id) {
+  uint32_t last = bench.order.empty() ? 0 : static_cast<uint32_t>(bench.order.size() - 1);
+  return last - ((last - id) & 0xFFFF);
+}
+
+std::string hex_bytes(const uint8_t *bytes, int count) {
+  std::string text;
+  char pair[4];
+  for (int i = 0; i < count; i++) {
+    snprintf(pair, sizeof pair, "%02x", bytes[i]);
+    text += pair;
+  }
+  return text;
+}
+
+// PHV COMPARISON
+int compare_phv(const Phv &seen, const Phv &expected, bool report, const char *label) {
+  int differences = 0;
+  char line[256];
+  for (int b = 0; b < PHV_BYTES; b++) {
+    if (seen.data[b] != expected.data[b]) {
+      if (report && differences < 8) {
+        snprintf(line, sizeof line, "  %s PHV byte %d: got %02x, model %02x\n", label, b, seen.data[b],
+                 expected.data[b]);
+        printf("%s", line);
+      }
+      differences++;
+    }
+  }
+  const Meta &s = seen.meta;
+  const Meta &e = expected.meta;
+  auto field = [&](const char *name, uint64_t got, uint64_t want) {
+    if (got == want) return;
+    if (report) printf("  %s %s: got %llx, model %llx\n", label, name, static_cast<unsigned long long>(got),
+                       static_cast<unsigned long long>(want));
+    differences++;
+  };
+  field("id", s.id, e.id);
+  field("port", s.port, e.port);
+  field("ts", s.ts, e.ts);
+  field("wlen", s.wlen, e.wlen);
+  field("trunc", s.trunc, e.trunc);
+  field("err_code", s.err_code, e.err_code);
+  field("err_flags", s.err_flags, e.err_flags);
+  field("stop_stage", s.stop_stage, e.stop_stage);
+  field("hv", s.hv, e.hv);
+  field("hv_parse", s.hv_parse, e.hv_parse);
+  field("pay_off", s.pay_off, e.pay_off);
+  field("l4len[0]", s.l4len[0], e.l4len[0]);
+  field("l4len[1]", s.l4len[1], e.l4len[1]);
+  field("csum valid", s.csum_valid, e.csum_valid);
+  for (int r = 0; r < 4; r++) {
+    char name[16];
+    snprintf(name, sizeof name, "sum[%d]", r);
+    field(name, s.sum[r], e.sum[r]);
+  }
+  field("egr_port", s.egr_port, e.egr_port);
+  field("drop", s.drop, e.drop);
+  return differences;
+}
+
+}  // namespace
+
+}  // namespace tb
+
+using namespace tb;
+
+// DPI FUNCTIONS
+extern "C" {
+
+int tb_setup(const char *test, int seed, int count) {
+  bench = Bench();
+  bench.test = test;
+  bench.seed = seed;
+  bench.rng = Rng(static_cast<uint64_t>(seed) * 7919 + 17);
+  std::string reason;
+  if (!make_config(bench.test, seed, count, bench.config, bench.packets, reason)) {
+    printf("setup of %s failed: %s\n", test, reason.c_str());
+    return 1;
+  }
+  printf("test %s seed %d: %zu packets, graph %s\n", test, seed, bench.packets.size(),
+         bench.config.graph_name.c_str());
+  fflush(stdout);
+  return 0;
+}
+
+int tb_rx_pending() { return static_cast<int>(bench.packets.size() - bench.next_send); }
+
+// Hands out the packets one by one until the set is sent or the limit reached.
+int tb_rx_next(int *len, unsigned char *port, svBit *err) {
+  if (bench.next_send >= bench.packets.size() || bench.next_send >= bench.config.send_limit) return -1;
+  const Packet &packet = bench.packets[bench.next_send];
+  *len = static_cast<int>(packet.bytes.size());
+  *port = packet.port;
+  *err = packet.err;
+  return static_cast<int>(bench.next_send++);
+}
+
+void tb_rx_seg(int index, int seg, svBitVecVal *data) {
+  const Packet &packet = bench.packets[index];
+  uint8_t bytes[64] = {0};
+  size_t first = static_cast<size_t>(seg) * 64;
+  for (size_t i = 0; i < 64 && first + i < packet.bytes.size(); i++) bytes[i] = packet.bytes[first + i];
+  for (int w = 0; w < 16; w++)
+    data[w] = bytes[4 * w] | (bytes[4 * w + 1] << 8) | (bytes[4 * w + 2] << 16) |
+              (static_cast<uint32_t>(bytes[4 * w + 3]) << 24);
+}
+
+void tb_rx_sop(int index, unsigned int id, unsigned long long ts, long long cycle) {
+  Packet &packet = bench.packets[index];
+  packet.epoch = bench.epoch;
+  packet.seq = static_cast<uint32_t>(bench.order.size());
+  packet.ts = ts;
+  packet.sop_cycle = cycle;
+  packet.sent = true;
+  if ((packet.seq & 0xFFFF) != id) fail("%s", "receive ID count out of step\n");
+  bench.order.push_back(index);
+}
+
+void tb_rx_cut(int index) {
+  bench.packets[index].cut = true;
+  bench.cut++;
+}
+
+void tb_pbw_discard(unsigned int id) {
+  uint32_t seq = recent_sequence(id);
+  Packet *packet = packet_by_sequence(seq);
+  if (!packet) {
+    fail("%s", "discard of an ID never sent\n");
+    return;
+  }
+  if (packet->phv_seen) fail("%s", "discard of a packet that has a PHV\n");
+  packet->discarded = true;
+  bench.discards++;
+}
+
+void tb_pbw_kept(unsigned int id) {
+  Packet *packet = packet_by_sequence(recent_sequence(id));
+  if (packet) packet->buffered = true;
+}
+
+void tb_lane_entry(unsigned int id, long long cycle) {
+  uint32_t seq = recent_sequence(id);
+  Packet *packet = packet_by_sequence(seq);
+  if (!packet) {
+    char text[64];
+    snprintf(text, sizeof text, "lane entry of unknown ID %u\n", id);
+    fail("%s", text);
+    return;
+  }
+  packet->lane_cycle = cycle;
+}
+
+// Checks one PHV against the model, the order of IDs and the latencies.
+int tb_phv_check(const svBitVecVal *data, const svBitVecVal *meta, long long cycle) {
+  int before = bench.failures;
+  Phv seen;
+  get_bytes(data, seen.data, PHV_BYTES);
+  seen.meta = meta_unpack(meta);
+
+  uint32_t seq = sequence_of(seen.meta.id, bench.phv_next);
+  Packet *packet = packet_by_sequence(seq);
+  if (!packet) {
+    char text[96];
+    snprintf(text, sizeof text, "PHV with ID %u, which no packet has\n", seen.meta.id);
+    fail("%s", text);
+    return bench.failures - before;
+  }
+  for (uint32_t s = bench.phv_next; s < seq; s++) {
+    Packet *skipped = packet_by_sequence(s);
+    if (!skipped->discarded && !skipped->cut) {
+      char text[96];
+      snprintf(text, sizeof text, "PHV of ID %u skips ID %u, which was not discarded\n", seen.meta.id, s & 0xFFFF);
+      fail("%s", text);
+    }
+  }
+  if (packet->phv_seen) fail("%s", "second PHV for one packet\n");
+  bench.phv_next = seq + 1;
+  packet->phv_seen = true;
+  packet->phv_cycle = cycle;
+  packet->phv = seen;
+  bench.phvs++;
+
+  // latencies
+  if (packet->lane_cycle >= 0) {
+    int64_t lane = cycle - packet->lane_cycle;
+    if (bench.lane_latency.count > 0 && (lane != bench.lane_latency.min || lane != bench.lane_latency.max)) {
+      char text[128];
+      snprintf(text, sizeof text, "lane latency of ID %u is %lld cycles, earlier packets took %lld\n",
+               seen.meta.id, static_cast<long long>(lane), static_cast<long long>(bench.lane_latency.min));
+      fail("%s", text);
+    }
+    bench.lane_latency.add(lane);
+  } else {
+    fail("%s", "PHV of a packet never seen entering a lane\n");
+  }
+  bench.bus_latency.add(cycle - packet->sop_cycle);
+
+  // model, and with two graphs the one that explains the PHV
+  bool matches[2] = {false, false};
+  for (int g = 0; g < bench.config.graphs; g++) {
+    Phv expected;
+    model_parse(bench.config, g, *packet, expected);
+    matches[g] = compare_phv(seen, expected, false, "") == 0;
+  }
+  int graph_used = matches[0] ? 0 : (matches[1] ? 1 : -1);
+  if (graph_used < 0) {
+    Phv expected;
+    int g = bench.graph_switch_seq >= 0 ? 1 : 0;
+    model_parse(bench.config, g, *packet, expected);
+    printf("PHV of packet %s (ID %u, seq %u) differs from the model:\n", packet->name.c_str(), seen.meta.id, seq);
+    compare_phv(seen, expected, true, "");
+    bench.failures++;
+  } else {
+    // A start-entry change splits the stream in two, old graph first
+    if (matches[1] && !matches[0] && bench.graph_switch_seq < 0) bench.graph_switch_seq = static_cast<int>(seq);
+    if (matches[0] && !matches[1] && bench.graph_switch_seq >= 0)
+      fail("%s", "packet parsed by the old start entry after one parsed by the new\n");
+    if (bench.graph_switch_seq >= 0 && matches[1]) graph_used = 1;
+    packet->graph = graph_used;
+    for (int c = 0; c < 5; c++)
+      if (seen.meta.err_flags & (1u << c)) bench.err_count[c]++;
+    if (packet->dissection >= 0) {
+      std::string why = dissection_check(bench.config, graph_used, *packet, seen);
+      if (!why.empty()) {
+        printf("PHV of packet %s differs from scapy's dissection: %s\n", packet->name.c_str(), why.c_str());
+        bench.failures++;
+      }
+    }
+  }
+  fflush(stdout);
+  return bench.failures - before;
+}
+
+// Applies the match-action edits of the test and works out the egress packet.
+void tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
+  Phv phv;
+  get_bytes(data, phv.data, PHV_BYTES);
+  phv.meta = meta_unpack(meta);
+  uint32_t seq = sequence_of(phv.meta.id, bench.egress_next);
+  Packet *packet = packet_by_sequence(seq);
+  if (!packet) return;
+
+  choose_edit(bench.config, bench.rng, *packet, phv);
+  const Edit &edit = packet->edit;
+  for (const auto &write : edit.bytes) phv.data[write.first] = write.second;
+  phv.meta.hv &= ~edit.hv_clear;
+  if (edit.egr_port >= 0) phv.meta.egr_port = static_cast<uint32_t>(edit.egr_port);
+  if (edit.drop) phv.meta.drop = 1;
+
+  put_bytes(data, phv.data, PHV_BYTES);
+  uint32_t words[META_WORDS];
+  meta_pack(phv.meta, words);
+  for (int i = 0; i < META_WORDS; i++) meta[i] = words[i];
+
+  bool kept = model_deparse(bench.config, packet->graph, *packet, phv, *packet);
+  packet->expect_egress = kept;
+  if (edit.drop) bench.drops++;
+  if (packet->dp_error) bench.dp_errors++;
+  bench.egress_next = seq + 1;
+  if (kept) bench.egress_queue.push_back(bench.order[seq]);
+}
+
+void tb_rtn_accept(unsigned int id, long long cycle, svBit isolated) {
+  uint32_t seq = 0;
+  for (int index : bench.egress_queue) {
+    Packet &packet = bench.packets[index];
+    if ((packet.seq & 0xFFFF) == id && !packet.returned) {
+      seq = packet.seq;
+      packet.returned = true;
+      packet.rtn_cycle = cycle;
+      packet.rtn_isolated = isolated && packet.buffered && bench.tx_current < 0 && bench.egress_queue.front() == index;
+      return;
+    }
+  }
+  (void)seq;
+}
+
+// Takes one egress segment. A packet is compared whole at its EOP.
+int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitVecVal *data, long long cycle) {
+  int before = bench.failures;
+  uint8_t segment[64];
+  get_bytes(data, segment, 64);
+  if (sop) {
+    if (bench.egress_queue.empty()) {
+      fail("%s", "egress packet when none is owed\n");
+      bench.tx_current = -2;
+    } else {
+      bench.tx_current = bench.egress_queue.front();
+      bench.egress_queue.pop_front();
+    }
+    bench.tx_bytes.clear();
+    bench.tx_port = static_cast<uint8_t>(port);
+    bench.tx_sop_cycle = cycle;
+    Packet *packet = bench.tx_current >= 0 ? &bench.packets[bench.tx_current] : nullptr;
+    if (packet && packet->rtn_isolated && packet->rtn_cycle >= 0)
+      bench.deparse_latency.add(cycle - packet->rtn_cycle);
+  }
+  bench.tx_bytes.insert(bench.tx_bytes.end(), segment, segment + (eop ? bytes : 64));
+  if (!eop) return bench.failures - before;
+
+  bench.egress_packets++;
+  if (bench.tx_current < 0) {
+    bench.tx_current = -1;
+    return bench.failures - before;
+  }
+  Packet &packet = bench.packets[bench.tx_current];
+  bench.tx_current = -1;
+  packet.egress_done = true;
+  bench.capture.push_back(bench.tx_bytes);
+  bench.model_capture.push_back(packet.egress);
+  bench.capture_good.push_back(packet.checksums_good);
+  bool same = bench.tx_bytes.size() == packet.egress.size();
+  for (size_t i = 0; same && i < packet.egress.size(); i++)
+    same = bench.tx_bytes[i] == packet.egress[i] || (i < packet.egress_known.size() && !packet.egress_known[i]);
+  if (!same || bench.tx_port != packet.egress_port || static_cast<bool>(err) != packet.egress_err) {
+    printf("egress packet %s (ID %u) differs from the model: %zu bytes, model %zu; port %u, model %u;"
+           " tx_err %d, model %d\n",
+           packet.name.c_str(), packet.seq & 0xFFFF, bench.tx_bytes.size(), packet.egress.size(), bench.tx_port,
+           packet.egress_port, static_cast<int>(err), packet.egress_err ? 1 : 0);
+    if (!same) {
+      size_t count = std::min(bench.tx_bytes.size(), packet.egress.size());
+      size_t first = 0;
+      while (first < count && bench.tx_bytes[first] == packet.egress[first]) first++;
+      size_t show = std::min<size_t>(32, count > first ? count - first : 0);
+      printf("  first difference at byte %zu: got %s, model %s\n", first,
+             hex_bytes(bench.tx_bytes.data() + first, static_cast<int>(show)).c_str(),
+             hex_bytes(packet.egress.data() + first, static_cast<int>(show)).c_str());
+    }
+    bench.failures++;
+  }
+  // The body from the payload offset on leaves unchanged
+  const Phv &rtn = packet.phv;
+  size_t old_offset = rtn.meta.pay_off;
+  size_t body = packet.bytes.size() > old_offset ? packet.bytes.size() - old_offset : 0;
+  if (body > 0 && bench.tx_bytes.size() >= body && packet.bytes.size() >= 60) {
+    if (!std::equal(packet.bytes.begin() + old_offset, packet.bytes.end(), bench.tx_bytes.end() - body)) {
+      printf("egress packet %s: body bytes from offset %zu changed\n", packet.name.c_str(), old_offset);
+      bench.failures++;
+    }
+  }
+  fflush(stdout);
+  return bench.failures - before;
+}
+
+// Packets that still owe a PHV or an egress packet, and those not yet sent.
+int tb_outstanding() {
+  int count = 0;
+  for (int index : bench.order) {
+    const Packet &packet = bench.packets[index];
+    if (packet.epoch != bench.epoch || packet.cut || packet.discarded) continue;
+    if (!packet.phv_seen || (packet.expect_egress && !packet.egress_done)) count++;
+  }
+  size_t limit = std::min(bench.packets.size(), bench.config.send_limit);
+  if (bench.next_send < limit) count += static_cast<int>(limit - bench.next_send);
+  return count;
+}
+
+// Reset: what was in flight is lost, and IDs restart at 0.
+void tb_reset_epoch() {
+  for (int index : bench.order) {
+    Packet &packet = bench.packets[index];
+    if (packet.epoch == bench.epoch && !(packet.egress_done || packet.discarded || (packet.phv_seen && !packet.expect_egress)))
+      packet.cut = true;
+  }
+  bench.epoch++;
+  bench.order.clear();
+  bench.phv_next = 0;
+  bench.egress_next = 0;
+  bench.egress_queue.clear();
+  bench.tx_current = -1;
+  bench.phvs = 0;
+  bench.egress_packets = 0;
+  bench.discards = 0;
+  bench.drops = 0;
+  bench.dp_errors = 0;
+  for (int &count : bench.err_count) count = 0;
+}
+
+void tb_send_limit(int limit) { bench.config.send_limit = limit < 0 ? bench.packets.size() : static_cast<size_t>(limit); }
+
+// Expected counter value since the last reset, or -1 when the test does not know it.
+long long tb_expect_counter(int index) {
+  switch (index) {
+    case 0: return static_cast<long long>(bench.order.size());
+    case 1: return bench.phvs;
+    case 2: return bench.egress_packets;
+    case 3: return bench.discards;
+    case 4: case 5: case 6: return 0;
+    case 7: case 8: case 9: case 10: case 11: return bench.err_count[index - 7];
+    case 12: return bench.dp_errors;
+    case 13: return 0;
+    case 14: return bench.drops;
+    default: return bench.config.table_parity_expected;
+  }
+}
+
+int tb_cfg_count(int which) { return static_cast<int>(config_writes(bench.config, which).size()); }
+
+void tb_cfg_get(int which, int index, int *addr, int *data) {
+  const auto &writes = config_writes(bench.config, which);
+  *addr = static_cast<int>(writes[index].first);
+  *data = static_cast<int>(writes[index].second);
+}
+
+// Statistics, the capture file and tshark. Returns the failures of the run.
+int tb_final(int line_rate) {
+  int missing = 0;
+  for (int index : bench.order) {
+    const Packet &packet = bench.packets[index];
+    if (packet.epoch != bench.epoch || packet.cut || packet.discarded) continue;
+    if (!packet.phv_seen || (packet.expect_egress && !packet.egress_done)) missing++;
+  }
+  if (missing) {
+    printf("%d packets never completed\n", missing);
+    bench.failures++;
+  }
+  printf("packets sent %zu, PHVs %d, egress packets %d, discarded %d, dropped %d, cut by reset %d\n",
+         bench.order.size(), bench.phvs, bench.egress_packets, bench.discards, bench.drops, bench.cut);
+  printf("lane latency: %lld cycles (constant over %lld packets)\n", static_cast<long long>(bench.lane_latency.min),
+         static_cast<long long>(bench.lane_latency.count));
+  printf("bus to PHV latency: min %lld max %lld cycles\n", static_cast<long long>(bench.bus_latency.min),
+         static_cast<long long>(bench.bus_latency.max));
+  if (bench.deparse_latency.count)
+    printf("deparser latency: min %lld max %lld cycles over %lld isolated packets\n",
+           static_cast<long long>(bench.deparse_latency.min), static_cast<long long>(bench.deparse_latency.max),
+           static_cast<long long>(bench.deparse_latency.count));
+  else
+    printf("deparser latency: no isolated packet measured\n");
+
+  if (bench.lane_latency.count && bench.lane_latency.max > 56) {
+    printf("lane latency above the 56-cycle limit\n");
+    bench.failures++;
+  }
+  if (line_rate && bench.bus_latency.count && bench.bus_latency.max > 72) {
+    printf("bus to PHV latency above the 72-cycle limit at line rate\n");
+    bench.failures++;
+  }
+  if (bench.deparse_latency.count && bench.deparse_latency.max > 32) {
+    printf("deparser latency above the 32-cycle limit\n");
+    bench.failures++;
+  }
+
+  if (!bench.capture.empty() || bench.config.need_capture) {
+    pcap_write("egress.pcap", bench.capture);
+    pcap_write("model.pcap", bench.model_capture);
+    int wrong = tshark_check("egress.pcap", "model.pcap", bench.capture_good, static_cast<int>(bench.capture.size()));
+    if (wrong != 0) bench.failures++;
+  }
+  fflush(stdout);
+  return bench.failures;
+}
+
+}  // extern "C"

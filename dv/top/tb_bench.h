@@ -1,0 +1,99 @@
+#ifndef TB_BENCH_H
+#define TB_BENCH_H
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace tb {
+
+constexpr int PHV_BYTES = 512;
+constexpr int META_BITS = 356;
+constexpr int META_WORDS = (META_BITS + 31) / 32;
+constexpr int WINDOW_BYTES = 256;
+
+// METADATA FIELDS
+struct Meta {
+  uint32_t id = 0;
+  uint32_t port = 0;
+  uint64_t ts = 0;
+  uint32_t wlen = 0;
+  uint32_t trunc = 0;
+  uint32_t err_code = 0;
+  uint32_t err_flags = 0;
+  uint32_t stop_stage = 0;
+  uint64_t hv = 0;
+  uint64_t hv_parse = 0;
+  uint32_t pay_off = 0;
+  uint32_t l4len[2] = {0, 0};
+  uint32_t csum_valid = 0;
+  uint32_t sum[4] = {0, 0, 0, 0};
+  uint32_t egr_port = 0;
+  uint32_t drop = 0;
+};
+
+Meta meta_unpack(const uint32_t *words);
+void meta_pack(const Meta &meta, uint32_t *words);
+
+struct Phv {
+  uint8_t data[PHV_BYTES];
+  Meta meta;
+};
+
+// MATCH-ACTION EDITS
+struct Edit {
+  bool drop = false;
+  int egr_port = -1;            // -1 leaves the parser's value
+  uint64_t hv_clear = 0;        // header-valid bits cleared
+  std::vector<std::pair<int, uint8_t>> bytes;   // PHV byte writes
+};
+
+// PACKETS
+struct Packet {
+  std::vector<uint8_t> bytes;
+  uint8_t port = 0;
+  bool err = false;
+  bool checksums_good = true;   // tshark must find every checksum good
+  std::string name;
+  int dissection = -1;          // scapy's dissection, when the packet came from scapy
+
+  // run state
+  int epoch = -1;
+  uint32_t seq = 0;             // order in its epoch, ID = seq mod 2^16
+  uint64_t ts = 0;
+  int64_t sop_cycle = -1;
+  int64_t lane_cycle = -1;
+  int64_t phv_cycle = -1;
+  int64_t rtn_cycle = -1;
+  bool rtn_isolated = false;
+  bool sent = false;
+  bool buffered = false;        // whole in the packet buffer
+  bool cut = false;
+  bool discarded = false;
+  bool phv_seen = false;
+  bool returned = false;
+  bool expect_egress = false;
+  bool egress_done = false;
+  int graph = 0;                // parse graph that produced the PHV
+  Phv phv{};                    // as delivered
+  Edit edit;
+  std::vector<uint8_t> egress;  // expected
+  std::vector<uint8_t> egress_known;
+  uint8_t egress_port = 0;
+  bool egress_err = false;
+  bool dp_error = false;
+};
+
+// PACKET SOURCES
+Packet build_udp(uint32_t length, uint32_t serial, int vlan_tags, bool tcp);
+void set_ipv4_checksum(std::vector<uint8_t> &bytes, int offset);
+void set_l4_checksum(std::vector<uint8_t> &bytes, int ip_offset);
+
+// CAPTURE
+void pcap_write(const std::string &path, const std::vector<std::vector<uint8_t>> &frames);
+int tshark_check(const std::string &path, const std::string &model_path, const std::vector<bool> &expect_good,
+                 int frames);
+
+}  // namespace tb
+
+#endif

@@ -1,0 +1,85 @@
+package tb_dpi_pkg;
+
+  // SETUP
+  import "DPI-C" function int  tb_setup(input string test, input int seed, input int count);
+  import "DPI-C" function int  tb_cfg_count(input int which);
+  import "DPI-C" function void tb_cfg_get(input int which, input int index, output int addr, output int data);
+  import "DPI-C" function void tb_send_limit(input int limit);
+
+  // RECEIVE TRAFFIC
+  import "DPI-C" function int  tb_rx_next(output int len, output byte unsigned port, output bit err);
+  import "DPI-C" function int  tb_rx_pending();
+  import "DPI-C" function void tb_rx_seg(input int index, input int seg, output bit [511:0] data);
+  import "DPI-C" function void tb_rx_sop(input int index, input int unsigned id, input longint unsigned ts,
+                                         input longint cycle);
+  import "DPI-C" function void tb_rx_cut(input int index);
+
+  // CHECKS
+  import "DPI-C" function void tb_pbw_discard(input int unsigned id);
+  import "DPI-C" function void tb_pbw_kept(input int unsigned id);
+  import "DPI-C" function void tb_lane_entry(input int unsigned id, input longint cycle);
+  import "DPI-C" function int  tb_phv_check(input bit [4095:0] data, input bit [355:0] meta, input longint cycle);
+  import "DPI-C" function void tb_mau_edit(inout bit [4095:0] data, inout bit [355:0] meta);
+  import "DPI-C" function void tb_rtn_accept(input int unsigned id, input longint cycle, input bit isolated);
+  import "DPI-C" function int  tb_tx_seg(input bit sop, input bit eop, input int bytes, input bit err,
+                                         input int port, input bit [511:0] data, input longint cycle);
+
+  // END OF RUN
+  import "DPI-C" function int      tb_outstanding();
+  import "DPI-C" function void     tb_reset_epoch();
+  import "DPI-C" function longint  tb_expect_counter(input int index);
+  import "DPI-C" function int      tb_final(input int line_rate);
+
+  // REGISTER MAP, read from the C register header
+  import "DPI-C" function int  tb_reg(input string name);
+
+  typedef struct {
+    int reg_id;
+    int reg_status;
+    int reg_irq_status;
+    int reg_irq_enable;
+    int reg_parity_info;
+    int reg_dp_ctrl;
+    int reg_cnt_clear;
+    int reg_cmd;
+    int reg_stage_base;
+    int reg_rdbk_base;
+    int reg_count_base;
+    int reg_dp0_base;
+    int reg_dp1_base;
+    int id_value;
+    int dp_ctrl_switch;
+    int cnt_hq_overflow;
+    int cnt_phvs_out;
+  } reg_map_t;
+
+  function automatic reg_map_t reg_map();
+    reg_map_t map;
+    map.reg_id          = tb_reg("REG_ID");
+    map.reg_status      = tb_reg("REG_STATUS");
+    map.reg_irq_status  = tb_reg("REG_IRQ_STATUS");
+    map.reg_irq_enable  = tb_reg("REG_IRQ_ENABLE");
+    map.reg_parity_info = tb_reg("REG_PARITY_INFO");
+    map.reg_dp_ctrl     = tb_reg("REG_DP_CTRL");
+    map.reg_cnt_clear   = tb_reg("REG_CNT_CLEAR");
+    map.reg_cmd         = tb_reg("REG_CMD");
+    map.reg_stage_base  = tb_reg("REG_STAGE_BASE");
+    map.reg_rdbk_base   = tb_reg("REG_RDBK_BASE");
+    map.reg_count_base  = tb_reg("REG_COUNT_BASE");
+    map.reg_dp0_base    = tb_reg("REG_DP0_BASE");
+    map.reg_dp1_base    = tb_reg("REG_DP1_BASE");
+    map.id_value        = tb_reg("ID_VALUE");
+    map.dp_ctrl_switch  = tb_reg("DP_CTRL_SWITCH");
+    map.cnt_hq_overflow = tb_reg("CNT_HQ_OVERFLOW");
+    map.cnt_phvs_out    = tb_reg("CNT_PHVS_OUT");
+    return map;
+  endfunction
+
+  int unsigned failures = 0;
+
+  function automatic void fail(input string text);
+    failures++;
+    $error("%s", text);
+  endfunction
+
+endpackage

@@ -1,0 +1,59 @@
+#ifndef TB_GLUE_H
+#define TB_GLUE_H
+
+#include <cstddef>
+#include <cstdint>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "ppu_loader.h"
+#include "ppu_model.h"
+#include "ppu_util.h"
+#include "tb_bench.h"
+
+namespace tb {
+
+using ppu::get_bytes;
+using ppu::put_bytes;
+using ppu::Rng;
+using WriteList = std::vector<std::pair<uint32_t, uint32_t>>;
+
+// WRITE LISTS
+enum ListKind {
+  kListParser = 0,      // every entry, start entry and limits of graph 0
+  kListDeparse = 1,     // deparse bank words 0 to 199, as word index and data
+  kListStart = 2,       // start entry of graph 1, for a change under traffic
+  kListAlternate = 3,   // entries and limits of graph 1 that graph 0 lacks
+  kLists = 4
+};
+
+struct Config {
+  std::string graph_name;
+  int graphs = 1;                       // graph 1 is the one a test switches to
+  size_t send_limit = SIZE_MAX;
+  bool need_capture = true;
+  bool line_rate = false;
+  long long table_parity_expected = 0;
+  int drop_percent = 0;
+  int port_percent = 0;
+  int vlan_pop_percent = 0;
+  int ttl_percent = 0;
+  ppu::Graph graph[2];
+  ppu::Tables tables[2];
+  std::vector<ppu::Dissection> dissections;
+  WriteList lists[kLists];
+};
+
+bool make_config(const std::string &test, int seed, int count, Config &config, std::vector<Packet> &packets,
+                 std::string &reason);
+const WriteList &config_writes(const Config &config, int which);
+
+void model_parse(const Config &config, int graph, const Packet &packet, Phv &out);
+bool model_deparse(const Config &config, int graph, const Packet &packet, const Phv &rtn, Packet &result);
+std::string dissection_check(const Config &config, int graph, const Packet &packet, const Phv &phv);
+void choose_edit(const Config &config, Rng &rng, Packet &packet, const Phv &phv);
+
+}  // namespace tb
+
+#endif

@@ -1,0 +1,177 @@
+module tb_rx
+  import ppu_pkg::*;
+  import tb_dpi_pkg::*;
+(
+  input  logic                      clk,
+  input  logic                      rst_n,
+  input  logic [TS_W-1:0]           ts,
+  input  longint                    cycle,
+  output logic [SEGS-1:0]           rx_valid,
+  output logic [SEGS-1:0]           rx_sop,
+  output logic [SEGS-1:0]           rx_eop,
+  output logic [SEGS*SEG_CNT_W-1:0] rx_bytes,
+  output logic [SEGS-1:0]           rx_err,
+  output logic [SEGS*PORT_W-1:0]    rx_port,
+  output logic [BUS_W-1:0]          rx_data,
+  output logic [SEGS*ID_W-1:0]      rx_id      // expected ID of each SOP segment
+);
+
+  localparam int WIRE_RATE  = 150;             // wire bytes a cycle at 400 Gb/s
+  localparam int WIRE_EXTRA = 24;              // preamble, FCS and gap
+  localparam int CREDIT_CAP = 4 * 84;
+
+  // PACING MODES
+  localparam int PACE_LINE  = 0;               // deficit meter, full-speed continuation
+  localparam int PACE_CUT   = 1;               // deficit meter, bytes released at wire speed
+  localparam int PACE_RAND  = 2;               // random starts and idle beats
+
+  int  pace_mode      = PACE_LINE;
+  int  idle_percent   = 0;                     // random mode, idle beats in percent
+  int  start_percent  = 100;                   // random mode, chance of a start at a free segment
+  bit  enable         = 1'b0;
+
+  // PACKET STATE
+  int          open_index;
+  int          open_len;
+  int          open_sent;
+  longint      open_start;
+  bit [PORT_W-1:0] open_port;
+  bit          open_err;
+  bit          have_next;
+  int          next_index;
+  int          next_len;
+  bit [PORT_W-1:0] next_port;
+  bit          next_err;
+  int          balance;
+  int unsigned next_id;
+  int          starts;
+  int          cut_packets;
+
+  function automatic bit fetch_next();
+    int len;
+    byte unsigned port;
+    bit err;
+    int index;
+    if (have_next) return 1'b1;
+    index = tb_rx_next(len, port, err);
+    if (index < 0) return 1'b0;
+    have_next = 1'b1;
+    next_index = index;
+    next_len = len;
+    next_port = port;
+    next_err = err;
+    return 1'b1;
+  endfunction
+
+  function automatic bit released();
+    if (pace_mode != PACE_CUT) return 1'b1;
+    return open_sent <= WIRE_RATE * int'(cycle - open_start);
+  endfunction
+
+  always @(posedge clk) begin
+    logic [SEGS-1:0]           valid;
+    logic [SEGS-1:0]           sop;
+    logic [SEGS-1:0]           eop;
+    logic [SEGS*SEG_CNT_W-1:0] bytes;
+    logic [SEGS-1:0]           err;
+    logic [SEGS*PORT_W-1:0]    port;
+    logic [BUS_W-1:0]          data;
+    logic [SEGS*ID_W-1:0]      ids;
+    bit   [SEG_W-1:0]          segment;
+    int                        seg;
+    bit                        idle;
+
+    valid = '0;
+    sop   = '0;
+    eop   = '0;
+    bytes = '0;
+    err   = '0;
+    port  = '0;
+    data  = '0;
+    ids   = '0;
+
+    if (!rst_n) begin
+      // A packet cut by reset is dropped from the expected streams
+      if (open_index >= 0) begin
+        tb_rx_cut(open_index);
+        cut_packets++;
+      end
+      open_index = -1;
+      next_id    = 0;
+      balance    = 0;
+    end else begin
+      balance = balance + WIRE_RATE;
+      if (balance > CREDIT_CAP) balance = CREDIT_CAP;
+
+      idle = !enable;
+      if (pace_mode == PACE_RAND && $urandom_range(99) < idle_percent) idle = 1'b1;
+      if (open_index >= 0 && !released()) idle = 1'b1;
+
+      seg = 0;
+      while (!idle && seg < SEGS) begin
+        // START
+        if (open_index < 0) begin
+          if (pace_mode == PACE_RAND) begin
+            if ($urandom_range(99) >= start_percent) break;
+          end else if (balance < 0) begin
+            break;
+          end
+          if (!fetch_next()) break;
+          have_next  = 1'b0;
+          open_index = next_index;
+          open_len   = next_len;
+          open_port  = next_port;
+          open_err   = next_err;
+          open_sent  = 0;
+          open_start = cycle;
+          balance    = balance - (open_len + WIRE_EXTRA);
+          // The beat is sampled one edge later, when ts and cycle have moved on by one
+          tb_rx_sop(open_index, next_id, ts + 1, cycle + 1);
+          sop[seg] = 1'b1;
+          port[seg*PORT_W +: PORT_W] = open_port;
+          ids[seg*ID_W +: ID_W] = ID_W'(next_id);
+          next_id = (next_id + 1) & 32'hFFFF;
+          starts++;
+        end
+
+        // SEGMENT
+        tb_rx_seg(open_index, open_sent / SEG_BYTES, segment);
+        valid[seg] = 1'b1;
+        data[seg*SEG_W +: SEG_W] = segment;
+        if (open_len - open_sent <= SEG_BYTES) begin
+          eop[seg] = 1'b1;
+          err[seg] = open_err;
+          bytes[seg*SEG_CNT_W +: SEG_CNT_W] = SEG_CNT_W'(open_len - open_sent);
+          open_sent  = open_len;
+          open_index = -1;
+        end else begin
+          open_sent += SEG_BYTES;
+        end
+        seg++;
+      end
+    end
+
+    rx_valid <= valid;
+    rx_sop   <= sop;
+    rx_eop   <= eop;
+    rx_bytes <= bytes;
+    rx_err   <= err;
+    rx_port  <= port;
+    rx_data  <= data;
+    rx_id    <= ids;
+  end
+
+  initial begin
+    open_index  = -1;
+    have_next   = 1'b0;
+    balance     = 0;
+    next_id     = 0;
+    starts      = 0;
+    cut_packets = 0;
+  end
+
+  function automatic bit busy();
+    return open_index >= 0 || have_next || tb_rx_pending() > 0;
+  endfunction
+
+endmodule
