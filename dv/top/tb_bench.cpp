@@ -498,13 +498,15 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
     }
     bench.failures++;
   }
-  // The body from the payload offset on leaves unchanged
-  const Phv &rtn = packet.phv;
-  size_t old_offset = rtn.meta.pay_off;
-  size_t body = packet.bytes.size() > old_offset ? packet.bytes.size() - old_offset : 0;
-  if (body > 0 && bench.tx_bytes.size() >= body && packet.bytes.size() >= 60) {
-    if (!std::equal(packet.bytes.begin() + old_offset, packet.bytes.end(), bench.tx_bytes.end() - body)) {
-      printf("egress packet %s: body bytes from offset %zu changed\n", packet.name.c_str(), old_offset);
+  // The body from the payload offset on leaves unchanged, after the new headers
+  size_t old_offset = packet.phv.meta.pay_off;
+  size_t new_offset = static_cast<size_t>(packet.egress_header);
+  if (old_offset < packet.bytes.size()) {
+    size_t body = packet.bytes.size() - old_offset;
+    if (bench.tx_bytes.size() < new_offset + body ||
+        !std::equal(packet.bytes.begin() + old_offset, packet.bytes.end(), bench.tx_bytes.begin() + new_offset)) {
+      printf("egress packet %s: body bytes from offset %zu did not leave unchanged at offset %zu\n",
+             packet.name.c_str(), old_offset, new_offset);
       bench.failures++;
     }
   }
@@ -563,6 +565,12 @@ long long tb_expect_counter(int index) {
     default: return bench.config.table_parity_expected;
   }
 }
+
+int tb_entry_word(int stage, int index, int word) {
+  return static_cast<int>(entry_image_word(bench.config, stage, index, word));
+}
+
+int tb_entry_valid(int stage, int index) { return entry_valid(bench.config, stage, index) ? 1 : 0; }
 
 int tb_cfg_count(int which) { return static_cast<int>(config_writes(bench.config, which).size()); }
 

@@ -79,6 +79,7 @@ struct Packet {
   Edit edit;
   std::vector<uint8_t> egress;  // expected
   std::vector<uint8_t> egress_known;
+  int egress_header = 0;        // H', the new header region
   uint8_t egress_port = 0;
   bool egress_err = false;
   bool dp_error = false;

@@ -5,6 +5,8 @@ package tb_dpi_pkg;
   import "DPI-C" function int  tb_cfg_count(input int which);
   import "DPI-C" function void tb_cfg_get(input int which, input int index, output int addr, output int data);
   import "DPI-C" function void tb_send_limit(input int limit);
+  import "DPI-C" function int  tb_entry_word(input int stage, input int index, input int word);
+  import "DPI-C" function int  tb_entry_valid(input int stage, input int index);
 
   // RECEIVE TRAFFIC
   import "DPI-C" function int  tb_rx_next(output int len, output byte unsigned port, output bit err);

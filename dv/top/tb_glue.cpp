@@ -48,13 +48,15 @@ void line64_packets(std::vector<Packet> &packets, int count, Rng &rng) {
   }
 }
 
+// Mostly minimum frames, which load the header queue hardest, with jumbo
+// frames among them so minimum frames follow a jumbo's debt.
 void mix_packets(std::vector<Packet> &packets, int count, Rng &rng) {
   for (int i = 0; i < count; i++) {
     uint32_t frame;
-    uint32_t pick = rng.below(100);
-    if (pick < 40) frame = 64;
-    else if (pick < 70) frame = 65 + rng.below(1454);
-    else if (pick < 90) frame = 1519 + rng.below(9216 - 1518);
+    uint32_t pick = rng.below(1000);
+    if (pick < 900) frame = 64;
+    else if (pick < 980) frame = 65 + rng.below(1454);
+    else if (pick < 995) frame = 1519 + rng.below(9216 - 1519);
     else frame = 9216;
     int kind = static_cast<int>(rng.below(4));
     packets.push_back(build_udp(frame - 4, i, kind == 3 ? 2 : kind, kind == 2));
@@ -83,6 +85,66 @@ bool scapy_packets(Config &config, std::vector<Packet> &packets, std::string &re
     packets.push_back(packet);
   }
   return true;
+}
+
+// ERROR CLASSES
+// Stage 0 loses its default Ethernet entry, so an unknown ethertype misses.
+// The last valid entry of stage 1 is committed with bad parity.
+bool error_tables(Config &config, std::string &reason) {
+  ppu::Tables &tables = config.tables[0];
+  bool removed = false;
+  for (auto &entry : tables.entry[0]) {
+    if (entry.valid && entry.state == tables.start_state && entry.key_mask == 0) {
+      entry.valid = false;
+      removed = true;
+    }
+  }
+  int last = -1;
+  for (int i = 0; i < ppu::kEntries; i++)
+    if (tables.entry[1][i].valid) last = i;
+  if (!removed || last < 0) {
+    reason = "the fixed graph has no default Ethernet entry or no stage 1 entry";
+    return false;
+  }
+  tables.entry[1][last].bad_tcam = true;
+  config.lists[kListParser] = to_list(ppu::parser_writes(tables, false));
+  config.table_parity_expected = -1;
+  return true;
+}
+
+void error_packets(std::vector<Packet> &packets, int count, Rng &rng) {
+  for (int i = 0; i < count; i++) {
+    int kind = static_cast<int>(rng.below(7));
+    Packet packet = build_udp(60 + rng.below(200), i, kind == 1 ? 1 : 0, kind == 2);
+    std::vector<uint8_t> &b = packet.bytes;
+    switch (kind) {
+      case 3:   // unknown ethertype
+        b[12] = 0x88;
+        b[13] = 0xB5;
+        packet.name = "unknown-ethertype";
+        break;
+      case 4:   // three VLAN tags against a limit of two
+        packet = build_udp(80 + rng.below(200), i, 3, false);
+        packet.name = "vlan3";
+        break;
+      case 5:   // IHL of 15 runs past a 60-byte window
+        packet = build_udp(60, i, 0, false);
+        packet.bytes[14] = 0x4F;
+        set_ipv4_checksum(packet.bytes, 14);
+        packet.name = "ihl15";
+        packet.checksums_good = false;
+        break;
+      case 6:   // bad IPv4 header checksum
+        b[24] ^= 0x5A;
+        packet.name = "bad-ipv4-checksum";
+        packet.checksums_good = false;
+        break;
+      default:
+        break;
+    }
+    packet.port = static_cast<uint8_t>(rng.below(256));
+    packets.push_back(packet);
+  }
 }
 
 }  // namespace
@@ -114,9 +176,30 @@ bool make_config(const std::string &test, int seed, int count, Config &config, s
     mix_packets(packets, count > 0 ? count : 400, rng);
     return true;
   }
+  if (test == "errors") {
+    if (!error_tables(config, reason)) return false;
+    error_packets(packets, count > 0 ? count : 300, rng);
+    return true;
+  }
+  if (test == "cfg") {
+    line64_packets(packets, count > 0 ? count : 200, rng);
+    return true;
+  }
+  if (test == "reset") {
+    line64_packets(packets, count > 0 ? count : 1200, rng);
+    return true;
+  }
   reason = "no scenario named " + test;
   return false;
 }
+
+// Staging image of a loaded entry, as a readback returns it
+uint32_t entry_image_word(const Config &config, int stage, int index, int word) {
+  ppu::Words image = ppu::staging_image(config.tables[0].entry[stage][index]);
+  return word < static_cast<int>(image.size()) ? image[word] : 0;
+}
+
+bool entry_valid(const Config &config, int stage, int index) { return config.tables[0].entry[stage][index].valid; }
 
 const WriteList &config_writes(const Config &config, int which) { return config.lists[which]; }
 
@@ -157,6 +240,7 @@ bool model_deparse(const Config &config, int graph, const Packet &packet, const 
   ppu::model_deparse(config.graph[graph].deparse, true, rtn.data, meta, packet.bytes, out);
   result.egress = out.bytes;
   result.egress_known = out.known;
+  result.egress_header = out.header_len;
   result.egress_port = static_cast<uint8_t>(out.port);
   result.egress_err = packet.err;
   result.dp_error = out.status == ppu::kCapacity || out.status == ppu::kNoProgram;

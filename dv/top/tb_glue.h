@@ -48,6 +48,8 @@ struct Config {
 bool make_config(const std::string &test, int seed, int count, Config &config, std::vector<Packet> &packets,
                  std::string &reason);
 const WriteList &config_writes(const Config &config, int which);
+uint32_t entry_image_word(const Config &config, int stage, int index, int word);
+bool entry_valid(const Config &config, int stage, int index);
 
 void model_parse(const Config &config, int graph, const Packet &packet, Phv &out);
 bool model_deparse(const Config &config, int graph, const Packet &packet, const Phv &rtn, Packet &result);

@@ -327,6 +327,7 @@ module tb_top;
   // Staging words already holding the value are not written again, which
   // takes most of the load time off. The cache is dropped at every reset.
   bit [31:0] staged[int];
+  bit [1:0]  resp_last;
 
   task automatic load_list(input int which);
     int addr;
@@ -459,6 +460,114 @@ module tb_top;
     finish_test(1'b0);
   endtask
 
+  // Reset in mid-traffic. The buffer and match-action models flush while
+  // rst_n is low, and the first cycle after reset carries an AXI write.
+  task automatic test_reset();
+    bit [31:0] data;
+    u_rx.pace_mode     = 0;
+    u_mau.delay_min    = 2;
+    u_mau.delay_max    = 40;
+    u_tx.ready_mode    = 1;
+    configure();
+    tb_send_limit(400);
+    u_rx.enable = 1'b1;
+    repeat (300) @(posedge clk);
+    if (u_mau.phvs == 0 || u_tx.packets == 0) fail("reset came before any packet left");
+
+    // The epoch turns after the first reset edge, so the beats taken at that
+    // edge still count in the old one.
+    u_rx.enable = 1'b0;
+    staged.delete();
+    rst_n <= 1'b0;
+    @(posedge clk);
+    tb_reset_epoch();
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    u_axi.write(16'(regs.reg_irq_enable), 32'h3F, resp_last);
+    if (resp_last !== 2'd0) fail("write in the first cycle after reset refused");
+    if (u_axi.write_wait != 1) fail($sformatf("write in the first cycle after reset taken after %0d edges", u_axi.write_wait));
+    reg_expect(regs.reg_irq_enable, 32'h3F);
+    reg_write(regs.reg_irq_enable, 32'h0);
+    reg_expect(regs.reg_count_base, 0);
+
+    tb_send_limit(-1);
+    configure();
+    u_rx.enable = 1'b1;
+    wait_done();
+    finish_test(1'b0);
+  endtask
+
+  // Reset values, refusals, and a commit and readback in every stage
+  task automatic test_cfg();
+    bit [31:0] data;
+    bit [31:0] status;
+    int        index;
+    int        polls;
+
+    reg_expect(regs.reg_id, regs.id_value);
+    reg_expect(regs.reg_status, 32'h0);
+    reg_expect(regs.reg_irq_status, 32'h0);
+    reg_expect(regs.reg_irq_enable, 32'h0);
+    reg_expect(regs.reg_parity_info, 32'h0);
+    for (int i = 0; i < 16; i++) reg_expect(regs.reg_count_base + 4 * i, 32'h0);
+
+    // read and write, strobes
+    reg_write(regs.reg_irq_enable, 32'h2A);
+    reg_expect(regs.reg_irq_enable, 32'h2A);
+    begin
+      bit [1:0] resp;
+      u_axi.write(16'(regs.reg_irq_enable), 32'h15, resp, 4'b0000);
+      if (resp !== 2'd0) fail("write with no strobe refused");
+    end
+    reg_expect(regs.reg_irq_enable, 32'h2A);
+    reg_write(regs.reg_irq_enable, 32'h0);
+
+    // refusals
+    reg_write(regs.reg_id, 32'h1234, 2'd2);
+    reg_expect(regs.reg_id, regs.id_value);
+    reg_read(16'h0030, data, 2'd2);
+    reg_write(16'h2000, 32'h1, 2'd2);
+    reg_write(regs.reg_dp0_base, 32'hFFFF_FFFF, 2'd2);
+    reg_write(regs.reg_cmd, 32'h3, 2'd2);
+    reg_write(regs.reg_cmd, 32'h0000_0C01, 2'd2);
+
+    // every stage commits its entries, then reads one back in every part
+    u_axi.skew_max = 3;
+    configure();
+    u_axi.skew_max = 0;
+    for (int stage = 0; stage < 12; stage++) begin
+      index = -1;
+      for (int i = 0; i < 32 && index < 0; i++) if (tb_entry_valid(stage, i) != 0) index = i;
+      if (index < 0) continue;
+      reg_write(regs.reg_cmd, 32'h2 | (32'h7 << 4) | (stage << 8) | (index << 16));
+      polls = 0;
+      do begin
+        reg_read(regs.reg_status, status);
+        if (++polls > 200) $fatal(1, "readback of stage %0d entry %0d never arrived", stage, index);
+      end while (!status[0]);
+      for (int word = 0; word < 27; word++)
+        reg_expect(regs.reg_rdbk_base + 4 * word, tb_entry_word(stage, index, word));
+    end
+
+    u_rx.pace_mode     = 2;
+    u_rx.idle_percent  = 30;
+    u_rx.start_percent = 50;
+    u_rx.enable = 1'b1;
+    wait_done();
+    finish_test(1'b0);
+  endtask
+
+  task automatic test_errors();
+    u_rx.pace_mode      = 2;
+    u_rx.idle_percent   = 20;
+    u_rx.start_percent  = 40;
+    u_tx.ready_mode     = 1;
+    configure();
+    u_rx.enable = 1'b1;
+    wait_done();
+    finish_test(1'b0);
+  endtask
+
   initial begin
     rst_n          = 1'b0;
     cycle          = 0;
@@ -479,6 +588,9 @@ module tb_top;
       "line64": test_line(1'b0);
       "mix":    test_line(1'b1);
       "edit":   test_edit();
+      "reset":  test_reset();
+      "cfg":    test_cfg();
+      "errors": test_errors();
       default:  $fatal(1, "no test named %s", test_name);
     endcase
   end
