@@ -1,0 +1,408 @@
+// Reference model and stimulus for the deparser header engines.
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <vector>
+
+#include "ppu_util.h"
+#include "svdpi.h"
+
+namespace {
+
+using ppu::fold;
+using ppu::get_bits;
+using ppu::inv16;
+using ppu::put_bits;
+using ppu::swap16;
+
+constexpr int kPhvBytes = 512;
+constexpr int kSlots = 32;
+constexpr int kSlotW = 56;
+constexpr int kCols = 17;
+constexpr int kHalf = 256;
+constexpr int kMetaW = 356;
+
+enum Kind { NONE = 0, V4_OUT, V4_IN, V6_OUT, V6_IN, UDP_OUT, TCP_OUT, UDP_IN, TCP_IN };
+
+struct Slot {
+  int en, hv_idx, pos, cap, len_mode, len_byte, len_shift, len_width, len_const, kind;
+};
+
+Slot read_slot(const uint32_t *slots, int k) {
+  const int b = k * kSlotW;
+  Slot s;
+  s.en = static_cast<int>(get_bits(slots, b + 0, 1));
+  s.hv_idx = static_cast<int>(get_bits(slots, b + 1, 6));
+  s.pos = static_cast<int>(get_bits(slots, b + 7, 9));
+  s.cap = static_cast<int>(get_bits(slots, b + 16, 9));
+  s.len_mode = static_cast<int>(get_bits(slots, b + 25, 2));
+  s.len_byte = static_cast<int>(get_bits(slots, b + 27, 9));
+  s.len_shift = static_cast<int>(get_bits(slots, b + 36, 3));
+  s.len_width = static_cast<int>(get_bits(slots, b + 39, 4));
+  s.len_const = static_cast<int>(get_bits(slots, b + 43, 9));
+  s.kind = static_cast<int>(get_bits(slots, b + 52, 4));
+  return s;
+}
+
+void write_slot(uint32_t *slots, int k, const Slot &s) {
+  const int b = k * kSlotW;
+  put_bits(slots, b + 0, 1, s.en);
+  put_bits(slots, b + 1, 6, s.hv_idx);
+  put_bits(slots, b + 7, 9, s.pos);
+  put_bits(slots, b + 16, 9, s.cap);
+  put_bits(slots, b + 25, 2, s.len_mode);
+  put_bits(slots, b + 27, 9, s.len_byte);
+  put_bits(slots, b + 36, 3, s.len_shift);
+  put_bits(slots, b + 39, 4, s.len_width);
+  put_bits(slots, b + 43, 9, s.len_const);
+  put_bits(slots, b + 52, 4, s.kind);
+}
+
+// Metadata fields at their bit positions in phv_meta_t
+struct Meta {
+  uint32_t id;
+  uint64_t hv, hv_parse;
+  uint32_t pay_off;
+  uint32_t l4len[2];
+  uint32_t valid;
+  uint32_t sum[4];
+  uint32_t egr_port, drop;
+};
+
+constexpr int kCsumLsb = 247;
+
+Meta read_meta(const uint32_t *m) {
+  Meta x;
+  x.id = static_cast<uint32_t>(get_bits(m, 0, 16));
+  x.hv = get_bits(m, 110, 64);
+  x.hv_parse = get_bits(m, 174, 64);
+  x.pay_off = static_cast<uint32_t>(get_bits(m, 238, 9));
+  x.l4len[0] = static_cast<uint32_t>(get_bits(m, kCsumLsb + 0, 16));
+  x.l4len[1] = static_cast<uint32_t>(get_bits(m, kCsumLsb + 16, 16));
+  x.valid = static_cast<uint32_t>(get_bits(m, kCsumLsb + 32, 4));
+  for (int r = 0; r < 4; r++) x.sum[r] = static_cast<uint32_t>(get_bits(m, kCsumLsb + 36 + 16 * r, 16));
+  x.egr_port = static_cast<uint32_t>(get_bits(m, 347, 8));
+  x.drop = static_cast<uint32_t>(get_bits(m, 355, 1));
+  return x;
+}
+
+void write_meta(uint32_t *m, const Meta &x) {
+  std::memset(m, 0, sizeof(uint32_t) * ((kMetaW + 31) / 32));
+  put_bits(m, 0, 16, x.id);
+  put_bits(m, 110, 64, x.hv);
+  put_bits(m, 174, 64, x.hv_parse);
+  put_bits(m, 238, 9, x.pay_off);
+  put_bits(m, kCsumLsb + 0, 16, x.l4len[0]);
+  put_bits(m, kCsumLsb + 16, 16, x.l4len[1]);
+  put_bits(m, kCsumLsb + 32, 4, x.valid);
+  for (int r = 0; r < 4; r++) put_bits(m, kCsumLsb + 36 + 16 * r, 16, x.sum[r]);
+  put_bits(m, 347, 8, x.egr_port);
+  put_bits(m, 355, 1, x.drop);
+}
+
+struct Result {
+  int err = 0;
+  int hlen = 0;
+  std::vector<uint8_t> region;
+  // Sums before the final complement, for the stimulus that aims at 0xFFFF
+  uint16_t l4_partial[2] = {0, 0};
+  bool l4_done[2] = {false, false};
+  bool l4_udp[2] = {false, false};
+  bool l4_odd[2] = {false, false};
+};
+
+bool bit_of(uint64_t v, int i) { return (v >> i) & 1; }
+
+int first_emitted(const std::vector<Slot> &slot, const std::vector<int> &start, const std::vector<bool> &emit,
+                  int kind_a, int kind_b) {
+  for (int k = 0; k < kSlots; k++) {
+    if (emit[k] && (slot[k].kind == kind_a || slot[k].kind == kind_b)) return k;
+  }
+  return -1;
+}
+
+// The spec's steps in their written order, one byte at a time.
+Result run_model(const uint8_t *phv, const Meta &meta, const uint32_t *benes, const uint32_t *slots,
+                 bool loaded, const uint16_t *force_body) {
+  Result r;
+  r.region.assign(kPhvBytes, 0);
+  if (!loaded) {
+    r.err = 2;
+    return r;
+  }
+
+  // Benes network
+  std::vector<uint8_t> tmpl(phv, phv + kPhvBytes);
+  for (int c = 0; c < kCols; c++) {
+    int dim = (c < 9) ? 8 - c : c - 8;
+    for (int j = 0; j < kHalf; j++) {
+      int p0 = ((j >> dim) << (dim + 1)) | (j & ((1 << dim) - 1));
+      int p1 = p0 + (1 << dim);
+      if (get_bits(benes, c * kHalf + j, 1)) std::swap(tmpl[p0], tmpl[p1]);
+    }
+  }
+
+  // Emit, lengths and the concatenation
+  std::vector<Slot> slot(kSlots);
+  std::vector<bool> emit(kSlots, false);
+  std::vector<int> start(kSlots, 0), length(kSlots, 0);
+  std::vector<uint8_t> region;
+  bool over = false;
+  for (int k = 0; k < kSlots; k++) {
+    slot[k] = read_slot(slots, k);
+    emit[k] = slot[k].en && bit_of(meta.hv, slot[k].hv_idx);
+    if (!emit[k]) continue;
+    int width = slot[k].len_width > 8 ? 8 : slot[k].len_width;
+    int field = (phv[slot[k].len_byte] >> slot[k].len_shift) & ((1 << width) - 1);
+    static const int scale[4] = {0, 1, 4, 8};
+    int len = slot[k].len_const + field * scale[slot[k].len_mode];
+    if (len > slot[k].cap) over = true;
+    start[k] = static_cast<int>(region.size());
+    length[k] = len;
+    for (int i = 0; i < len; i++) {
+      int t = slot[k].pos + i;
+      region.push_back(t < kPhvBytes ? tmpl[t] : 0);
+    }
+  }
+  int hlen = static_cast<int>(region.size());
+  if (over || hlen > kPhvBytes) {
+    r.err = 1;
+    return r;
+  }
+  region.resize(kPhvBytes, 0);
+
+  auto hv_parsed = [&](int k) { return bit_of(meta.hv_parse, slot[k].hv_idx); };
+  auto put16 = [&](int at, uint16_t v) {
+    region[at] = static_cast<uint8_t>(v >> 8);
+    region[at + 1] = static_cast<uint8_t>(v & 0xFF);
+  };
+
+  // IPv4 headers
+  for (int v = 0; v < 2; v++) {
+    int k = first_emitted(slot, start, emit, v == 0 ? V4_OUT : V4_IN, -1);
+    if (k < 0 || length[k] < 12) continue;
+    int a = start[k];
+    uint64_t t = 0;
+    for (int p = 0; p < length[k]; p += 2) {
+      uint32_t hi = (p == 10) ? 0 : region[a + p];
+      uint32_t lo = (p + 1 < length[k] && p + 1 != 11) ? region[a + p + 1] : 0;
+      t += (hi << 8) | lo;
+    }
+    uint16_t s = fold(t);
+    uint16_t value = (hv_parsed(k) && ((meta.valid >> v) & 1)) ? inv16(fold(uint64_t(s) + meta.sum[v])) : inv16(s);
+    put16(a + 10, value);
+  }
+
+  // L4 headers, inner first
+  for (int v = 1; v >= 0; v--) {
+    int k = first_emitted(slot, start, emit, v == 0 ? UDP_OUT : UDP_IN, v == 0 ? TCP_OUT : TCP_IN);
+    if (k < 0) continue;
+    bool udp = slot[k].kind == UDP_OUT || slot[k].kind == UDP_IN;
+    int word = udp ? 6 : 16;
+    int l4 = start[k];
+    if (!hv_parsed(k) || !((meta.valid >> (2 + v)) & 1) || l4 + word + 2 > hlen) continue;
+    uint64_t t = 0;
+    int ip = first_emitted(slot, start, emit, v == 0 ? V4_OUT : V4_IN, v == 0 ? V6_OUT : V6_IN);
+    if (ip >= 0) {
+      bool v6 = slot[ip].kind == V6_OUT || slot[ip].kind == V6_IN;
+      int from = start[ip] + (v6 ? 8 : 12);
+      int to = start[ip] + (v6 ? 40 : 20);
+      for (int p = from; p < to; p += 2) {
+        uint32_t hi = p < kPhvBytes ? region[p] : 0;
+        uint32_t lo = p + 1 < kPhvBytes ? region[p + 1] : 0;
+        t += (hi << 8) | lo;
+      }
+    }
+    t += udp ? 17 : 6;
+    t += (meta.l4len[v] + hlen - l4) & 0xFFFF;
+    for (int p = l4; p < hlen; p += 2) {
+      uint32_t hi = (p == l4 + word) ? 0 : region[p];
+      uint32_t lo = (p + 1 < hlen && p + 1 != l4 + word + 1) ? region[p + 1] : 0;
+      t += (hi << 8) | lo;
+    }
+    uint16_t s = fold(t);
+    bool odd = (hlen - l4) & 1;
+    uint16_t body = force_body ? force_body[v] : static_cast<uint16_t>(meta.sum[2 + v]);
+    if (odd) body = swap16(body);
+    r.l4_partial[v] = s;
+    r.l4_done[v] = true;
+    r.l4_udp[v] = udp;
+    r.l4_odd[v] = odd;
+    uint16_t value = inv16(fold(uint64_t(s) + body));
+    if (udp && value == 0) value = 0xFFFF;
+    put16(l4 + word, value);
+  }
+
+  r.hlen = hlen;
+  r.region = region;
+  return r;
+}
+
+// STIMULUS
+// A program lays slots out in the template in emit order, with protocol
+// slots in their usual places and random fillers between them.
+struct Shape {
+  int kind, len_mode, len_shift, len_width, len_const, cap;
+};
+
+Shape filler(ppu::Rng &rng) {
+  Shape s{NONE, 0, 0, 0, 0, 0};
+  if (rng.chance(30)) {
+    s.len_mode = 1 + rng.below(3);
+    s.len_shift = rng.below(4);
+    s.len_width = 1 + rng.below(4);
+    s.len_const = rng.below(9);
+    int most = s.len_const + ((1 << s.len_width) - 1) * (s.len_mode == 1 ? 1 : s.len_mode == 2 ? 4 : 8);
+    s.cap = most - rng.below(most / 3 + 1);
+  } else {
+    s.len_const = 1 + rng.below(24);
+    s.cap = s.len_const + rng.below(4);
+  }
+  return s;
+}
+
+Shape ip_shape(bool v6, int level) {
+  if (v6) return Shape{level ? V6_IN : V6_OUT, 0, 0, 0, 40, 40};
+  return Shape{level ? V4_IN : V4_OUT, 2, 0, 4, 0, 60};
+}
+
+Shape l4_shape(bool udp, int level) {
+  if (udp) return Shape{level ? UDP_IN : UDP_OUT, 0, 0, 0, 8, 8};
+  return Shape{level ? TCP_IN : TCP_OUT, 2, 4, 4, 0, 60};
+}
+
+void make_program(uint32_t seed, uint32_t *benes, uint32_t *slots) {
+  ppu::Rng rng(seed);
+  for (int w = 0; w < kCols * kHalf / 32; w++) benes[w] = static_cast<uint32_t>(rng.next());
+  std::memset(slots, 0, sizeof(uint32_t) * (kSlots * kSlotW / 32));
+
+  std::vector<Shape> order;
+  for (int level = 0; level < 2; level++) {
+    int before = rng.below(3);
+    for (int i = 0; i < before; i++) order.push_back(filler(rng));
+    bool v6 = rng.chance(40);
+    order.push_back(ip_shape(v6, level));
+    if (rng.chance(30)) order.push_back(filler(rng));
+    order.push_back(l4_shape(rng.chance(50), level));
+  }
+  while (order.size() < 24 && rng.chance(80)) order.push_back(filler(rng));
+
+  int pos = rng.below(8);
+  int hv_base = rng.below(64);
+  for (int k = 0; k < static_cast<int>(order.size()) && k < kSlots; k++) {
+    const Shape &s = order[k];
+    if (pos + s.cap > kPhvBytes) break;
+    Slot slot{};
+    slot.en = rng.chance(95);
+    slot.hv_idx = (hv_base + k) % 64;
+    slot.pos = pos;
+    slot.cap = s.cap;
+    slot.len_mode = s.len_mode;
+    slot.len_byte = rng.below(kPhvBytes);
+    slot.len_shift = s.len_shift;
+    slot.len_width = s.len_width;
+    slot.len_const = s.len_const;
+    slot.kind = s.kind;
+    write_slot(slots, k, slot);
+    pos += s.cap + (rng.chance(50) ? rng.below(16) : 0);
+  }
+}
+
+void make_return(uint32_t seed, const uint32_t *benes, const uint32_t *slots, uint32_t id, int mode,
+                 uint32_t *phv_words, uint32_t *meta_words) {
+  ppu::Rng rng(seed);
+  uint8_t phv[kPhvBytes];
+  for (int b = 0; b < kPhvBytes; b++) phv[b] = static_cast<uint8_t>(rng.next());
+
+  Meta m{};
+  m.id = id & 0xFFFF;
+  m.hv = rng.next();
+  m.hv_parse = m.hv;
+  m.pay_off = rng.below(257);
+  m.l4len[0] = rng.below(65536);
+  m.l4len[1] = rng.below(65536);
+  m.valid = 0xF;
+  for (int r = 0; r < 4; r++) m.sum[r] = rng.below(65536);
+  m.egr_port = rng.below(256);
+  m.drop = rng.chance(5);
+
+  // length fields: mostly inside the capacity, sometimes just over it
+  bool overflow = rng.chance(4);
+  for (int k = 0; k < kSlots; k++) {
+    Slot s = read_slot(slots, k);
+    if (!s.en) continue;
+    if (rng.chance(15)) m.hv ^= (1ull << s.hv_idx);      // removal and insertion
+    if (rng.chance(10)) m.hv_parse ^= (1ull << s.hv_idx);
+    if (s.len_mode == 0) continue;
+    static const int scale[4] = {0, 1, 4, 8};
+    int width = s.len_width > 8 ? 8 : s.len_width;
+    int most = ((1 << width) - 1);
+    int limit = (s.cap - s.len_const) / scale[s.len_mode];
+    if (limit > most) limit = most;
+    int field = rng.below(limit + 1);
+    if (s.kind == V4_OUT || s.kind == V4_IN || s.kind == TCP_OUT || s.kind == TCP_IN) {
+      field = 5 + rng.below(limit - 4);
+    }
+    if (overflow && limit < most && rng.chance(30)) field = limit + 1 + rng.below(most - limit);
+    int keep_mask = ~(((1 << width) - 1) << s.len_shift);
+    phv[s.len_byte] = static_cast<uint8_t>((phv[s.len_byte] & keep_mask) | (field << s.len_shift));
+  }
+  for (int r = 0; r < 4; r++) {
+    if (rng.chance(10)) m.valid &= ~(1u << r);
+  }
+
+  // mode 1 aims the UDP results at zero, to see them sent as 0xFFFF
+  if (mode == 1) {
+    uint16_t body[2] = {static_cast<uint16_t>(m.sum[2]), static_cast<uint16_t>(m.sum[3])};
+    for (int v = 1; v >= 0; v--) {
+      Result r = run_model(phv, m, benes, slots, true, body);
+      if (!r.l4_done[v] || !r.l4_udp[v]) continue;
+      uint16_t aligned = static_cast<uint16_t>(0xFFFF - r.l4_partial[v]);
+      body[v] = r.l4_odd[v] ? swap16(aligned) : aligned;
+      m.sum[2 + v] = body[v];
+    }
+  }
+
+  ppu::put_bytes(phv_words, phv, kPhvBytes);
+  write_meta(meta_words, m);
+}
+
+}  // namespace
+
+extern "C" void dprs_gen_program(int seed, svBitVecVal *benes, svBitVecVal *slots) {
+  make_program(static_cast<uint32_t>(seed), benes, slots);
+}
+
+extern "C" void dprs_gen_return(int seed, const svBitVecVal *benes, const svBitVecVal *slots, int id, int mode,
+                                svBitVecVal *phv, svBitVecVal *meta) {
+  make_return(static_cast<uint32_t>(seed), benes, slots, static_cast<uint32_t>(id), mode, phv, meta);
+}
+
+extern "C" void dprs_explain(const svBitVecVal *phv_words, const svBitVecVal *meta_words, const svBitVecVal *slots) {
+  uint8_t phv[kPhvBytes];
+  ppu::get_bytes(phv_words, phv, kPhvBytes);
+  Meta m = read_meta(meta_words);
+  int at = 0;
+  for (int k = 0; k < kSlots; k++) {
+    Slot s = read_slot(slots, k);
+    if (!s.en || !bit_of(m.hv, s.hv_idx)) continue;
+    int width = s.len_width > 8 ? 8 : s.len_width;
+    static const int scale[4] = {0, 1, 4, 8};
+    int len = s.len_const + ((phv[s.len_byte] >> s.len_shift) & ((1 << width) - 1)) * scale[s.len_mode];
+    std::printf("  slot %d kind %d pos %d cap %d len %d at %d parsed %d\n", k, s.kind, s.pos, s.cap, len, at,
+                static_cast<int>(bit_of(m.hv_parse, s.hv_idx)));
+    at += len;
+  }
+  std::printf("  valid %x\n", m.valid);
+}
+
+extern "C" void dprs_model(const svBitVecVal *phv_words, const svBitVecVal *meta_words, const svBitVecVal *benes,
+                           const svBitVecVal *slots, int loaded, svBitVecVal *hdr, int *hlen, int *err) {
+  uint8_t phv[kPhvBytes];
+  ppu::get_bytes(phv_words, phv, kPhvBytes);
+  Meta m = read_meta(meta_words);
+  Result r = run_model(phv, m, benes, slots, loaded != 0, nullptr);
+  ppu::put_bytes(hdr, r.region.data(), kPhvBytes);
+  *hlen = r.hlen;
+  *err = r.err;
+}

@@ -1,0 +1,528 @@
+// Testbench of the deparser header engines and program banks.
+module tb_dprs_hdr;
+  timeunit 1ns;
+  timeprecision 100ps;
+
+  import ppu_pkg::*;
+
+  localparam int SLOTS_W   = DP_SLOTS * DP_SLOT_W;
+  localparam int WATCHDOG  = 400000;
+  localparam int MAX_LAT   = 22;
+
+  import "DPI-C" function void dprs_gen_program(
+    input int seed, output bit [DP_BENES_CTL_W-1:0] benes, output bit [SLOTS_W-1:0] slots);
+  import "DPI-C" function void dprs_gen_return(
+    input int seed, input bit [DP_BENES_CTL_W-1:0] benes, input bit [SLOTS_W-1:0] slots,
+    input int id, input int mode, output bit [PHV_W-1:0] phv, output bit [META_W-1:0] meta);
+  import "DPI-C" function void dprs_explain(
+    input bit [PHV_W-1:0] phv, input bit [META_W-1:0] meta, input bit [SLOTS_W-1:0] slots);
+  import "DPI-C" function void dprs_model(
+    input bit [PHV_W-1:0] phv, input bit [META_W-1:0] meta, input bit [DP_BENES_CTL_W-1:0] benes,
+    input bit [SLOTS_W-1:0] slots, input int loaded, output bit [PHV_W-1:0] hdr,
+    output int hlen, output int err);
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = !clk;
+
+  // DUT
+  ppu_phv_if  rtn ();
+  ppu_hdr_if  hdr ();
+  ppu_dcfg_if dcfg ();
+
+  logic [1:0][DP_BENES_CTL_W-1:0] benes;
+  dp_slot_t [1:0][DP_SLOTS-1:0]   slots;
+  logic                           active;
+  logic [1:0]                     loaded;
+  logic [1:0]                     bank_busy;
+  logic [1:0]                     dp_err;
+  logic [1:0]                     drops;
+
+  ppu_dprs_prog u_prog (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .dcfg      (dcfg.dprs),
+    .bank_busy (bank_busy),
+    .benes     (benes),
+    .slots     (slots),
+    .active    (active),
+    .loaded    (loaded)
+  );
+
+  ppu_dprs_hdr u_hdr (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .rtn       (rtn.dst),
+    .hdr       (hdr.src),
+    .benes     (benes),
+    .slots     (slots),
+    .active    (active),
+    .loaded    (loaded),
+    .bank_busy (bank_busy),
+    .dp_err    (dp_err),
+    .drops     (drops)
+  );
+
+  // SETTINGS
+  int packets;
+  int seed;
+  int failures;
+  int checked;
+  int cycle;
+
+  initial begin
+    if (!$value$plusargs("pkts=%d", packets)) packets = 1500;
+    seed = $urandom;
+  end
+
+  // BANK SHADOWS
+  // What the testbench wrote, and its own idea of the bank state.
+  bit [DP_BENES_CTL_W-1:0] shadow_benes [2];
+  bit [SLOTS_W-1:0]        shadow_slots [2];
+  bit [31:0]               shadow_mem [2][DP_BANK_WORDS];
+  bit [DP_BANK_WORDS-1:0]  shadow_written [2];
+  bit                      write_pending;
+  int                      write_bank;
+  int                      write_addr;
+  bit [31:0]               write_data;
+  bit                      exp_active;
+  bit [1:0]                exp_loaded;
+  int                      outstanding [2];
+  int                      switches;
+
+  // The upper slot word keeps only the bits that the slot has.
+  function automatic logic [31:0] shadow_word(int bank, int addr);
+    if (addr >= DP_BENES_WORDS && (addr - DP_BENES_WORDS) % 2 == 1) begin
+      return shadow_mem[bank][addr] & {{(64 - DP_SLOT_W){1'b0}}, {(DP_SLOT_W - 32){1'b1}}};
+    end
+    return shadow_mem[bank][addr];
+  endfunction
+
+  task automatic rebuild_program(int bank);
+    for (int w = 0; w < DP_BENES_WORDS; w++) shadow_benes[bank][32*w +: 32] = shadow_mem[bank][w];
+    for (int k = 0; k < DP_SLOTS; k++) begin
+      shadow_slots[bank][DP_SLOT_W*k +: 32] = shadow_mem[bank][DP_BENES_WORDS + 2*k];
+      shadow_slots[bank][DP_SLOT_W*k + 32 +: DP_SLOT_W - 32] =
+        shadow_mem[bank][DP_BENES_WORDS + 2*k + 1][DP_SLOT_W-33:0];
+    end
+  endtask
+
+  // EXPECTED RECORDS
+  typedef struct {
+    hdr_rec_t        rec;
+    int              accepted;
+    bit [PHV_W-1:0]  data;
+    bit [META_W-1:0] meta;
+  } exp_t;
+
+  exp_t exp_q [$];
+  bit   pair_q [$];
+  int   sent;
+  int   got;
+  int   exp_drops;
+  int   exp_errs;
+  int   seen_drops;
+  int   seen_errs;
+  int   min_latency;
+  int   zero_udp;
+  int   cap_errs;
+  int   no_prog_errs;
+
+  function automatic hdr_rec_t expect_rec(logic [PHV_W-1:0] data, phv_meta_t meta);
+    hdr_rec_t      rec;
+    bit [PHV_W-1:0] region;
+    int            hlen;
+    int            err;
+    dprs_model(data, meta, shadow_benes[exp_active], shadow_slots[exp_active],
+               int'(exp_loaded[exp_active]), region, hlen, err);
+    rec.hdr      = region;
+    rec.hlen_new = HLEN_W'(hlen);
+    rec.hlen_old = meta.pay_off;
+    rec.bank     = exp_active;
+    rec.err      = dp_err_e'(err);
+    rec.drop     = meta.drop;
+    rec.egr_port = meta.egr_port;
+    rec.id       = meta.id;
+    return rec;
+  endfunction
+
+  task automatic compare(hdr_rec_t got_rec, exp_t want);
+    hdr_rec_t exp_rec;
+    exp_rec = want.rec;
+    if (got_rec.id !== exp_rec.id || got_rec.err !== exp_rec.err || got_rec.bank !== exp_rec.bank
+        || got_rec.drop !== exp_rec.drop || got_rec.egr_port !== exp_rec.egr_port
+        || got_rec.hlen_old !== exp_rec.hlen_old) begin
+      $error("record id %0d: id %0d err %0d bank %0d drop %0d port %0d H %0d, expected id %0d err %0d bank %0d drop %0d port %0d H %0d",
+             exp_rec.id, got_rec.id, got_rec.err, got_rec.bank, got_rec.drop, got_rec.egr_port,
+             got_rec.hlen_old, exp_rec.id, exp_rec.err, exp_rec.bank, exp_rec.drop,
+             exp_rec.egr_port, exp_rec.hlen_old);
+      failures++;
+    end else if (exp_rec.err == DPE_NONE
+                 && (got_rec.hlen_new !== exp_rec.hlen_new || got_rec.hdr !== exp_rec.hdr)) begin
+      int shown;
+      shown = 0;
+      for (int b = 0; b < PHV_BYTES && shown < 6; b++) begin
+        if (got_rec.hdr[8*b +: 8] !== exp_rec.hdr[8*b +: 8]) begin
+          $error("record id %0d: H' %0d (expected %0d), byte %0d is %02x, expected %02x",
+                 exp_rec.id, got_rec.hlen_new, exp_rec.hlen_new, b, got_rec.hdr[8*b +: 8],
+                 exp_rec.hdr[8*b +: 8]);
+          shown++;
+        end
+      end
+      if (failures < 3) dprs_explain(want.data, want.meta, shadow_slots[exp_rec.bank]);
+      if (got_rec.hdr === exp_rec.hdr) begin
+        $error("record id %0d: H' %0d, expected %0d", exp_rec.id, got_rec.hlen_new, exp_rec.hlen_new);
+      end
+      failures++;
+    end else if (exp_rec.err != DPE_NONE && got_rec.hlen_new !== '0) begin
+      $error("record id %0d: H' %0d on a deparse error", exp_rec.id, got_rec.hlen_new);
+      failures++;
+    end
+    if (exp_rec.err == DPE_CAPACITY) cap_errs++;
+    if (exp_rec.err == DPE_NO_PROG) no_prog_errs++;
+    if (cycle - want.accepted < min_latency) min_latency = cycle - want.accepted;
+    checked++;
+  endtask
+
+  // RETURN DRIVER
+  int  next_id;
+  int  busy_pct;
+  bit  stall_phase;
+  bit  taken;
+  int  no_prog_left;
+
+  task automatic make_return(int slot);
+    bit [PHV_W-1:0]  data;
+    bit [META_W-1:0] meta;
+    int              mode;
+    mode = ($urandom_range(0, 9) == 0) ? 1 : 0;
+    dprs_gen_return($urandom, shadow_benes[exp_active], shadow_slots[exp_active], next_id, mode,
+                    data, meta);
+    rtn.data[slot] = data;
+    rtn.meta[slot] = meta;
+    if (mode == 1) zero_udp++;
+    next_id++;
+  endtask
+
+  // REALIGNER STAND-IN
+  int done_sched [2][64];
+
+  // BANK PROGRAMMING
+  typedef enum {LOAD_IDLE, LOAD_WRITE, LOAD_SWITCH} load_e;
+  load_e load_state;
+  int    load_addr;
+  bit [DP_BENES_CTL_W-1:0] new_benes;
+  bit [SLOTS_W-1:0]        new_slots;
+  int    next_switch;
+  int    quiet_cycles;
+  int    read_addr;
+  int    read_bank;
+  bit    read_pending;
+
+  task automatic reset_model();
+    exp_q.delete();
+    pair_q.delete();
+    exp_active     = 1'b0;
+    exp_loaded     = '0;
+    outstanding[0] = 0;
+    outstanding[1] = 0;
+    load_state     = LOAD_IDLE;
+    read_pending   = 1'b0;
+    write_pending  = 1'b0;
+    taken          = 1'b0;
+    quiet_cycles   = 0;
+    next_switch    = cycle + 20;
+    no_prog_left   = 8;
+    for (int b = 0; b < 2; b++) begin
+      for (int i = 0; i < 64; i++) done_sched[b][i] = 0;
+    end
+    rtn.valid = '0;
+    exp_drops  = 0;
+    exp_errs   = 0;
+    seen_drops = 0;
+    seen_errs  = 0;
+  endtask
+
+  // MAIN LOOP
+  initial begin
+    int reset_at;
+    int drain;
+    rst_n        = 1'b0;
+    rtn.valid    = '0;
+    hdr.ready    = 1'b0;
+    hdr.bank_done = '0;
+    dcfg.we      = 1'b0;
+    dcfg.re      = 1'b0;
+    dcfg.switch_req = 1'b0;
+    dcfg.wbank   = 1'b0;
+    dcfg.waddr   = '0;
+    dcfg.wdata   = '0;
+    dcfg.rbank   = 1'b0;
+    dcfg.raddr   = '0;
+    failures     = 0;
+    checked      = 0;
+    cycle        = 0;
+    next_id      = 0;
+    sent         = 0;
+    got          = 0;
+    min_latency  = 1 << 30;
+    shadow_written[0] = '0;
+    shadow_written[1] = '0;
+    stall_phase  = 1'b0;
+    exp_drops    = 0;
+    exp_errs     = 0;
+    seen_drops   = 0;
+    seen_errs    = 0;
+    zero_udp     = 0;
+    cap_errs     = 0;
+    no_prog_errs = 0;
+    switches     = 0;
+    busy_pct     = 60;
+    reset_model();
+    reset_at = packets / 2;
+    drain    = 0;
+    repeat (4) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+
+    while (sent < packets || got < sent || drain < 40) begin
+      drain = (sent >= packets && got == sent) ? drain + 1 : 0;
+      @(posedge clk);
+      cycle++;
+      if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d of %0d records after %0d cycles", got, packets, cycle);
+
+      // reset in mid-traffic, once
+      if (sent >= reset_at && reset_at > 0) begin
+        reset_at = 0;
+        #0.5;
+        rst_n = 1'b0;
+        reset_model();
+        drive_idle();
+        sent = got;
+        repeat (3) @(posedge clk);
+        cycle += 3;
+        #0.5;
+        rst_n = 1'b1;
+        continue;
+      end
+
+      // drive after the edge, sample what the next edge will take
+      #0.5;
+      drive();
+      #1.0;
+      sample();
+    end
+
+    drive_idle();
+    if (exp_q.size() != 0 || outstanding[0] != 0 || outstanding[1] != 0 || dcfg.pending) begin
+      $error("after the drain: %0d records expected, %0d and %0d packets on the banks, pending %b",
+             exp_q.size(), outstanding[0], outstanding[1], dcfg.pending);
+      failures++;
+    end
+    if (seen_drops != exp_drops || seen_errs != exp_errs) begin
+      $error("events: drops %0d errors %0d, expected %0d and %0d", seen_drops, seen_errs, exp_drops, exp_errs);
+      failures++;
+    end
+    if (min_latency > MAX_LAT) begin
+      $error("return to record latency %0d, more than %0d", min_latency, MAX_LAT);
+      failures++;
+    end
+    if (cap_errs == 0 || no_prog_errs == 0 || switches < 2) begin
+      $error("coverage: capacity errors %0d, no-program errors %0d, bank switches %0d",
+             cap_errs, no_prog_errs, switches);
+      failures++;
+    end
+    $display("records %0d, min latency %0d, capacity errors %0d, no-program %0d, zero-UDP aims %0d, switches %0d",
+             checked, min_latency, cap_errs, no_prog_errs, zero_udp, switches);
+    if (failures == 0) $display("TEST PASSED");
+    $finish;
+  end
+
+  task automatic drive_idle();
+    rtn.valid        = '0;
+    hdr.ready        = 1'b0;
+    hdr.bank_done    = '0;
+    dcfg.we          = 1'b0;
+    dcfg.re          = 1'b0;
+    dcfg.switch_req  = 1'b0;
+  endtask
+
+  // SAMPLING
+  // Runs just before an edge and records what that edge takes.
+  task automatic sample();
+    if (!rst_n) return;
+
+    // registered state against the model
+    if (active !== exp_active || loaded !== exp_loaded) begin
+      $error("bank state active %0d loaded %b, expected %0d and %b", active, loaded, exp_active, exp_loaded);
+      failures++;
+    end
+    if (switches > 0 && outstanding[!exp_active] > 0 && !dcfg.pending) begin
+      $error("switch not pending with %0d packets on the old bank", outstanding[!exp_active]);
+      failures++;
+    end
+    quiet_cycles = (outstanding[!exp_active] == 0) ? quiet_cycles + 1 : 0;
+    if (quiet_cycles > 3 && dcfg.pending) begin
+      $error("switch still pending with the old bank empty (in use %0d and %0d)", u_hdr.in_use[0], u_hdr.in_use[1]);
+      failures++;
+    end
+
+    // events counted at the last edge
+    seen_drops += int'(drops);
+    seen_errs  += int'(dp_err);
+
+    // read issued a cycle ago, then the write taken at the last edge
+    if (read_pending) begin
+      if (shadow_written[read_bank][read_addr] && dcfg.rdata !== shadow_word(read_bank, read_addr)) begin
+        $error("bank %0d word %0d reads %08x, expected %08x", read_bank, read_addr, dcfg.rdata,
+               shadow_word(read_bank, read_addr));
+        failures++;
+      end
+    end
+    if (write_pending) begin
+      shadow_mem[write_bank][write_addr]     = write_data;
+      shadow_written[write_bank][write_addr] = 1'b1;
+    end
+    read_pending  = dcfg.re;
+    read_bank     = int'(dcfg.rbank);
+    read_addr     = int'(dcfg.raddr);
+    write_pending = dcfg.we;
+    write_bank    = int'(dcfg.wbank);
+    write_addr    = int'(dcfg.waddr);
+    write_data    = dcfg.wdata;
+
+    // returns taken
+    taken = rtn.ready && rtn.valid[0];
+    if (taken) begin
+      for (int s = 0; s < 2; s++) begin
+        if (rtn.valid[s]) begin
+          exp_t e;
+          e.rec      = expect_rec(rtn.data[s], rtn.meta[s]);
+          e.accepted = cycle;
+          e.data     = rtn.data[s];
+          e.meta     = rtn.meta[s];
+          exp_q.push_back(e);
+          pair_q.push_back(s == 1);
+          outstanding[exp_active]++;
+          if (e.rec.drop) exp_drops++;
+          else if (e.rec.err != DPE_NONE) exp_errs++;
+          sent++;
+        end
+      end
+    end
+
+    // records taken
+    if (hdr.ready && hdr.valid[0]) begin
+      for (int s = 0; s < 2; s++) begin
+        if (hdr.valid[s]) begin
+          exp_t want;
+          if (exp_q.size() == 0) begin
+            $error("record id %0d with nothing expected", hdr.rec[s].id);
+            failures++;
+            continue;
+          end
+          want = exp_q.pop_front();
+          if (pair_q.pop_front() != (s == 1)) begin
+            $error("record id %0d: pairing differs from the accepted returns", want.rec.id);
+            failures++;
+          end
+          compare(hdr.rec[s], want);
+          done_sched[want.rec.bank][(cycle + 1 + $urandom_range(0, 20)) % 64]++;
+          got++;
+        end
+      end
+      if (!hdr.valid[1] && pair_q.size() > 0 && pair_q[0]) begin
+        $error("record pair split");
+        failures++;
+      end
+    end
+
+    // completions
+    for (int b = 0; b < 2; b++) outstanding[b] -= int'(hdr.bank_done[b]);
+
+    // bank switch
+    if (dcfg.switch_req) begin
+      rebuild_program(!exp_active);
+      exp_loaded[!exp_active] = 1'b1;
+      exp_active = !exp_active;
+      quiet_cycles = 0;
+      switches++;
+    end
+  endtask
+
+  // DRIVING
+  task automatic drive();
+    // returns: hold while not taken
+    if (taken) begin
+      rtn.valid = 2'b00;
+      taken     = 1'b0;
+    end
+    if (rtn.valid == 2'b00 && sent < packets && (exp_loaded[exp_active] || no_prog_left > 0)) begin
+      if (stall_phase ? $urandom_range(0, 99) < 10 : $urandom_range(0, 99) < busy_pct) begin
+        make_return(0);
+        rtn.valid = 2'b01;
+        if (!exp_loaded[exp_active]) no_prog_left--;
+        if ($urandom_range(0, 99) < 70) begin
+          make_return(1);
+          rtn.valid = 2'b11;
+        end
+      end
+    end
+
+    // realigner: phases of back-pressure
+    if ($urandom_range(0, 199) == 0) stall_phase = !stall_phase;
+    hdr.ready = stall_phase ? ($urandom_range(0, 99) < 5) : ($urandom_range(0, 99) < 85);
+    for (int b = 0; b < 2; b++) begin
+      int now;
+      now = done_sched[b][cycle % 64];
+      done_sched[b][cycle % 64] = 0;
+      if (now > 7) begin
+        done_sched[b][(cycle + 1) % 64] += now - 7;
+        now = 7;
+      end
+      hdr.bank_done[b] = 3'(now);
+    end
+
+    // program writes, then the switch
+    dcfg.we         = 1'b0;
+    dcfg.switch_req = 1'b0;
+    case (load_state)
+      LOAD_IDLE: begin
+        if (cycle >= next_switch && !dcfg.pending) begin
+          dprs_gen_program($urandom, new_benes, new_slots);
+          load_state = LOAD_WRITE;
+          load_addr  = 0;
+        end
+      end
+      LOAD_WRITE: begin
+        if (dcfg.pending || active !== exp_active) begin
+          $error("writing while a switch is pending");
+          failures++;
+        end
+        dcfg.we    = 1'b1;
+        dcfg.wbank = !exp_active;
+        dcfg.waddr = DP_ADDR_W'(load_addr);
+        if (load_addr < DP_BENES_WORDS) begin
+          dcfg.wdata = new_benes[32*load_addr +: 32];
+        end else if ((load_addr - DP_BENES_WORDS) % 2 == 0) begin
+          dcfg.wdata = new_slots[DP_SLOT_W*((load_addr - DP_BENES_WORDS)/2) +: 32];
+        end else begin
+          dcfg.wdata = 32'(new_slots[DP_SLOT_W*((load_addr - DP_BENES_WORDS)/2) + 32 +: DP_SLOT_W - 32]);
+        end
+        load_addr++;
+        if (load_addr == DP_BANK_WORDS) load_state = LOAD_SWITCH;
+      end
+      default: begin
+        dcfg.switch_req = 1'b1;
+        load_state      = LOAD_IDLE;
+        next_switch     = cycle + $urandom_range(300, 1500);
+      end
+    endcase
+
+    // random reads of either bank
+    dcfg.re = ($urandom_range(0, 3) == 0);
+    dcfg.rbank = 1'($urandom_range(0, 1));
+    dcfg.raddr = DP_ADDR_W'($urandom_range(0, DP_BANK_WORDS - 1));
+  endtask
+
+endmodule

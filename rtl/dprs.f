@@ -1,0 +1,6 @@
+rtl/ppu_dprs_prog.sv
+rtl/ppu_dprs_cmp.sv
+rtl/ppu_csum_upd.sv
+rtl/ppu_dprs_eng.sv
+rtl/ppu_dprs_hdr.sv
+rtl/ppu_dprs.sv

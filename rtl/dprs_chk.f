@@ -1,0 +1,2 @@
+rtl/ppu_dprs_chk.sv
+rtl/ppu_dprs_bind.sv

@@ -1,0 +1,296 @@
+// Checksum rewrite in the new header region, IPv4 first, then inner and outer L4.
+module ppu_csum_upd
+  import ppu_pkg::*;
+(
+  input  logic                      clk,
+
+  // SLOT POSITIONS, one cycle ahead of the region
+  input  logic [HLEN_W-1:0]         hlen,          // H'
+  input  logic [1:0]                v4_act,        // index 0 outer, 1 inner
+  input  logic [1:0][HLEN_W-1:0]    v4_start,
+  input  logic [1:0][8:0]           v4_len,
+  input  logic [1:0]                v4_update,     // parsed header, keep its residue
+  input  logic [1:0][15:0]          v4_residue,
+  input  logic [1:0]                l4_act,
+  input  logic [1:0][HLEN_W-1:0]    l4_start,
+  input  logic [1:0]                l4_udp,
+  input  logic [1:0][15:0]          l4_len,        // L4 body length below H
+  input  logic [1:0][15:0]          l4_body,       // body sum from H on
+  input  logic [1:0]                ps_act,
+  input  logic [1:0][HLEN_W-1:0]    ps_start,      // IP slot of the pseudo-header
+  input  logic [1:0]                ps_v6,
+
+  input  logic [PHV_W-1:0]          region,
+  output logic [PHV_W-1:0]          region_out     // six cycles after region
+);
+
+  localparam int BYTES  = PHV_BYTES;
+  localparam int WORDS  = BYTES / 2;
+  localparam int GROUPS = 16;
+  localparam int GWORDS = WORDS / GROUPS;
+  localparam int UNITS  = 4;                // outer IPv4, inner IPv4, outer L4, inner L4
+  localparam int SUM_W  = 26;
+
+  typedef logic [SUM_W-1:0] sum_t;
+
+  function automatic logic [15:0] fold(sum_t x);
+    logic [16:0] y;
+    y = {1'b0, x[15:0]} + 17'(x[SUM_W-1:16]);
+    return y[15:0] + 16'(y[16]);
+  endfunction
+
+  function automatic logic [15:0] swap(logic [15:0] x);
+    return {x[7:0], x[15:8]};
+  endfunction
+
+  function automatic logic [HLEN_W-1:0] csum_offset(logic udp);
+    return udp ? HLEN_W'(6) : HLEN_W'(16);
+  endfunction
+
+  // BYTE MASKS
+  // An L4 unit leaves out the words rewritten before it and adds their new
+  // values back later, so every sum matches the sequential order.
+  logic [1:0][BYTES-1:0]  v4_mask;
+  logic [1:0][BYTES-1:0]  l4_mask;
+  logic [1:0][BYTES-1:0]  ps_mask;
+  logic [1:0][HLEN_W-1:0] v4_word;
+  logic [1:0][HLEN_W-1:0] l4_word;
+
+  for (genvar v = 0; v < 2; v++) begin : g_word
+    assign v4_word[v] = v4_start[v] + HLEN_W'(10);
+    assign l4_word[v] = l4_start[v] + csum_offset(l4_udp[v]);
+  end
+
+  logic [1:0][BYTES-1:0] v4_mask_q;
+  logic [1:0][BYTES-1:0] l4_mask_q;
+  logic [1:0][BYTES-1:0] ps_mask_q;
+
+  always_comb begin
+    for (int t = 0; t < BYTES; t++) begin
+      logic [HLEN_W-1:0] pos;
+      logic              v4_hit;
+      pos = HLEN_W'(t);
+      v4_hit = 1'b0;
+      for (int v = 0; v < 2; v++) begin
+        v4_mask[v][t] = v4_act[v] && pos >= v4_start[v]
+                        && pos < v4_start[v] + HLEN_W'(v4_len[v])
+                        && pos != v4_word[v] && pos != v4_word[v] + 1'b1;
+        v4_hit = v4_hit || (v4_act[v] && (pos == v4_word[v] || pos == v4_word[v] + 1'b1));
+      end
+      for (int v = 0; v < 2; v++) begin
+        logic earlier_hit;
+        earlier_hit = v4_hit;
+        if (v == 0) begin
+          earlier_hit = earlier_hit
+                        || (l4_act[1] && (pos == l4_word[1] || pos == l4_word[1] + 1'b1));
+        end
+        l4_mask[v][t] = l4_act[v] && pos >= l4_start[v] && pos < hlen
+                        && pos != l4_word[v] && pos != l4_word[v] + 1'b1 && !earlier_hit;
+        ps_mask[v][t] = l4_act[v] && ps_act[v]
+                        && pos >= ps_start[v] + (ps_v6[v] ? HLEN_W'(8) : HLEN_W'(12))
+                        && pos < ps_start[v] + (ps_v6[v] ? HLEN_W'(40) : HLEN_W'(20));
+      end
+    end
+  end
+
+  // SCALARS
+  // Position parities, the length and body terms, and which rewritten words
+  // fall inside each L4 range, all settled before the region arrives. They
+  // travel with the region to the write back.
+  typedef struct packed {
+    logic [1:0]              v4_act;
+    logic [1:0]              v4_update;
+    logic [1:0][15:0]        v4_residue;
+    logic [1:0]              v4_odd;
+    logic [1:0][HLEN_W-1:0]  v4_word;
+    logic [1:0]              l4_act;
+    logic [1:0]              l4_udp;
+    logic [1:0]              l4_odd;
+    logic [1:0]              ps_odd;
+    logic [1:0][HLEN_W-1:0]  l4_word;
+    logic [1:0][15:0]        l4_extra;       // protocol, len' and B'
+    logic [1:0][1:0]         v4_in_l4;       // [L4 level][IPv4 level]
+    logic                    inner_in_outer;
+  } info_t;
+
+  info_t info;
+  info_t info_q [1:6];
+
+  always_comb begin
+    for (int v = 0; v < 2; v++) begin
+      logic [HLEN_W-1:0] span;
+      logic [15:0]       new_len;
+      logic [15:0]       body;
+      logic [17:0]       extra;
+      span    = hlen - l4_start[v];
+      new_len = l4_len[v] + 16'(span);
+      body    = span[0] ? swap(l4_body[v]) : l4_body[v];
+      extra   = 18'(l4_udp[v] ? 16'd17 : 16'd6) + 18'(new_len) + 18'(body);
+      info.l4_extra[v] = fold(SUM_W'(extra));
+
+      info.v4_act[v]     = v4_act[v];
+      info.v4_update[v]  = v4_update[v];
+      info.v4_residue[v] = v4_residue[v];
+      info.v4_odd[v]     = v4_start[v][0];
+      info.v4_word[v]    = v4_word[v];
+      info.l4_act[v]     = l4_act[v];
+      info.l4_udp[v]     = l4_udp[v];
+      info.l4_odd[v]     = l4_start[v][0];
+      info.ps_odd[v]     = ps_start[v][0];
+      info.l4_word[v]    = l4_word[v];
+      for (int w = 0; w < 2; w++) begin
+        info.v4_in_l4[v][w] = v4_act[w] && v4_word[w] >= l4_start[v] && v4_word[w] + HLEN_W'(2) <= hlen;
+      end
+    end
+    info.inner_in_outer = l4_act[1] && l4_word[1] >= l4_start[0];
+  end
+
+  always_ff @(posedge clk) begin
+    info_q[1] <= info;
+    for (int s = 2; s <= 6; s++) begin
+      info_q[s] <= info_q[s-1];
+    end
+    v4_mask_q <= v4_mask;
+    l4_mask_q <= l4_mask;
+    ps_mask_q <= ps_mask;
+  end
+
+  // WORD SUMS
+  // Each byte goes to the high or low half of its word by the parity of the
+  // range it belongs to, so one tree serves any start alignment.
+  logic [UNITS-1:0][GROUPS-1:0][19:0] group_sum;
+  logic [UNITS-1:0][GROUPS-1:0][19:0] group_q;
+
+  always_comb begin
+    for (int u = 0; u < UNITS; u++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        group_sum[u][g] = '0;
+        for (int i = g * GWORDS; i < (g + 1) * GWORDS; i++) begin
+          logic [7:0] b0;
+          logic [7:0] b1;
+          logic       hi0;
+          logic       lo0;
+          logic       hi1;
+          logic       lo1;
+          b0 = region[16*i +: 8];
+          b1 = region[16*i+8 +: 8];
+          if (u < 2) begin
+            hi0 = v4_mask_q[u][2*i] && !info_q[1].v4_odd[u];
+            lo0 = v4_mask_q[u][2*i] && info_q[1].v4_odd[u];
+            lo1 = v4_mask_q[u][2*i+1] && !info_q[1].v4_odd[u];
+            hi1 = v4_mask_q[u][2*i+1] && info_q[1].v4_odd[u];
+          end else begin
+            hi0 = (l4_mask_q[u-2][2*i] && !info_q[1].l4_odd[u-2]) || (ps_mask_q[u-2][2*i] && !info_q[1].ps_odd[u-2]);
+            lo0 = (l4_mask_q[u-2][2*i] && info_q[1].l4_odd[u-2]) || (ps_mask_q[u-2][2*i] && info_q[1].ps_odd[u-2]);
+            lo1 = (l4_mask_q[u-2][2*i+1] && !info_q[1].l4_odd[u-2])
+                  || (ps_mask_q[u-2][2*i+1] && !info_q[1].ps_odd[u-2]);
+            hi1 = (l4_mask_q[u-2][2*i+1] && info_q[1].l4_odd[u-2])
+                  || (ps_mask_q[u-2][2*i+1] && info_q[1].ps_odd[u-2]);
+          end
+          group_sum[u][g] = group_sum[u][g]
+                            + 20'({(hi0 ? b0 : 8'h00) | (hi1 ? b1 : 8'h00),
+                                   (lo0 ? b0 : 8'h00) | (lo1 ? b1 : 8'h00)});
+        end
+      end
+    end
+  end
+
+  logic [5:1][PHV_W-1:0] region_q;
+  sum_t [UNITS-1:0]      total_q;
+
+  always_ff @(posedge clk) begin
+    group_q     <= group_sum;
+    region_q[1] <= region;
+    for (int s = 2; s <= 5; s++) begin
+      region_q[s] <= region_q[s-1];
+    end
+    for (int u = 0; u < UNITS; u++) begin
+      sum_t total;
+      total = '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        total = total + SUM_W'(group_q[u][g]);
+      end
+      total_q[u] <= total;
+    end
+  end
+
+  // IPV4 RESULTS AND L4 BASES
+  logic [1:0][15:0] v4_new_q;
+  sum_t [1:0]       l4_base_q;
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < 2; v++) begin
+      v4_new_q[v]  <= ~fold(total_q[v]
+                            + SUM_W'(info_q[3].v4_update[v] ? info_q[3].v4_residue[v] : 16'h0000));
+      l4_base_q[v] <= total_q[2+v] + SUM_W'(info_q[3].l4_extra[v]);
+    end
+  end
+
+  // INNER L4, THEN OUTER L4
+  function automatic logic [15:0] l4_result(sum_t x, logic udp);
+    logic [15:0] result;
+    result = ~fold(x);
+    // zero means no checksum in UDP
+    return (udp && result == 16'h0000) ? 16'hFFFF : result;
+  endfunction
+
+  function automatic sum_t v4_terms(logic [1:0] covered, logic [1:0] odd, logic l4_odd,
+                                    logic [1:0][15:0] value);
+    sum_t terms;
+    terms = '0;
+    for (int w = 0; w < 2; w++) begin
+      if (covered[w]) begin
+        terms = terms + SUM_W'((odd[w] ^ l4_odd) ? swap(value[w]) : value[w]);
+      end
+    end
+    return terms;
+  endfunction
+
+  logic [15:0]      inner_new_q;
+  sum_t             outer_part_q;
+  logic [1:0][15:0] v4_new_q2;
+
+  always_ff @(posedge clk) begin
+    inner_new_q  <= l4_result(l4_base_q[1] + v4_terms(info_q[4].v4_in_l4[1], info_q[4].v4_odd,
+                                                      info_q[4].l4_odd[1], v4_new_q),
+                              info_q[4].l4_udp[1]);
+    outer_part_q <= l4_base_q[0] + v4_terms(info_q[4].v4_in_l4[0], info_q[4].v4_odd,
+                                            info_q[4].l4_odd[0], v4_new_q);
+    v4_new_q2    <= v4_new_q;
+  end
+
+  logic [15:0]      outer_new_q;
+  logic [15:0]      inner_new_q2;
+  logic [1:0][15:0] v4_new_q3;
+
+  always_ff @(posedge clk) begin
+    logic [15:0] inner_term;
+    inner_term   = (info_q[5].l4_odd[1] ^ info_q[5].l4_odd[0]) ? swap(inner_new_q) : inner_new_q;
+    outer_new_q  <= l4_result(outer_part_q
+                              + SUM_W'(info_q[5].inner_in_outer ? inner_term : 16'h0000),
+                              info_q[5].l4_udp[0]);
+    inner_new_q2 <= inner_new_q;
+    v4_new_q3    <= v4_new_q2;
+  end
+
+  // WRITE BACK
+  // Writes land in the sequential order, so a later rewrite wins a shared byte.
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < BYTES; t++) begin
+      logic [HLEN_W-1:0] pos;
+      logic [7:0]        value;
+      pos   = HLEN_W'(t);
+      value = region_q[5][8*t +: 8];
+      for (int v = 0; v < 2; v++) begin
+        if (info_q[6].v4_act[v] && pos == info_q[6].v4_word[v]) value = v4_new_q3[v][15:8];
+        if (info_q[6].v4_act[v] && pos == info_q[6].v4_word[v] + 1'b1) value = v4_new_q3[v][7:0];
+      end
+      if (info_q[6].l4_act[1] && pos == info_q[6].l4_word[1]) value = inner_new_q2[15:8];
+      if (info_q[6].l4_act[1] && pos == info_q[6].l4_word[1] + 1'b1) value = inner_new_q2[7:0];
+      if (info_q[6].l4_act[0] && pos == info_q[6].l4_word[0]) value = outer_new_q[15:8];
+      if (info_q[6].l4_act[0] && pos == info_q[6].l4_word[0] + 1'b1) value = outer_new_q[7:0];
+      region_out[8*t +: 8] <= value;
+    end
+  end
+
+endmodule

@@ -1,0 +1,59 @@
+// Assertions on the return port, the header records and the bank use counts.
+module ppu_dprs_chk
+  import ppu_pkg::*;
+#(
+  parameter int DEPTH = 18,
+  parameter int OCC_W = 6,
+  parameter int USE_W = 10
+) (
+  input logic                   clk,
+  input logic                   rst_n,
+  input logic [1:0]             rtn_valid,
+  input logic                   rtn_ready,
+  input logic [1:0][PHV_W-1:0]  rtn_data,
+  input phv_meta_t [1:0]        rtn_meta,
+  input logic [1:0]             hdr_valid,
+  input logic                   hdr_ready,
+  input hdr_rec_t [1:0]         hdr_rec,
+  input logic [1:0][2:0]        bank_done,
+  input logic                   active,
+  input logic [1:0]             take,
+  input logic [1:0][USE_W-1:0]  in_use,
+  input logic [OCC_W-1:0]       count
+);
+
+  // RETURN PORT
+  a_rtn_pair: assert property (@(posedge clk) disable iff (!rst_n)
+    rtn_valid[1] |-> rtn_valid[0]);
+
+  a_rtn_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    rtn_valid[0] && !rtn_ready |=>
+      $stable(rtn_valid) && $stable(rtn_data) && $stable(rtn_meta));
+
+  a_rtn_reset: assert property (@(posedge clk)
+    !rst_n |=> !rtn_ready);
+
+  // HEADER RECORDS
+  a_hdr_pair: assert property (@(posedge clk) disable iff (!rst_n)
+    hdr_valid[1] |-> hdr_valid[0]);
+
+  a_hdr_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    hdr_valid[0] && !hdr_ready |=> $stable(hdr_valid) && $stable(hdr_rec));
+
+  a_queue_bound: assert property (@(posedge clk) disable iff (!rst_n)
+    count <= OCC_W'(DEPTH));
+
+  // BANK USE
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    logic [USE_W:0] added;
+
+    assign added = (active == 1'(b)) ? (USE_W + 1)'(take[0]) + (USE_W + 1)'(take[1]) : '0;
+
+    a_use_positive: assert property (@(posedge clk) disable iff (!rst_n)
+      (USE_W + 1)'(bank_done[b]) <= (USE_W + 1)'(in_use[b]) + added);
+
+    a_take_active_only: assert property (@(posedge clk) disable iff (!rst_n)
+      active != 1'(b) |=> in_use[b] <= $past(in_use[b]));
+  end
+
+endmodule

@@ -1,0 +1,436 @@
+// Header engine that rebuilds the header region of one returned PHV.
+module ppu_dprs_eng
+  import ppu_pkg::*;
+(
+  input  logic                               clk,
+  input  logic                               rst_n,
+
+  // RETURN, registered here
+  input  logic                               in_valid,
+  input  logic [PHV_W-1:0]                   in_data,
+  input  logic [ID_W-1:0]                    in_id,
+  input  logic [HV_W-1:0]                    in_hv,
+  input  logic [HV_W-1:0]                    in_hv_parse,
+  input  logic [OFF_W-1:0]                   in_pay_off,
+  input  csum_meta_t                         in_csum,
+  input  logic [PORT_W-1:0]                  in_egr_port,
+  input  logic                               in_drop,
+  input  logic                               in_bank,
+  input  logic                               in_no_prog,
+
+  // PROGRAM
+  input  logic [1:0][DP_BENES_CTL_W-1:0]     benes,
+  input  dp_slot_t [1:0][DP_SLOTS-1:0]       slots,
+
+  // RECORD
+  output logic                               out_valid,
+  output hdr_rec_t                           out_rec
+);
+
+  localparam int LAT      = 14;             // stages after the input register
+  localparam int HALF     = DP_BENES_N / 2;
+  localparam int LOG_N    = $clog2(DP_BENES_N);
+  localparam int SUM_W    = 14;             // sums of up to 32 slot lengths
+  localparam int SLOT_IDX_W = $clog2(DP_SLOTS);
+
+  // Checksum units picked from the program, outer level first
+  localparam int U_V4  = 0;
+  localparam int U_L4  = 2;
+  localparam int U_IP  = 4;
+  localparam int UNITS = 6;
+
+  typedef struct packed {
+    logic               valid;
+    logic               bank;
+    logic               no_prog;
+    logic               drop;
+    logic [PORT_W-1:0]  egr_port;
+    logic [ID_W-1:0]    id;
+    logic [OFF_W-1:0]   pay_off;
+  } carry_t;
+
+  typedef logic [SUM_W-1:0] sum_t;
+
+  // CONTROL PIPELINE
+  carry_t [LAT:0] carry;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      carry[0].valid <= 1'b0;
+    end else begin
+      carry[0].valid <= in_valid;
+    end
+    carry[0].bank     <= in_bank;
+    carry[0].no_prog  <= in_no_prog;
+    carry[0].drop     <= in_drop;
+    carry[0].egr_port <= in_egr_port;
+    carry[0].id       <= in_id;
+    carry[0].pay_off  <= in_pay_off;
+  end
+
+  for (genvar s = 1; s <= LAT; s++) begin : g_carry
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        carry[s].valid <= 1'b0;
+      end else begin
+        carry[s].valid <= carry[s-1].valid;
+      end
+      carry[s].bank     <= carry[s-1].bank;
+      carry[s].no_prog  <= carry[s-1].no_prog;
+      carry[s].drop     <= carry[s-1].drop;
+      carry[s].egr_port <= carry[s-1].egr_port;
+      carry[s].id       <= carry[s-1].id;
+      carry[s].pay_off  <= carry[s-1].pay_off;
+    end
+  end
+
+  // INPUT REGISTER
+  logic [PHV_W-1:0]  phv_q;
+  logic [HV_W-1:0]   hv_q;
+  logic [HV_W-1:0]   hv_parse_q [1:4];
+  csum_meta_t        csum_q [1:4];
+  logic [HV_W-1:0]   hv_parse_in;
+  csum_meta_t        csum_in;
+
+  always_ff @(posedge clk) begin
+    phv_q       <= in_data;
+    hv_q        <= in_hv;
+    hv_parse_in <= in_hv_parse;
+    csum_in     <= in_csum;
+    hv_parse_q[1] <= hv_parse_in;
+    csum_q[1]     <= csum_in;
+    for (int s = 2; s <= 4; s++) begin
+      hv_parse_q[s] <= hv_parse_q[s-1];
+      csum_q[s]     <= csum_q[s-1];
+    end
+  end
+
+  // TEMPLATE IMAGE
+  // Each column takes its control from the bank that the packet carries, so
+  // the 4,352 control bits never travel down the pipeline.
+  localparam int PIPE_COLS [6] = '{0, 4, 8, 12, 16, 17};
+
+  function automatic int col_dim(int c);
+    return (c < LOG_N) ? (LOG_N - 1 - c) : (c - LOG_N + 1);
+  endfunction
+
+  logic [PHV_W-1:0] image [0:5];
+
+  assign image[0] = phv_q;
+
+  for (genvar p = 0; p < 5; p++) begin : g_image
+    localparam int FIRST = PIPE_COLS[p];
+    localparam int LAST  = PIPE_COLS[p+1];
+
+    logic [PHV_W-1:0] col_data [LAST-FIRST+1];
+
+    assign col_data[0] = image[p];
+
+    for (genvar c = FIRST; c < LAST; c++) begin : g_col
+      logic [HALF-1:0] ctl;
+
+      assign ctl = carry[p].bank ? benes[1][c*HALF +: HALF] : benes[0][c*HALF +: HALF];
+
+      ppu_benes_col #(
+        .N   (DP_BENES_N),
+        .W   (8),
+        .DIM (col_dim(c))
+      ) u_col (
+        .din  (col_data[c-FIRST]),
+        .ctl  (ctl),
+        .dout (col_data[c-FIRST+1])
+      );
+    end
+
+    always_ff @(posedge clk) begin
+      image[p+1] <= col_data[LAST-FIRST];
+    end
+  end
+
+  // EMIT AND FIELD BYTE
+  dp_slot_t [DP_SLOTS-1:0] slot [0:4];
+
+  for (genvar s = 0; s <= 4; s++) begin : g_slot_sel
+    assign slot[s] = carry[s].bank ? slots[1] : slots[0];
+  end
+
+  logic [DP_SLOTS-1:0]      emit_q1;
+  logic [DP_SLOTS-1:0][7:0] field_byte_q1;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < DP_SLOTS; k++) begin
+      emit_q1[k]       <= slot[0][k].en && hv_q[slot[0][k].hv_idx] && !carry[0].no_prog;
+      field_byte_q1[k] <= phv_q[8*slot[0][k].len_byte +: 8];
+    end
+  end
+
+  // LENGTH AND CAPACITY
+  // An oversized slot is cut to its capacity. The packet is discarded
+  // anyway, and the cut keeps the sums below in range.
+  logic [DP_SLOTS-1:0]      emit_q2;
+  logic [DP_SLOTS-1:0][8:0] len_q2;
+  logic                     over_q2;
+
+  always_ff @(posedge clk) begin
+    logic over;
+    over = 1'b0;
+    for (int k = 0; k < DP_SLOTS; k++) begin
+      logic [7:0]  field;
+      logic [7:0]  width_mask;
+      logic [11:0] length;
+      width_mask = (slot[1][k].len_width >= 4'd8) ? 8'hFF : 8'((9'd1 << slot[1][k].len_width) - 9'd1);
+      field = (field_byte_q1[k] >> slot[1][k].len_shift) & width_mask;
+      case (slot[1][k].len_mode)
+        LEN_X1:  length = 12'(field) + 12'(slot[1][k].len_const);
+        LEN_X4:  length = {2'b00, field, 2'b00} + 12'(slot[1][k].len_const);
+        LEN_X8:  length = {1'b0, field, 3'b000} + 12'(slot[1][k].len_const);
+        default: length = 12'(slot[1][k].len_const);
+      endcase
+      if (emit_q1[k] && length > 12'(slot[1][k].cap)) begin
+        over = 1'b1;
+        len_q2[k] <= slot[1][k].cap;
+      end else begin
+        len_q2[k] <= emit_q1[k] ? length[8:0] : 9'd0;
+      end
+    end
+    emit_q2 <= emit_q1;
+    over_q2 <= over;
+  end
+
+  // SLOT OFFSETS
+  // Inclusive prefix sums of the emitted lengths, three levels then two.
+  sum_t [DP_SLOTS-1:0] prefix_q3;
+  sum_t [DP_SLOTS-1:0] prefix_q4;
+  logic [DP_SLOTS-1:0][8:0] len_q3;
+  logic [DP_SLOTS-1:0][8:0] len_q4;
+  logic                over_q3;
+
+  always_ff @(posedge clk) begin
+    sum_t [DP_SLOTS-1:0] acc;
+    for (int k = 0; k < DP_SLOTS; k++) begin
+      acc[k] = sum_t'(len_q2[k]);
+    end
+    for (int l = 0; l < 3; l++) begin
+      for (int k = DP_SLOTS - 1; k >= (1 << l); k--) begin
+        acc[k] = acc[k] + acc[k-(1<<l)];
+      end
+    end
+    prefix_q3 <= acc;
+    len_q3    <= len_q2;
+    over_q3   <= over_q2;
+  end
+
+  logic [HLEN_W-1:0] hlen_q4;
+  dp_err_e           err_q4;
+
+  always_ff @(posedge clk) begin
+    sum_t [DP_SLOTS-1:0] acc;
+    acc = prefix_q3;
+    for (int l = 3; l < SLOT_IDX_W; l++) begin
+      for (int k = DP_SLOTS - 1; k >= (1 << l); k--) begin
+        acc[k] = acc[k] + acc[k-(1<<l)];
+      end
+    end
+    prefix_q4 <= acc;
+    len_q4    <= len_q3;
+    hlen_q4   <= HLEN_W'(acc[DP_SLOTS-1]);
+    // a region past 512 bytes does not fit the record
+    if (carry[3].no_prog) begin
+      err_q4 <= DPE_NO_PROG;
+    end else if (over_q3 || acc[DP_SLOTS-1] > sum_t'(PHV_BYTES)) begin
+      err_q4 <= DPE_CAPACITY;
+    end else begin
+      err_q4 <= DPE_NONE;
+    end
+  end
+
+  // SLOT BOUNDARIES
+  logic [PHV_BYTES-1:0] mark_q3;
+
+  always_ff @(posedge clk) begin
+    logic [PHV_BYTES-1:0] mark;
+    mark = '0;
+    for (int k = 0; k < DP_SLOTS; k++) begin
+      logic [9:0] last;
+      last = 10'(slot[2][k].pos) + 10'(len_q2[k]);
+      if (len_q2[k] != 9'd0) begin
+        mark[slot[2][k].pos] = !mark[slot[2][k].pos];
+        if (!last[9]) begin
+          mark[last[8:0]] = !mark[last[8:0]];
+        end
+      end
+    end
+    mark_q3 <= mark;
+  end
+
+  // CHECKSUM SLOTS
+  // The first emitted slot of each kind serves its role.
+  function automatic logic kind_match(int unit, csum_kind_e kind);
+    case (unit)
+      U_V4:     return kind == CK_OUTER_IPV4;
+      U_V4 + 1: return kind == CK_INNER_IPV4;
+      U_L4:     return kind == CK_OUTER_UDP || kind == CK_OUTER_TCP;
+      U_L4 + 1: return kind == CK_INNER_UDP || kind == CK_INNER_TCP;
+      U_IP:     return kind == CK_OUTER_IPV4 || kind == CK_OUTER_IPV6;
+      default:  return kind == CK_INNER_IPV4 || kind == CK_INNER_IPV6;
+    endcase
+  endfunction
+
+  logic [UNITS-1:0]                 found_q3;
+  logic [UNITS-1:0][SLOT_IDX_W-1:0] pick_q3;
+  logic [UNITS-1:0]                 found_q4;
+  logic [UNITS-1:0][SLOT_IDX_W-1:0] pick_q4;
+
+  always_ff @(posedge clk) begin
+    for (int u = 0; u < UNITS; u++) begin
+      logic                  found;
+      logic [SLOT_IDX_W-1:0] pick;
+      found = 1'b0;
+      pick  = '0;
+      for (int k = DP_SLOTS - 1; k >= 0; k--) begin
+        if (emit_q2[k] && kind_match(u, slot[2][k].csum_kind)) begin
+          found = 1'b1;
+          pick  = SLOT_IDX_W'(k);
+        end
+      end
+      found_q3[u] <= found;
+      pick_q3[u]  <= pick;
+    end
+    found_q4 <= found_q3;
+    pick_q4  <= pick_q3;
+  end
+
+  // CHECKSUM POSITIONS
+  logic [HLEN_W-1:0]      hlen_q [5:7];
+  logic [1:0]             v4_act_q [5:7];
+  logic [1:0][HLEN_W-1:0] v4_start_q [5:7];
+  logic [1:0][8:0]        v4_len_q [5:7];
+  logic [1:0]             v4_update_q [5:7];
+  logic [1:0][15:0]       v4_residue_q [5:7];
+  logic [1:0]             l4_act_q [5:7];
+  logic [1:0][HLEN_W-1:0] l4_start_q [5:7];
+  logic [1:0]             l4_udp_q [5:7];
+  logic [1:0][15:0]       l4_len_q [5:7];
+  logic [1:0][15:0]       l4_body_q [5:7];
+  logic [1:0]             ps_act_q [5:7];
+  logic [1:0][HLEN_W-1:0] ps_start_q [5:7];
+  logic [1:0]             ps_v6_q [5:7];
+  dp_err_e                err_q [5:LAT];
+
+  function automatic logic [HLEN_W-1:0] slot_start(sum_t [DP_SLOTS-1:0] prefix,
+                                                   logic [DP_SLOTS-1:0][8:0] len,
+                                                   logic [SLOT_IDX_W-1:0] k);
+    return HLEN_W'(prefix[k] - sum_t'(len[k]));
+  endfunction
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < 2; v++) begin
+      logic [SLOT_IDX_W-1:0] k4;
+      logic [SLOT_IDX_W-1:0] kl;
+      logic [SLOT_IDX_W-1:0] kp;
+      logic                  udp;
+      logic [HLEN_W:0]       word_end;
+      k4 = pick_q4[U_V4+v];
+      kl = pick_q4[U_L4+v];
+      kp = pick_q4[U_IP+v];
+
+      v4_act_q[5][v]     <= found_q4[U_V4+v] && len_q4[k4] >= 9'd12;
+      v4_start_q[5][v]   <= slot_start(prefix_q4, len_q4, k4);
+      v4_len_q[5][v]     <= len_q4[k4];
+      v4_update_q[5][v]  <= hv_parse_q[4][slot[4][k4].hv_idx] && csum_q[4].valid[ROLE_OUTER_IPV4+v];
+      v4_residue_q[5][v] <= csum_q[4].sum[ROLE_OUTER_IPV4+v];
+
+      udp = slot[4][kl].csum_kind == CK_OUTER_UDP || slot[4][kl].csum_kind == CK_INNER_UDP;
+      word_end = (HLEN_W+1)'(slot_start(prefix_q4, len_q4, kl)) + (udp ? 11'd8 : 11'd18);
+      l4_act_q[5][v]   <= found_q4[U_L4+v] && hv_parse_q[4][slot[4][kl].hv_idx]
+                          && csum_q[4].valid[ROLE_OUTER_L4+v] && word_end <= (HLEN_W+1)'(hlen_q4);
+      l4_start_q[5][v] <= slot_start(prefix_q4, len_q4, kl);
+      l4_udp_q[5][v]   <= udp;
+      l4_len_q[5][v]   <= csum_q[4].l4len[v];
+      l4_body_q[5][v]  <= csum_q[4].sum[ROLE_OUTER_L4+v];
+
+      ps_act_q[5][v]   <= found_q4[U_IP+v];
+      ps_start_q[5][v] <= slot_start(prefix_q4, len_q4, kp);
+      ps_v6_q[5][v]    <= slot[4][kp].csum_kind == CK_OUTER_IPV6
+                          || slot[4][kp].csum_kind == CK_INNER_IPV6;
+    end
+    hlen_q[5] <= hlen_q4;
+    err_q[5]  <= err_q4;
+
+    for (int s = 6; s <= 7; s++) begin
+      hlen_q[s]       <= hlen_q[s-1];
+      v4_act_q[s]     <= v4_act_q[s-1];
+      v4_start_q[s]   <= v4_start_q[s-1];
+      v4_len_q[s]     <= v4_len_q[s-1];
+      v4_update_q[s]  <= v4_update_q[s-1];
+      v4_residue_q[s] <= v4_residue_q[s-1];
+      l4_act_q[s]     <= l4_act_q[s-1];
+      l4_start_q[s]   <= l4_start_q[s-1];
+      l4_udp_q[s]     <= l4_udp_q[s-1];
+      l4_len_q[s]     <= l4_len_q[s-1];
+      l4_body_q[s]    <= l4_body_q[s-1];
+      ps_act_q[s]     <= ps_act_q[s-1];
+      ps_start_q[s]   <= ps_start_q[s-1];
+      ps_v6_q[s]      <= ps_v6_q[s-1];
+    end
+    for (int s = 6; s <= LAT; s++) begin
+      err_q[s] <= err_q[s-1];
+    end
+  end
+
+  logic [HLEN_W-1:0] hlen_late [8:LAT];
+
+  always_ff @(posedge clk) begin
+    hlen_late[8] <= hlen_q[7];
+    for (int s = 9; s <= LAT; s++) begin
+      hlen_late[s] <= hlen_late[s-1];
+    end
+  end
+
+  // COMPACTION
+  logic [PHV_W-1:0] region_q8;
+
+  ppu_dprs_cmp u_cmp (
+    .clk    (clk),
+    .mark   (mark_q3),
+    .tmpl   (image[5]),
+    .region (region_q8)
+  );
+
+  // CHECKSUM REWRITE
+  logic [PHV_W-1:0] region_q14;
+
+  ppu_csum_upd u_csum (
+    .clk        (clk),
+    .hlen       (hlen_q[7]),
+    .v4_act     (v4_act_q[7]),
+    .v4_start   (v4_start_q[7]),
+    .v4_len     (v4_len_q[7]),
+    .v4_update  (v4_update_q[7]),
+    .v4_residue (v4_residue_q[7]),
+    .l4_act     (l4_act_q[7]),
+    .l4_start   (l4_start_q[7]),
+    .l4_udp     (l4_udp_q[7]),
+    .l4_len     (l4_len_q[7]),
+    .l4_body    (l4_body_q[7]),
+    .ps_act     (ps_act_q[7]),
+    .ps_start   (ps_start_q[7]),
+    .ps_v6      (ps_v6_q[7]),
+    .region     (region_q8),
+    .region_out (region_q14)
+  );
+
+  // RECORD
+  always_comb begin
+    out_valid         = carry[LAT].valid;
+    out_rec.hdr       = region_q14;
+    out_rec.hlen_new  = (err_q[LAT] == DPE_NONE) ? hlen_late[LAT] : '0;
+    out_rec.hlen_old  = carry[LAT].pay_off;
+    out_rec.bank      = carry[LAT].bank;
+    out_rec.err       = err_q[LAT];
+    out_rec.drop      = carry[LAT].drop;
+    out_rec.egr_port  = carry[LAT].egr_port;
+    out_rec.id        = carry[LAT].id;
+  end
+
+endmodule
