@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """Write a packet set and scapy's dissection of it for the parser tests.
 
-packets.txt has one packet a line, as a kind label and the bytes in hex.
-dissect.txt has a block per packet: "packet N", one line per layer with
-field=value pairs (values in hex, options as their raw bytes, "-" when
-empty), and "end".
+packets.txt has one packet a line, as a kind label and the bytes in hex. A
+kind ending in _e<N> expects parse error code N from the tunnel graph, and
+_badsum expects the IPv4 checksum error. The tunnel set goes to
+tunnel_packets.txt and tunnel_dissect.txt. dissect.txt has a block per packet:
+"packet N", one line per layer with its offset (@=N) and field=value pairs
+(values in hex, options as their raw bytes, "-" when empty), and "end".
 """
 
 import argparse
@@ -12,13 +14,17 @@ import random
 import sys
 from pathlib import Path
 
-from scapy.all import IP, UDP, TCP, Dot1Q, Ether, IPv6, IPOption_NOP, IPOption_RR, Raw, conf
+from scapy.all import (GRE, IP, UDP, TCP, VXLAN, Dot1Q, Ether, IPOption_NOP, IPOption_RR, IPv6,
+                       IPv6ExtHdrDestOpt, IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, PadN, Raw, conf)
+from scapy.contrib.geneve import GENEVE
+from scapy.contrib.mpls import MPLS
 
 conf.verb = 0
 
 MIN_FRAME = 60
 MAX_FRAME = 9216
-LAYERS = ("Ether", "Dot1Q", "IP", "IPv6", "TCP", "UDP")
+LAYERS = ("Ether", "Dot1Q", "IP", "IPv6", "TCP", "UDP", "MPLS", "VXLAN", "GENEVE", "GRE")
+WINDOW = 256
 
 # Destination ports stay clear of the ones scapy binds to a further layer,
 # so the dissection ends at the L4 header.
@@ -72,6 +78,21 @@ def l4(rng, kind):
     return UDP(sport=rng.randrange(PORT_LOW, PORT_HIGH), dport=rng.randrange(PORT_LOW, PORT_HIGH))
 
 
+def frame_size(rng):
+    draw = rng.random()
+    if draw < 0.4:
+        return rng.randrange(MIN_FRAME, 129)
+    if draw < 0.85:
+        return rng.randrange(129, 1519)
+    return rng.randrange(1519, MAX_FRAME + 1)
+
+
+def pad_to(rng, pkt, size):
+    header = len(bytes(pkt))
+    size = max(size, header, MIN_FRAME)
+    return pkt / Raw(bytes(rng.randrange(256) for _ in range(size - header)))
+
+
 def build(rng, index):
     tags = rng.choice([0, 0, 0, 1, 1, 2])
     net = rng.choice(["ipv4", "ipv4", "ipv6", "ipv6", "other"])
@@ -102,18 +123,7 @@ def build(rng, index):
 
     for layer in layers[1:]:
         pkt = pkt / layer
-    header = len(bytes(pkt))
-
-    # sizes from minimum frames to jumbo frames
-    draw = rng.random()
-    if draw < 0.4:
-        size = rng.randrange(MIN_FRAME, 129)
-    elif draw < 0.85:
-        size = rng.randrange(129, 1519)
-    else:
-        size = rng.randrange(1519, MAX_FRAME + 1)
-    size = max(size, header, MIN_FRAME)
-    pkt = pkt / Raw(bytes(rng.randrange(256) for _ in range(size - header)))
+    pkt = pad_to(rng, pkt, frame_size(rng))
     data = bytearray(bytes(pkt))
 
     kind = "_".join(["eth"] + ["vlan"] * tags + ([net] if net != "other" else ["raw"])
@@ -130,15 +140,132 @@ def build(rng, index):
     return kind, bytes(data)
 
 
+# TUNNEL PACKETS
+# Expected errors follow the tunnel graph: two MPLS labels at most,
+# option-free inner IPv4 and TCP, extension headers and GENEVE ending the
+# parse, twelve stages.
+
+def ip_layer(rng, version, proto):
+    if version == 4:
+        return IP(src=ipv4_addr(rng), dst=ipv4_addr(rng), ttl=rng.randrange(2, 256), id=rng.randrange(65536),
+                  proto=proto)
+    return IPv6(src=ipv6_addr(rng), dst=ipv6_addr(rng), hlim=rng.randrange(2, 256), nh=proto)
+
+
+def inner_stack(rng, with_ethernet):
+    version = rng.choice([4, 6])
+    transport = rng.choice(["tcp", "udp"])
+    layers = []
+    if with_ethernet:
+        layers.append(Ether(dst=mac(rng), src=mac(rng), type=0x0800 if version == 4 else 0x86DD))
+    layers.append(ip_layer(rng, version, 6 if transport == "tcp" else 17))
+    if transport == "tcp":
+        layers.append(TCP(sport=rng.randrange(PORT_LOW, PORT_HIGH), dport=rng.randrange(PORT_LOW, PORT_HIGH),
+                          seq=rng.randrange(1 << 32), flags="PA", window=rng.randrange(65536)))
+    else:
+        layers.append(UDP(sport=rng.randrange(PORT_LOW, PORT_HIGH), dport=rng.randrange(PORT_LOW, PORT_HIGH)))
+    return layers, f"{'eth_' if with_ethernet else ''}ipv{version}_{transport}"
+
+
+def stack(layers):
+    pkt = layers[0]
+    for layer in layers[1:]:
+        pkt = pkt / layer
+    return pkt
+
+
+def ext_chain_error(lengths, size):
+    wlen = min(size, WINDOW)
+    offset = 14 + 40
+    for number, length in enumerate(lengths):
+        if 4 + number > 11:
+            return 3
+        if offset + 1 >= wlen or offset + length > wlen:
+            return 2
+        offset += length
+    return 0
+
+
+def build_tunnel(rng, index):
+    kind = rng.choice(["mpls", "vxlan", "vxlan", "geneve", "gre", "ipv6_ext"])
+    outer_version = rng.choice([4, 6])
+    eth = Ether(dst=mac(rng), src=mac(rng))
+    error = 0
+
+    if kind == "mpls":
+        labels = rng.choice([1, 2, 2, 3])
+        inner, name = inner_stack(rng, False)
+        eth.type = 0x8847
+        layers = [eth] + [MPLS(label=rng.randrange(1 << 20), cos=rng.randrange(8), ttl=rng.randrange(256),
+                               s=int(n == labels - 1)) for n in range(labels)] + inner
+        label = f"mpls{labels}_{name}"
+        error = 3 if labels > 2 else 0
+        pkt = pad_to(rng, stack(layers), frame_size(rng))
+    elif kind in ("vxlan", "geneve"):
+        inner, name = inner_stack(rng, True)
+        eth.type = 0x0800 if outer_version == 4 else 0x86DD
+        udp = UDP(sport=rng.randrange(PORT_LOW, PORT_HIGH), dport=4789 if kind == "vxlan" else 6081)
+        if kind == "vxlan":
+            tunnel = VXLAN(vni=rng.randrange(1 << 24))
+            label = f"ipv{outer_version}_vxlan_{name}"
+        else:
+            words = rng.choice([0, 0, 1, 4, 16, 63])
+            tunnel = GENEVE(vni=rng.randrange(1 << 24), proto=0x6558, optionlen=words,
+                            options=bytes(rng.randrange(256) for _ in range(4 * words)))
+            label = f"ipv{outer_version}_geneve{words}_{name}"
+        layers = [eth, ip_layer(rng, outer_version, 17), udp, tunnel] + inner
+        pkt = pad_to(rng, stack(layers), frame_size(rng))
+        if kind == "geneve":
+            start = 14 + (20 if outer_version == 4 else 40) + 8
+            if start + 8 + 4 * words > min(len(pkt), WINDOW):
+                error = 2
+    elif kind == "gre":
+        with_ethernet = rng.random() < 0.5
+        inner, name = inner_stack(rng, with_ethernet)
+        eth.type = 0x0800 if outer_version == 4 else 0x86DD
+        proto = 0x6558 if with_ethernet else (0x0800 if isinstance(inner[0], IP) else 0x86DD)
+        keyed = rng.random() < 0.5
+        gre = GRE(proto=proto, key_present=int(keyed), key=rng.randrange(1 << 32) if keyed else None)
+        layers = [eth, ip_layer(rng, outer_version, 47), gre] + inner
+        label = f"ipv{outer_version}_gre{'key' if keyed else ''}_{name}"
+        pkt = pad_to(rng, stack(layers), frame_size(rng))
+    else:
+        eth.type = 0x86DD
+        count = rng.choice([1, 2, 3, 5, 9])
+        big = rng.random() < 0.4
+        exts, lengths = [], []
+        for _ in range(count):
+            pad = 8 * rng.randrange(1, 12 if big else 3) - 4
+            ext = rng.choice([IPv6ExtHdrHopByHop, IPv6ExtHdrDestOpt])(options=[PadN(optdata=bytes(pad))])
+            exts.append(ext)
+            lengths.append(pad + 4)
+        transport = TCP(sport=rng.randrange(PORT_LOW, PORT_HIGH), dport=rng.randrange(PORT_LOW, PORT_HIGH))
+        layers = [eth, IPv6(src=ipv6_addr(rng), dst=ipv6_addr(rng), hlim=64)] + exts + [transport]
+        label = f"ipv6_ext{count}_tcp"
+        pkt = pad_to(rng, stack(layers), frame_size(rng))
+        error = ext_chain_error(lengths, len(pkt))
+
+    if error:
+        label += f"_e{error}"
+    return "eth_" + label, bytes(pkt)
+
+
 # DISSECTION
 
 def field_text(layer, field):
     value = layer.getfieldval(field.name)
+    if value is None:
+        return None
     if field.name == "options":
-        start = {"IP": 20, "TCP": 20}[layer.__class__.__name__]
+        start = {"IP": 20, "TCP": 20}.get(layer.__class__.__name__)
+        if start is None:
+            return None
         header = bytes(layer)[:len(layer) - len(layer.payload)]
         return header[start:].hex() or "-"
-    machine = field.i2m(layer, value)
+    try:
+        machine = field.i2m(layer, value)
+    except (TypeError, ValueError, AttributeError):
+        return None
     if isinstance(machine, (bytes, bytearray)):
         return bytes(machine).hex() or "-"
     try:
@@ -151,6 +278,7 @@ def dissect(data):
     lines = []
     layer = Ether(data)
     while layer and not isinstance(layer, (Raw,)):
+        offset = len(data) - len(layer)
         # an 802.1ad tag has the 802.1Q fields and is compared as one
         name = "Dot1Q" if isinstance(layer, Dot1Q) else layer.__class__.__name__
         if name in LAYERS:
@@ -159,9 +287,9 @@ def dissect(data):
                 text = field_text(layer, field)
                 if text is not None:
                     pairs.append(f"{field.name}={text}")
-            lines.append(" ".join([name] + pairs))
+            lines.append(" ".join([name, f"@={offset}"] + pairs))
         else:
-            lines.append(name)
+            lines.append(f"{name} @={offset}")
         layer = layer.payload
     return lines
 
@@ -170,20 +298,26 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=300)
+    parser.add_argument("--set", choices=["fixed", "tunnel", "all"], default="all",
+                        help="packets for the fixed graph, the tunnel graph or both")
     parser.add_argument("--out", default=".")
     args = parser.parse_args()
 
-    rng = random.Random(args.seed)
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    with open(out / "packets.txt", "w") as packets, open(out / "dissect.txt", "w") as dissection:
-        for index in range(args.count):
-            kind, data = build(rng, index)
-            packets.write(f"{kind} {data.hex()}\n")
-            dissection.write(f"packet {index}\n")
-            for line in dissect(data):
-                dissection.write(line + "\n")
-            dissection.write("end\n")
+    sets = {"fixed": [("", build)], "tunnel": [("tunnel_", build_tunnel)],
+            "all": [("", build), ("tunnel_", build_tunnel)]}[args.set]
+    for prefix, maker in sets:
+        rng = random.Random(args.seed)
+        with open(out / f"{prefix}packets.txt", "w") as packets, \
+                open(out / f"{prefix}dissect.txt", "w") as dissection:
+            for index in range(args.count):
+                kind, data = maker(rng, index)
+                packets.write(f"{kind} {data.hex()}\n")
+                dissection.write(f"packet {index}\n")
+                for line in dissect(data):
+                    dissection.write(line + "\n")
+                dissection.write("end\n")
     return 0
 
 

@@ -1,5 +1,7 @@
 #include "ppu_graph.h"
 
+#include <algorithm>
+
 namespace ppu {
 
 namespace {
@@ -26,8 +28,23 @@ const Layout kTcpLayout = {{0, 2, 9, 4},   {2, 2, 9, 6},   {4, 4, 9, 16},  {8, 4
                            {20, 12, 10, 16}, {32, 16, 11, 16}, {48, 12, 12, 16}};
 const Layout kUdpLayout = {{0, 8, 13, 4}};
 
+// Tunnel graph only, in the bytes the fixed graph leaves free
+const Layout kMplsLayout = {{0, 4, 8, 0}};
+const Layout kIpv6ExtLayout = {{0, 8, 13, 12}};
+const Layout kVxlanLayout = {{0, 8, 13, 20}};
+const Layout kGeneveLayout = {{0, 8, 8, 24}};
+const Layout kGreLayout = {{0, 8, 3, 0}};
+const Layout kInnerEthLayout = {{0, 4, 14, 16}, {4, 2, 14, 4}, {6, 4, 14, 20}, {10, 2, 14, 6}, {12, 2, 14, 8}};
+const Layout kInnerIpv4Layout = {{0, 1, 15, 0}, {1, 1, 15, 1}, {8, 1, 15, 2},   {9, 1, 15, 3},   {2, 2, 15, 4},
+                                 {4, 2, 15, 6}, {6, 2, 15, 8}, {10, 2, 15, 10}, {12, 4, 15, 16}, {16, 4, 15, 20}};
+const Layout kInnerIpv6Layout = {{0, 16, 4, 0}, {16, 16, 5, 0}, {32, 8, 7, 0}};
+const Layout kInnerTcpLayout = {{0, 16, 11, 0}, {16, 4, 12, 0}};
+const Layout kInnerUdpLayout = {{0, 8, 10, 8}};
+
 constexpr int kVlanElements = 2;
 constexpr int kVlanStride = 4;
+constexpr int kMplsElements = 2;
+constexpr int kMplsStride = 4;
 
 std::vector<int> phv_map(const Layout &layout, int length) {
   std::vector<int> map(length, -1);
@@ -106,6 +123,20 @@ enum StateId {
   kTcpOpt2,
   kTcpOpt3,
   kUdp,
+  kMpls,
+  kIpv6Ext,
+  kVxlan,
+  kGeneve,
+  kGre,
+  kInnerEth,
+  kInnerIpv4,
+  kInnerIpv4Last,
+  kInnerIpv6,
+  kInnerIpv6Mid,
+  kInnerIpv6Last,
+  kInnerTcp,
+  kInnerTcpLast,
+  kInnerUdp,
 };
 
 State make_state(const std::string &name, int id, const KeyControl &kctl) {
@@ -117,32 +148,47 @@ State make_state(const std::string &name, int id, const KeyControl &kctl) {
 }
 
 // Ethertype and IP protocol branches shared by several states
-void ethertype_branches(State &s, const Action &a) {
-  s.transitions.push_back(on(0x8100, 0xFFFF, go(a, kVlan)));
-  s.transitions.push_back(on(0x88A8, 0xFFFF, go(a, kVlan)));
+void ethertype_branches(State &s, const Action &a, bool tunnels) {
+  if (!tunnels) {
+    s.transitions.push_back(on(0x8100, 0xFFFF, go(a, kVlan)));
+    s.transitions.push_back(on(0x88A8, 0xFFFF, go(a, kVlan)));
+  }
   s.transitions.push_back(on(0x0800, 0xFFFF, go(a, kIpv4)));
   s.transitions.push_back(on(0x86DD, 0xFFFF, go(a, kIpv6)));
+  if (tunnels) s.transitions.push_back(on(0x8847, 0xFFFF, go(a, kMpls)));
   s.transitions.push_back(on(0, 0, done(a)));
 }
 
-void protocol_branches(State &s, const Action &a) {
+void protocol_branches(State &s, const Action &a, bool tunnels) {
   s.transitions.push_back(on(6, 0xFF, go(a, kTcp)));
   s.transitions.push_back(on(17, 0xFF, go(a, kUdp)));
+  if (tunnels) s.transitions.push_back(on(47, 0xFF, go(a, kGre)));
+  s.transitions.push_back(on(0, 0, done(a)));
+}
+
+void inner_protocol_branches(State &s, const Action &a) {
+  s.transitions.push_back(on(6, 0xFF, go(a, kInnerTcp)));
+  s.transitions.push_back(on(17, 0xFF, go(a, kInnerUdp)));
   s.transitions.push_back(on(0, 0, done(a)));
 }
 
 // HEADER TABLE
-HeaderInfo header(const std::string &name, const std::string &layer, int hv, const Layout &layout, int length) {
+HeaderInfo header(const std::string &name, const std::string &layer, int hv, const Layout &layout, int length,
+                  int level = 0) {
   HeaderInfo h;
   h.name = name;
   h.layer = layer;
   h.hv_idx = hv;
+  h.level = level;
   h.phv_byte = phv_map(layout, length);
   return h;
 }
 
 // DEPARSE
-void add_slot(Graph &g, int hv, int pos, int cap, int csum_kind, const std::vector<int> &map) {
+// Slots are placed one after another in the template.
+void add_slot(Graph &g, int hv, int cap, int csum_kind, const std::vector<int> &map) {
+  int pos = 0;
+  for (const DeparseSlot &prev : g.deparse.slots) pos = std::max(pos, prev.pos + prev.cap);
   DeparseSlot s;
   s.en = true;
   s.hv_idx = hv;
@@ -162,14 +208,12 @@ void length_by_field(DeparseSlot &s, int phv_byte, int shift, int width) {
   s.len_width = width;
 }
 
-}  // namespace
-
-Graph fixed_graph() {
+Graph make_graph(bool tunnels) {
   Graph g;
-  g.name = "fixed";
+  g.name = tunnels ? "tunnel" : "fixed";
   g.start_state = kEth;
-  g.vlan_limit = kVlanElements;
-  g.mpls_limit = 0;
+  g.vlan_limit = tunnels ? 0 : kVlanElements;
+  g.mpls_limit = tunnels ? kMplsElements : 0;
 
   // ETHERNET
   State eth = make_state("eth", kEth, key_field(12, 2));
@@ -178,7 +222,7 @@ Graph fixed_graph() {
   a.len_const = 14;
   a.hv_en = true;
   a.hv_idx = kHvEthernet;
-  ethertype_branches(eth, a);
+  ethertype_branches(eth, a, tunnels);
   g.states.push_back(eth);
 
   // VLAN STACK
@@ -191,8 +235,8 @@ Graph fixed_graph() {
   a.stack_stride = kVlanStride;
   a.hv_en = true;
   a.hv_idx = kHvVlan;
-  ethertype_branches(vlan, a);
-  g.states.push_back(vlan);
+  ethertype_branches(vlan, a, tunnels);
+  if (!tunnels) g.states.push_back(vlan);
 
   // IPV4
   // The first part records the checksum state at the header start, and the
@@ -204,7 +248,7 @@ Graph fixed_graph() {
   a.csum_kind = 1;
   a.v4_verify = true;
   ipv4.transitions.push_back(on(5, 0xF, go(a, kIpv4Fixed)));
-  ipv4.transitions.push_back(on(0, 0, go(a, kIpv4Opt1)));
+  ipv4.transitions.push_back(on(0, 0, tunnels ? done(Action()) : go(a, kIpv4Opt1)));
   g.states.push_back(ipv4);
 
   KeyControl protocol = with_length(key_field(9, 1), 0, 0, 4);
@@ -216,26 +260,26 @@ Graph fixed_graph() {
   State ipv4_fixed = make_state("ipv4_fixed", kIpv4Fixed, protocol);
   a = last;
   extract(a, kIpv4Layout, 16, 20);
-  protocol_branches(ipv4_fixed, a);
+  protocol_branches(ipv4_fixed, a, tunnels);
   g.states.push_back(ipv4_fixed);
 
   State ipv4_opt1 = make_state("ipv4_opt1", kIpv4Opt1, KeyControl());
   a = Action();
   extract(a, kIpv4Layout, 16, 32);
   ipv4_opt1.transitions.push_back(on(0, 0, go(a, kIpv4Opt2)));
-  g.states.push_back(ipv4_opt1);
+  if (!tunnels) g.states.push_back(ipv4_opt1);
 
   State ipv4_opt2 = make_state("ipv4_opt2", kIpv4Opt2, KeyControl());
   a = Action();
   extract(a, kIpv4Layout, 32, 48);
   ipv4_opt2.transitions.push_back(on(0, 0, go(a, kIpv4Opt3)));
-  g.states.push_back(ipv4_opt2);
+  if (!tunnels) g.states.push_back(ipv4_opt2);
 
   State ipv4_opt3 = make_state("ipv4_opt3", kIpv4Opt3, protocol);
   a = last;
   extract(a, kIpv4Layout, 48, 60);
-  protocol_branches(ipv4_opt3, a);
-  g.states.push_back(ipv4_opt3);
+  protocol_branches(ipv4_opt3, a, tunnels);
+  if (!tunnels) g.states.push_back(ipv4_opt3);
 
   // IPV6
   State ipv6 = make_state("ipv6", kIpv6, KeyControl());
@@ -257,7 +301,15 @@ Graph fixed_graph() {
   a.len_const = 40;
   a.hv_en = true;
   a.hv_idx = kHvIpv6;
-  protocol_branches(ipv6_last, a);
+  if (tunnels) {
+    // Extension headers are not extracted whole, so the mark keeps them
+    // and everything after them in the payload.
+    Action ext = a;
+    ext.mark_en = true;
+    ext.mark_const = 40;
+    for (uint32_t nh : {0u, 60u}) ipv6_last.transitions.push_back(on(nh, 0xFF, go(ext, kIpv6Ext)));
+  }
+  protocol_branches(ipv6_last, a, tunnels);
   g.states.push_back(ipv6_last);
 
   // TCP
@@ -266,7 +318,7 @@ Graph fixed_graph() {
   extract(a, kTcpLayout, 0, 16);
   a.csum_kind = 6;
   tcp.transitions.push_back(on(5, 0xF, go(a, kTcpFixed)));
-  tcp.transitions.push_back(on(0, 0, go(a, kTcpOpt1)));
+  tcp.transitions.push_back(on(0, 0, tunnels ? done(Action()) : go(a, kTcpOpt1)));
   g.states.push_back(tcp);
 
   KeyControl data_offset = with_length(KeyControl(), 12, 4, 4);
@@ -285,34 +337,190 @@ Graph fixed_graph() {
   a = Action();
   extract(a, kTcpLayout, 16, 32);
   tcp_opt1.transitions.push_back(on(0, 0, go(a, kTcpOpt2)));
-  g.states.push_back(tcp_opt1);
+  if (!tunnels) g.states.push_back(tcp_opt1);
 
   State tcp_opt2 = make_state("tcp_opt2", kTcpOpt2, KeyControl());
   a = Action();
   extract(a, kTcpLayout, 32, 48);
   tcp_opt2.transitions.push_back(on(0, 0, go(a, kTcpOpt3)));
-  g.states.push_back(tcp_opt2);
+  if (!tunnels) g.states.push_back(tcp_opt2);
 
   State tcp_opt3 = make_state("tcp_opt3", kTcpOpt3, data_offset);
   a = last;
   extract(a, kTcpLayout, 48, 60);
   tcp_opt3.transitions.push_back(on(0, 0, done(a)));
-  g.states.push_back(tcp_opt3);
+  if (!tunnels) g.states.push_back(tcp_opt3);
 
   // UDP
-  State udp = make_state("udp", kUdp, KeyControl());
+  State udp = make_state("udp", kUdp, tunnels ? key_field(2, 2) : KeyControl());
   a = Action();
   extract(a, kUdpLayout, 0, 8);
   a.len_const = 8;
   a.csum_kind = 5;
   a.hv_en = true;
   a.hv_idx = kHvUdp;
+  if (tunnels) {
+    udp.transitions.push_back(on(4789, 0xFFFF, go(a, kVxlan)));
+    udp.transitions.push_back(on(6081, 0xFFFF, go(a, kGeneve)));
+  }
   udp.transitions.push_back(on(0, 0, done(a)));
   g.states.push_back(udp);
 
+  if (tunnels) {
+    // MPLS: key bit 0 is bottom of stack, bits 4:1 the nibble after the label
+    KeyControl label;
+    label.bytes = {{2, 0x01}, {4, 0xF0}};
+    State mpls = make_state("mpls", kMpls, label);
+    a = Action();
+    extract(a, kMplsLayout, 0, 4);
+    a.len_const = 4;
+    a.stack_op = 2;
+    a.stack_sel = 2;
+    a.stack_stride = kMplsStride;
+    a.hv_en = true;
+    a.hv_idx = kHvMpls;
+    mpls.transitions.push_back(on(0, 0x1, go(a, kMpls)));
+    mpls.transitions.push_back(on(4 << 1 | 1, 0x1F, go(a, kIpv4)));
+    mpls.transitions.push_back(on(6 << 1 | 1, 0x1F, go(a, kIpv6)));
+    mpls.transitions.push_back(on(0, 0, done(a)));
+    g.states.push_back(mpls);
+
+    State ext = make_state("ipv6_ext", kIpv6Ext, with_length(key_field(0, 1), 1, 0, 8));
+    a = Action();
+    extract(a, kIpv6ExtLayout, 0, 8);
+    a.len_mode = 3;
+    a.len_const = 8;
+    a.hv_en = true;
+    a.hv_idx = kHvIpv6Ext;
+    for (uint32_t nh : {0u, 60u}) ext.transitions.push_back(on(nh, 0xFF, go(a, kIpv6Ext)));
+    ext.transitions.push_back(on(0, 0, done(a)));
+    g.states.push_back(ext);
+
+    State vxlan = make_state("vxlan", kVxlan, KeyControl());
+    a = Action();
+    extract(a, kVxlanLayout, 0, 8);
+    a.len_const = 8;
+    a.hv_en = true;
+    a.hv_idx = kHvVxlan;
+    vxlan.transitions.push_back(on(0, 0, go(a, kInnerEth)));
+    g.states.push_back(vxlan);
+
+    // GENEVE options are not extracted, so the header and all after it
+    // stay in the payload
+    State geneve = make_state("geneve", kGeneve, with_length(KeyControl(), 0, 0, 6));
+    a = Action();
+    extract(a, kGeneveLayout, 0, 8);
+    a.len_mode = 2;
+    a.len_const = 8;
+    a.mark_en = true;
+    a.hv_en = true;
+    a.hv_idx = kHvGeneve;
+    geneve.transitions.push_back(on(0, 0, done(a)));
+    g.states.push_back(geneve);
+
+    // GRE: key bits 15:0 protocol, bits 18:16 the S, R and C flags, which
+    // must be clear. The key flag adds four bytes through the length field.
+    KeyControl gre_key = with_length(key_field(2, 2), 0, 5, 1);
+    gre_key.bytes.push_back({0, 0xD0});
+    State gre = make_state("gre", kGre, gre_key);
+    a = Action();
+    extract(a, kGreLayout, 0, 8);
+    a.len_mode = 2;
+    a.len_const = 4;
+    a.hv_en = true;
+    a.hv_idx = kHvGre;
+    gre.transitions.push_back(on(0x0800, 0x7FFFF, go(a, kInnerIpv4)));
+    gre.transitions.push_back(on(0x86DD, 0x7FFFF, go(a, kInnerIpv6)));
+    gre.transitions.push_back(on(0x6558, 0x7FFFF, go(a, kInnerEth)));
+    gre.transitions.push_back(on(0, 0, done(Action())));
+    g.states.push_back(gre);
+
+    // INNER HEADERS
+    // Only option-free inner IPv4 and TCP are extracted. Others end the parse
+    // at their start.
+    State inner_eth = make_state("inner_eth", kInnerEth, key_field(12, 2));
+    a = Action();
+    extract(a, kInnerEthLayout, 0, 14);
+    a.len_const = 14;
+    a.hv_en = true;
+    a.hv_idx = kHvInnerEth;
+    inner_eth.transitions.push_back(on(0x0800, 0xFFFF, go(a, kInnerIpv4)));
+    inner_eth.transitions.push_back(on(0x86DD, 0xFFFF, go(a, kInnerIpv6)));
+    inner_eth.transitions.push_back(on(0, 0, done(a)));
+    g.states.push_back(inner_eth);
+
+    State inner_ipv4 = make_state("inner_ipv4", kInnerIpv4, key_bits(0, 0x0F));
+    a = Action();
+    extract(a, kInnerIpv4Layout, 0, 16);
+    a.csum_kind = 2;
+    a.v4_verify = true;
+    inner_ipv4.transitions.push_back(on(5, 0xF, go(a, kInnerIpv4Last)));
+    inner_ipv4.transitions.push_back(on(0, 0, done(Action())));
+    g.states.push_back(inner_ipv4);
+
+    State inner_ipv4_last = make_state("inner_ipv4_last", kInnerIpv4Last, protocol);
+    a = Action();
+    extract(a, kInnerIpv4Layout, 16, 20);
+    a.len_mode = 2;
+    a.hv_en = true;
+    a.hv_idx = kHvInnerIpv4;
+    inner_protocol_branches(inner_ipv4_last, a);
+    g.states.push_back(inner_ipv4_last);
+
+    State inner_ipv6 = make_state("inner_ipv6", kInnerIpv6, KeyControl());
+    a = Action();
+    extract(a, kInnerIpv6Layout, 0, 16);
+    a.csum_kind = 4;
+    inner_ipv6.transitions.push_back(on(0, 0, go(a, kInnerIpv6Mid)));
+    g.states.push_back(inner_ipv6);
+
+    State inner_ipv6_mid = make_state("inner_ipv6_mid", kInnerIpv6Mid, KeyControl());
+    a = Action();
+    extract(a, kInnerIpv6Layout, 16, 32);
+    inner_ipv6_mid.transitions.push_back(on(0, 0, go(a, kInnerIpv6Last)));
+    g.states.push_back(inner_ipv6_mid);
+
+    State inner_ipv6_last = make_state("inner_ipv6_last", kInnerIpv6Last, key_field(6, 1));
+    a = Action();
+    extract(a, kInnerIpv6Layout, 32, 40);
+    a.len_const = 40;
+    a.hv_en = true;
+    a.hv_idx = kHvInnerIpv6;
+    inner_protocol_branches(inner_ipv6_last, a);
+    g.states.push_back(inner_ipv6_last);
+
+    State inner_tcp = make_state("inner_tcp", kInnerTcp, key_bits(12, 0xF0));
+    a = Action();
+    extract(a, kInnerTcpLayout, 0, 16);
+    a.csum_kind = 8;
+    inner_tcp.transitions.push_back(on(5, 0xF, go(a, kInnerTcpLast)));
+    inner_tcp.transitions.push_back(on(0, 0, done(Action())));
+    g.states.push_back(inner_tcp);
+
+    State inner_tcp_last = make_state("inner_tcp_last", kInnerTcpLast, data_offset);
+    a = Action();
+    extract(a, kInnerTcpLayout, 16, 20);
+    a.len_mode = 2;
+    a.hv_en = true;
+    a.hv_idx = kHvInnerTcp;
+    inner_tcp_last.transitions.push_back(on(0, 0, done(a)));
+    g.states.push_back(inner_tcp_last);
+
+    State inner_udp = make_state("inner_udp", kInnerUdp, KeyControl());
+    a = Action();
+    extract(a, kInnerUdpLayout, 0, 8);
+    a.len_const = 8;
+    a.csum_kind = 7;
+    a.hv_en = true;
+    a.hv_idx = kHvInnerUdp;
+    inner_udp.transitions.push_back(on(0, 0, done(a)));
+    g.states.push_back(inner_udp);
+  }
+
   // FIELD TABLE
   HeaderInfo h = header("eth", "Ether", kHvEthernet, kEthLayout, 14);
-  h.fields = {{"dst", 0, 48}, {"src", 48, 48}, {"type", 96, 16}};
+  std::vector<HeaderField> eth_fields = {{"dst", 0, 48}, {"src", 48, 48}, {"type", 96, 16}};
+  h.fields = eth_fields;
   g.headers.push_back(h);
 
   h = header("vlan", "Dot1Q", kHvVlan, kVlanLayout, 4);
@@ -321,48 +529,130 @@ Graph fixed_graph() {
   h.fields = {{"prio", 0, 3}, {"dei", 3, 1}, {"vlan", 4, 12}, {"type", 16, 16}};
   g.headers.push_back(h);
 
+  std::vector<HeaderField> ipv4_fields = {{"version", 0, 4}, {"ihl", 4, 4},      {"tos", 8, 8},    {"len", 16, 16},
+                                          {"id", 32, 16},    {"flags", 48, 3},   {"frag", 51, 13}, {"ttl", 64, 8},
+                                          {"proto", 72, 8},  {"chksum", 80, 16}, {"src", 96, 32},  {"dst", 128, 32}};
   h = header("ipv4", "IP", kHvIpv4, kIpv4Layout, 60);
-  h.fields = {{"version", 0, 4}, {"ihl", 4, 4},    {"tos", 8, 8},     {"len", 16, 16},
-              {"id", 32, 16},    {"flags", 48, 3}, {"frag", 51, 13},  {"ttl", 64, 8},
-              {"proto", 72, 8},  {"chksum", 80, 16}, {"src", 96, 32}, {"dst", 128, 32}};
+  h.fields = ipv4_fields;
   h.options_start = 20;
   h.options_len_field = "ihl";
   g.headers.push_back(h);
 
+  std::vector<HeaderField> ipv6_fields = {{"version", 0, 4}, {"tc", 4, 8},    {"fl", 12, 20},   {"plen", 32, 16},
+                                          {"nh", 48, 8},     {"hlim", 56, 8}, {"src", 64, 128}, {"dst", 192, 128}};
   h = header("ipv6", "IPv6", kHvIpv6, kIpv6Layout, 40);
-  h.fields = {{"version", 0, 4}, {"tc", 4, 8},    {"fl", 12, 20},    {"plen", 32, 16},
-              {"nh", 48, 8},     {"hlim", 56, 8}, {"src", 64, 128},  {"dst", 192, 128}};
+  h.fields = ipv6_fields;
   g.headers.push_back(h);
 
+  std::vector<HeaderField> tcp_fields = {{"sport", 0, 16},    {"dport", 16, 16},    {"seq", 32, 32},
+                                         {"ack", 64, 32},     {"dataofs", 96, 4},   {"reserved", 100, 3},
+                                         {"flags", 103, 9},   {"window", 112, 16},  {"chksum", 128, 16},
+                                         {"urgptr", 144, 16}};
   h = header("tcp", "TCP", kHvTcp, kTcpLayout, 60);
-  h.fields = {{"sport", 0, 16},   {"dport", 16, 16},   {"seq", 32, 32},     {"ack", 64, 32},
-              {"dataofs", 96, 4}, {"reserved", 100, 3}, {"flags", 103, 9},   {"window", 112, 16},
-              {"chksum", 128, 16}, {"urgptr", 144, 16}};
+  h.fields = tcp_fields;
   h.options_start = 20;
   h.options_len_field = "dataofs";
   g.headers.push_back(h);
 
+  std::vector<HeaderField> udp_fields = {{"sport", 0, 16}, {"dport", 16, 16}, {"len", 32, 16}, {"chksum", 48, 16}};
   h = header("udp", "UDP", kHvUdp, kUdpLayout, 8);
-  h.fields = {{"sport", 0, 16}, {"dport", 16, 16}, {"len", 32, 16}, {"chksum", 48, 16}};
+  h.fields = udp_fields;
   g.headers.push_back(h);
 
+  if (tunnels) {
+    h = header("mpls", "MPLS", kHvMpls, kMplsLayout, 4);
+    h.elements = kMplsElements;
+    h.element_stride = kMplsStride;
+    h.fields = {{"label", 0, 20}, {"cos", 20, 3}, {"s", 23, 1}, {"ttl", 24, 8}};
+    g.headers.push_back(h);
+
+    // The PHV keeps the last extension header of a chain, so only the valid
+    // bit is compared.
+    h = header("ipv6_hop", "IPv6ExtHdrHopByHop", kHvIpv6Ext, kIpv6ExtLayout, 8);
+    g.headers.push_back(h);
+    h = header("ipv6_dest", "IPv6ExtHdrDestOpt", kHvIpv6Ext, kIpv6ExtLayout, 8);
+    g.headers.push_back(h);
+
+    h = header("vxlan", "VXLAN", kHvVxlan, kVxlanLayout, 8);
+    h.fields = {{"flags", 0, 8}, {"vni", 32, 24}};
+    g.headers.push_back(h);
+
+    h = header("geneve", "GENEVE", kHvGeneve, kGeneveLayout, 8);
+    h.fields = {{"version", 0, 2}, {"optionlen", 2, 6}, {"proto", 16, 16}, {"vni", 32, 24}};
+    g.headers.push_back(h);
+
+    h = header("gre", "GRE", kHvGre, kGreLayout, 8);
+    h.fields = {{"chksum_present", 0, 1}, {"key_present", 2, 1}, {"seqnum_present", 3, 1}, {"proto", 16, 16},
+                {"key", 32, 32}};
+    g.headers.push_back(h);
+
+    h = header("inner_eth", "Ether", kHvInnerEth, kInnerEthLayout, 14, 1);
+    h.fields = eth_fields;
+    g.headers.push_back(h);
+    h = header("inner_ipv4", "IP", kHvInnerIpv4, kInnerIpv4Layout, 20, 1);
+    h.fields = ipv4_fields;
+    g.headers.push_back(h);
+    h = header("inner_ipv6", "IPv6", kHvInnerIpv6, kInnerIpv6Layout, 40, 1);
+    h.fields = ipv6_fields;
+    g.headers.push_back(h);
+    h = header("inner_tcp", "TCP", kHvInnerTcp, kInnerTcpLayout, 20, 1);
+    h.fields = tcp_fields;
+    g.headers.push_back(h);
+    h = header("inner_udp", "UDP", kHvInnerUdp, kInnerUdpLayout, 8, 1);
+    h.fields = udp_fields;
+    g.headers.push_back(h);
+
+    g.tunnel_layers = {"VXLAN", "GENEVE", "GRE"};
+    g.stop_layers = {"GENEVE", "IPv6ExtHdrHopByHop", "IPv6ExtHdrDestOpt"};
+  }
+
   // DEPARSE PROGRAM
-  // Template order: Ethernet 0, tags 14 and 18, IPv4 22, IPv6 82, TCP 122, UDP 182
+  // Slots follow wire order. The extension headers and GENEVE have none,
+  // because they always lie in the payload.
   g.deparse.template_source.assign(kTemplateBytes, -1);
-  add_slot(g, kHvEthernet, 0, 14, 0, phv_map(kEthLayout, 14));
+  add_slot(g, kHvEthernet, 14, 0, phv_map(kEthLayout, 14));
   std::vector<int> tag = phv_map(kVlanLayout, 4);
-  add_slot(g, kHvVlan, 14, 4, 0, tag);
+  add_slot(g, kHvVlan, 4, 0, tag);
   for (int &b : tag) b += kVlanStride;
-  add_slot(g, kHvVlan + 1, 18, 4, 0, tag);
+  add_slot(g, kHvVlan + 1, 4, 0, tag);
+  if (tunnels) {
+    std::vector<int> label = phv_map(kMplsLayout, 4);
+    for (int e = 0; e < kMplsElements; e++) {
+      add_slot(g, kHvMpls + e, 4, 0, label);
+      for (int &b : label) b += kMplsStride;
+    }
+  }
   std::vector<int> ipv4_map = phv_map(kIpv4Layout, 60);
-  add_slot(g, kHvIpv4, 22, 60, 1, ipv4_map);
+  add_slot(g, kHvIpv4, 60, 1, ipv4_map);
   length_by_field(g.deparse.slots.back(), ipv4_map[0], 0, 4);
-  add_slot(g, kHvIpv6, 82, 40, 3, phv_map(kIpv6Layout, 40));
+  add_slot(g, kHvIpv6, 40, 3, phv_map(kIpv6Layout, 40));
   std::vector<int> tcp_map = phv_map(kTcpLayout, 60);
-  add_slot(g, kHvTcp, 122, 60, 6, tcp_map);
+  add_slot(g, kHvTcp, 60, 6, tcp_map);
   length_by_field(g.deparse.slots.back(), tcp_map[12], 4, 4);
-  add_slot(g, kHvUdp, 182, 8, 5, phv_map(kUdpLayout, 8));
+  add_slot(g, kHvUdp, 8, 5, phv_map(kUdpLayout, 8));
+  if (tunnels) {
+    add_slot(g, kHvVxlan, 8, 0, phv_map(kVxlanLayout, 8));
+    std::vector<int> gre_map = phv_map(kGreLayout, 8);
+    add_slot(g, kHvGre, 8, 0, gre_map);
+    length_by_field(g.deparse.slots.back(), gre_map[0], 5, 1);
+    g.deparse.slots.back().len_const = 4;
+    add_slot(g, kHvInnerEth, 14, 0, phv_map(kInnerEthLayout, 14));
+    std::vector<int> inner_ipv4_map = phv_map(kInnerIpv4Layout, 20);
+    add_slot(g, kHvInnerIpv4, 20, 2, inner_ipv4_map);
+    length_by_field(g.deparse.slots.back(), inner_ipv4_map[0], 0, 4);
+    add_slot(g, kHvInnerIpv6, 40, 4, phv_map(kInnerIpv6Layout, 40));
+    std::vector<int> inner_tcp_map = phv_map(kInnerTcpLayout, 20);
+    add_slot(g, kHvInnerTcp, 20, 8, inner_tcp_map);
+    length_by_field(g.deparse.slots.back(), inner_tcp_map[12], 4, 4);
+    add_slot(g, kHvInnerUdp, 8, 7, phv_map(kInnerUdpLayout, 8));
+  }
   return g;
 }
+
+}  // namespace
+
+Graph fixed_graph() { return make_graph(false); }
+
+Graph tunnel_graph() { return make_graph(true); }
 
 }  // namespace ppu

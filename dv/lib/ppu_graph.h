@@ -13,11 +13,30 @@ enum HeaderBit {
   kHvIpv6 = 4,
   kHvTcp = 5,
   kHvUdp = 6,
+  kHvMpls = 7,      // three elements, bits 7 to 9
+  kHvIpv6Ext = 10,
+  kHvVxlan = 11,
+  kHvGeneve = 12,
+  kHvGre = 13,
+  kHvInnerEth = 14,
+  kHvInnerIpv4 = 15,
+  kHvInnerIpv6 = 16,
+  kHvInnerTcp = 17,
+  kHvInnerUdp = 18,
 };
 
 // Ethernet, 802.1Q and QinQ (two tags), IPv4 with options, IPv6, TCP with
 // options and UDP, with a deparse program that emits every parsed header.
 Graph fixed_graph();
+
+// The fixed graph without VLAN tags, with MPLS (three labels), IPv6
+// extension headers, VXLAN,
+// GENEVE and GRE (no flags or the key flag) carrying inner Ethernet, IPv4,
+// IPv6, TCP and UDP. IPv4 and TCP with options, outer or inner, end the parse
+// at their start, which keeps the stages within 32 entries. Extension headers and
+// GENEVE set the payload mark at their start and end the parse of the inner
+// headers, so they and all after them are sent from the packet buffer.
+Graph tunnel_graph();
 
 }  // namespace ppu
 

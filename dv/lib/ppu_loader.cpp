@@ -63,6 +63,21 @@ static std::string check_transition(const State &s, const Transition &t) {
 
 // PLACEMENT
 
+// Every path into this state exceeds a stack limit here. When all its
+// transitions share one length rule and push, and the last one matches any
+// key, that one entry gives the same outcome as all of them.
+static bool doomed_alike(const State &s) {
+  const Transition &last = s.transitions.back();
+  if (last.mask != 0) return false;
+  for (const Transition &t : s.transitions) {
+    const Action &a = t.action;
+    const Action &b = last.action;
+    if (a.len_mode != b.len_mode || a.len_const != b.len_const || a.round4 != b.round4 || a.stack_op != b.stack_op)
+      return false;
+  }
+  return true;
+}
+
 std::string build_tables(const Graph &graph, Tables &tables) {
   tables = Tables();
   const State *start = graph.find(graph.start_state);
@@ -81,13 +96,37 @@ std::string build_tables(const Graph &graph, Tables &tables) {
   tables.vlan_limit = graph.vlan_limit;
   tables.mpls_limit = graph.mpls_limit;
 
-  std::set<int> reach = {start->id};
+  // A state is placed at a stage when some path reaches it there with both
+  // stack counters within their limits.
+  struct Reach {
+    int state;
+    int vlan;
+    int mpls;
+    bool operator<(const Reach &o) const {
+      return state != o.state ? state < o.state : vlan != o.vlan ? vlan < o.vlan : mpls < o.mpls;
+    }
+  };
+  std::set<Reach> reach = {{start->id, 0, 0}};
   for (int stage = 0; stage < kStages; stage++) {
+    std::set<int> here;
+    std::set<int> lives;   // states some path leaves without exceeding a limit
+    std::set<Reach> next;
+    for (const Reach &r : reach) {
+      here.insert(r.state);
+      for (const Transition &t : graph.find(r.state)->transitions) {
+        Reach n{t.action.next_state, r.vlan + (t.action.stack_op == 1), r.mpls + (t.action.stack_op == 2)};
+        if (n.vlan > graph.vlan_limit || n.mpls > graph.mpls_limit) continue;
+        lives.insert(r.state);
+        if (!t.action.accept) next.insert(n);
+      }
+    }
+
     int index = 0;
-    std::set<int> next;
     for (const State &s : graph.states) {
-      if (!reach.count(s.id)) continue;
-      for (const Transition &t : s.transitions) {
+      if (!here.count(s.id)) continue;
+      std::vector<Transition> placed = s.transitions;
+      if (!lives.count(s.id) && doomed_alike(s)) placed = {s.transitions.back()};
+      for (const Transition &t : placed) {
         if (index == kEntries) return "stage " + std::to_string(stage) + " needs more than 32 entries";
         Entry &e = tables.entry[stage][index++];
         e.valid = true;
@@ -96,10 +135,7 @@ std::string build_tables(const Graph &graph, Tables &tables) {
         e.key_mask = t.mask;
         e.action = t.action;
         e.graph_state = s.id;
-        if (!t.action.accept) {
-          e.next_kctl = graph.find(t.action.next_state)->kctl;
-          next.insert(t.action.next_state);
-        }
+        if (!t.action.accept) e.next_kctl = graph.find(t.action.next_state)->kctl;
       }
     }
     reach = next;

@@ -113,6 +113,7 @@ struct HeaderInfo {
   std::string name;
   std::string layer;                 // scapy layer name
   int hv_idx = 0;
+  int level = 0;                     // 1 for layers after a tunnel layer
   int elements = 1;                  // stack elements
   int element_stride = 0;            // PHV bytes between elements
   std::vector<int> phv_byte;         // header byte to PHV byte, -1 not extracted
@@ -129,6 +130,8 @@ struct Graph {
   int mpls_limit = 0;
   DeparseProgram deparse;
   std::vector<HeaderInfo> headers;
+  std::vector<std::string> tunnel_layers;   // layers after one of these are inner
+  std::vector<std::string> stop_layers;     // layers after one of these may stay unparsed
   const State *find(int id) const;
 };
 

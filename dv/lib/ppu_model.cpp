@@ -446,16 +446,34 @@ int check_dissection(const Graph &graph, const Dissection &layers, const uint8_t
     mismatches++;
   };
 
+  // inner layers follow a tunnel layer, and layers after a stop layer may
+  // stay unparsed without an error
+  auto listed = [](const std::vector<std::string> &names, const std::string &name) {
+    return std::find(names.begin(), names.end(), name) != names.end();
+  };
+  std::vector<int> level(layers.size(), 0);
+  std::vector<uint8_t> optional(layers.size(), 0);
+  int current = 0;
+  bool stopped = false;
+  for (size_t i = 0; i < layers.size(); i++) {
+    level[i] = current;
+    optional[i] = stopped;
+    if (listed(graph.tunnel_layers, layers[i].name)) current = 1;
+    if (listed(graph.stop_layers, layers[i].name)) stopped = true;
+  }
+
   for (const HeaderInfo &h : graph.headers) {
     int element = 0;
-    for (const Layer &layer : layers) {
-      if (layer.name != h.layer) continue;
+    for (size_t li = 0; li < layers.size(); li++) {
+      const Layer &layer = layers[li];
+      if (layer.name != h.layer || level[li] != h.level) continue;
       if (element >= h.elements) break;
       int hv = (h.hv_idx + element) & 63;
       known_bits |= 1ull << hv;
-      std::string where = h.layer + "[" + std::to_string(element) + "]";
+      std::string where = h.name + "[" + std::to_string(element) + "]";
       if (!((meta.hv >> hv) & 1)) {
-        if (meta.err_code == 0) note(where + " present, header-valid bit " + std::to_string(hv) + " clear");
+        if (meta.err_code == 0 && !optional[li])
+          note(where + " present, header-valid bit " + std::to_string(hv) + " clear");
         element++;
         continue;
       }
@@ -507,7 +525,7 @@ int check_dissection(const Graph &graph, const Dissection &layers, const uint8_t
     for (int e = 0; e < h.elements; e++) {
       int hv = (h.hv_idx + e) & 63;
       if (((meta.hv >> hv) & 1) && !((known_bits >> hv) & 1))
-        note(h.layer + "[" + std::to_string(e) + "] header-valid bit " + std::to_string(hv) + " set, no such layer");
+        note(h.name + "[" + std::to_string(e) + "] header-valid bit " + std::to_string(hv) + " set, no such layer");
       known_bits |= 1ull << hv;
     }
   }
@@ -565,7 +583,8 @@ bool read_dissections(const std::string &path, std::vector<Dissection> &dissecti
       while (words >> word) {
         size_t eq = word.find('=');
         if (eq == std::string::npos) continue;
-        layer.fields.push_back({word.substr(0, eq), word.substr(eq + 1)});
+        if (word.rfind("@=", 0) == 0) layer.offset = std::stoi(word.substr(2));
+        else layer.fields.push_back({word.substr(0, eq), word.substr(eq + 1)});
       }
       current.push_back(layer);
     }

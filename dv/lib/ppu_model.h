@@ -75,6 +75,7 @@ bool ipv4_header_ok(const uint8_t *header, int bytes);
 // One packet of the generator's dissection: layer name and field = hex value.
 struct Layer {
   std::string name;
+  int offset = -1;     // first byte in the packet, when the file gives it
   std::vector<std::pair<std::string, std::string>> fields;
 };
 using Dissection = std::vector<Layer>;

@@ -1,3 +1,5 @@
+#include <algorithm>
+#include <cctype>
 #include <cstdio>
 #include <cstring>
 #include <string>
@@ -221,6 +223,67 @@ const HeaderInfo &header_named(const Graph &g, const std::string &name) {
   for (const HeaderInfo &h : g.headers)
     if (h.name == name) return h;
   return g.headers.front();
+}
+
+// Expected parse error from the generator's kind label
+uint32_t expected_error(const std::string &kind) {
+  if (kind.find("badsum") != std::string::npos) return kErrCsum;
+  size_t at = kind.rfind("_e");
+  if (at != std::string::npos && at + 3 == kind.size() && std::isdigit(static_cast<unsigned char>(kind[at + 2])))
+    return static_cast<uint32_t>(kind[at + 2] - '0');
+  return kErrNone;
+}
+
+// Offset of element e of a header in the packet, from the dissection
+int header_offset(const Graph &g, const Dissection &layers, const HeaderInfo &h, int e) {
+  int level = 0;
+  int seen = 0;
+  for (const Layer &layer : layers) {
+    if (layer.name == h.layer && level == h.level && seen++ == e) return layer.offset;
+    if (std::find(g.tunnel_layers.begin(), g.tunnel_layers.end(), layer.name) != g.tunnel_layers.end()) level = 1;
+  }
+  return -1;
+}
+
+// Every IPv4 header and every TCP or UDP checksum of a packet, by the
+// layer offsets of its dissection. Returns the checksum byte positions.
+std::vector<int> verify_checksums(const std::vector<uint8_t> &p, const Dissection &layers, bool &ok,
+                                  std::string &why) {
+  std::vector<int> positions;
+  int ip = -1;
+  bool v6 = false;
+  ok = true;
+  for (const Layer &layer : layers) {
+    int at = layer.offset;
+    if (at < 0) continue;
+    if (layer.name == "IP" || layer.name == "IPv6") {
+      ip = at;
+      v6 = layer.name == "IPv6";
+      if (!v6) {
+        positions.push_back(at + 10);
+        if (!ipv4_header_ok(&p[at], 4 * (p[at] & 15))) {
+          ok = false;
+          why = "IPv4 header at " + std::to_string(at);
+        }
+      }
+    } else if ((layer.name == "TCP" || layer.name == "UDP") && ip >= 0) {
+      Offsets o;
+      o.ip = ip;
+      o.v6 = v6;
+      o.l4 = at;
+      o.proto = layer.name == "TCP" ? 6 : 17;
+      int end = v6 ? ip + 40 + (p[ip + 4] << 8 | p[ip + 5]) : ip + (p[ip + 2] << 8 | p[ip + 3]);
+      o.l4_len = end - at;
+      int word = at + (o.proto == 17 ? 6 : 16);
+      positions.push_back(word);
+      bool zero_udp = o.proto == 17 && p[word] == 0 && p[word + 1] == 0;
+      if (!zero_udp && !l4_ok(p, o)) {
+        ok = false;
+        why = layer.name + " at " + std::to_string(at);
+      }
+    }
+  }
+  return positions;
 }
 
 }  // namespace
@@ -556,8 +619,10 @@ int ppu_selftest_errors(void) {
   expect_eq(out.meta.err_code, kErrDepth, "parity of stage 0 while stage 3 stops");
 
   // twelve stages without an accept
-  Tables deep = t;
-  deep.vlan_limit = 15;
+  Graph deep_graph = g;
+  deep_graph.vlan_limit = 15;
+  Tables deep;
+  expect(build_tables(deep_graph, deep).empty(), "graph with a VLAN limit of 15 does not load");
   std::vector<uint8_t> many(p.begin(), p.begin() + 12);
   for (int k = 0; k < 12; k++) {
     const uint8_t tag[4] = {0x81, 0x00, 0x00, static_cast<uint8_t>(k)};
@@ -575,6 +640,10 @@ int ppu_selftest_errors(void) {
   for (Entry &e : marked.entry[0]) {
     e.action.mark_en = true;
     e.action.mark_const = 6;
+  }
+  for (Entry &e : marked.entry[1]) {
+    e.action.mark_en = true;
+    e.action.mark_const = 2;
   }
   parse_packet(marked, p, out);
   expect_eq(out.meta.pay_off, 6, "mark pay_off");
@@ -757,6 +826,94 @@ int ppu_selftest_packets(const char *packet_path, const char *dissect_path) {
     }
   }
   if (failures_seen > 40) std::printf("selftest: %d mismatches in all\n", failures_seen);
+  return failures_seen;
+}
+
+// TUNNEL PACKETS
+
+int ppu_selftest_tunnels(const char *packet_path, const char *dissect_path) {
+  failures_seen = 0;
+  std::vector<std::vector<uint8_t>> packets;
+  std::vector<std::string> kinds;
+  std::vector<Dissection> dissections;
+  if (!read_packets(packet_path, packets, kinds) || !read_dissections(dissect_path, dissections)) {
+    fail("cannot read the tunnel generator files");
+    return failures_seen;
+  }
+  expect(!packets.empty(), "no tunnel packets");
+  expect_eq(packets.size(), dissections.size(), "tunnel dissection count");
+
+  Graph g = tunnel_graph();
+  Tables t;
+  std::string why = build_tables(g, t);
+  expect(why.empty(), "tunnel graph does not load: " + why);
+  std::string reason;
+  expect(!deparser_writes(g.deparse, 1, reason).empty(), "tunnel deparse program does not route: " + reason);
+  Rng rng(7);
+  for (int s = 0; s < kStages; s++)
+    for (int i = 0; i < kEntries; i++)
+      if (t.entry[s][i].valid)
+        check_entry_image(t.entry[s][i], staging_image(t.entry[s][i]), rng,
+                          "tunnel stage " + std::to_string(s) + " entry " + std::to_string(i));
+
+  // header, byte, change for the edits
+  struct Edit {
+    const char *header;
+    int byte;
+    int add;
+  };
+  const Edit edits[] = {{"ipv4", 8, -1},      {"ipv6", 7, -1},       {"inner_ipv4", 8, -1}, {"inner_ipv6", 7, -1},
+                        {"inner_tcp", 1, 3},  {"inner_udp", 1, 5},   {"tcp", 1, 7},         {"udp", 0, 1},
+                        {"mpls", 3, -1},      {"inner_eth", 5, 1}};
+
+  for (size_t n = 0; n < packets.size() && n < dissections.size(); n++) {
+    const std::vector<uint8_t> &p = packets[n];
+    const Dissection &d = dissections[n];
+    std::string where = "packet " + std::to_string(n) + " " + kinds[n];
+
+    ParseOut out;
+    parse_packet(t, p, out);
+    expect_eq(out.meta.err_code, expected_error(kinds[n]), where + " err_code");
+
+    std::vector<std::string> report;
+    if (check_dissection(g, d, out.phv, out.meta, report))
+      for (const std::string &line : report) fail(where + " " + line);
+
+    DeparseOut sent;
+    model_deparse(g.deparse, true, out.phv, out.meta, p, sent);
+    expect_eq(sent.status, kSent, where + " status");
+    if (sent.bytes != p) fail(where + " unedited egress differs");
+    if (out.meta.err_code) continue;
+
+    // edits in every valid header, then every checksum must hold
+    uint8_t phv[kPhvBytes];
+    std::memcpy(phv, out.phv, kPhvBytes);
+    std::vector<uint8_t> want = p;
+    for (const Edit &e : edits) {
+      const HeaderInfo &h = header_named(g, e.header);
+      if (!((out.meta.hv >> h.hv_idx) & 1)) continue;
+      int at = header_offset(g, d, h, 0);
+      if (at < 0) {
+        fail(where + " no offset for " + h.name);
+        continue;
+      }
+      phv[h.phv_byte[e.byte]] = static_cast<uint8_t>(phv[h.phv_byte[e.byte]] + e.add);
+      want[at + e.byte] = static_cast<uint8_t>(want[at + e.byte] + e.add);
+    }
+    model_deparse(g.deparse, true, phv, out.meta, p, sent);
+    if (sent.bytes.size() != want.size()) {
+      fail(where + " edited egress length");
+      continue;
+    }
+    bool ok = true;
+    std::string bad;
+    for (int at : verify_checksums(sent.bytes, d, ok, bad)) {
+      want[at] = sent.bytes[at];
+      want[at + 1] = sent.bytes[at + 1];
+    }
+    expect(ok, where + " edited checksum of " + bad);
+    if (sent.bytes != want) fail(where + " edited egress differs outside the checksums");
+  }
   return failures_seen;
 }
 

@@ -7,6 +7,7 @@ module tb_model_selftest;
   import "DPI-C" function int ppu_selftest_checksum();
   import "DPI-C" function int ppu_selftest_errors();
   import "DPI-C" function int ppu_selftest_packets(input string packets, input string dissect);
+  import "DPI-C" function int ppu_selftest_tunnels(input string packets, input string dissect);
 
   // TESTBENCH API
   import "DPI-C" function int ppu_graph_select(input int graph);
@@ -61,7 +62,8 @@ module tb_model_selftest;
   endtask
 
   // C++ SELF-TESTS
-  task automatic run_hooks(input int seed, input string packets, input string dissect);
+  task automatic run_hooks(input int seed, input string packets, input string dissect,
+                           input string tunnel_packets, input string tunnel_dissect);
     int n;
     n = ppu_selftest_net(seed, 3000);
     check(n == 0, $sformatf("network routing: %0d failures", n));
@@ -73,17 +75,19 @@ module tb_model_selftest;
     check(n == 0, $sformatf("parse and deparse cases: %0d failures", n));
     n = ppu_selftest_packets(packets, dissect);
     check(n == 0, $sformatf("scapy packets: %0d failures", n));
+    n = ppu_selftest_tunnels(tunnel_packets, tunnel_dissect);
+    check(n == 0, $sformatf("scapy tunnel packets: %0d failures", n));
   endtask
 
   // LOAD PROGRAMS
-  task automatic run_loader();
+  task automatic run_loader(input int graph);
     int n;
     int commits;
     int addr;
     bit [31:0] word;
-    check(ppu_graph_select(0) == 0, "fixed graph does not build");
+    check(ppu_graph_select(graph) == 0, $sformatf("graph %0d does not build", graph));
     check(ppu_graph_select(7) == -1, "an undefined graph was accepted");
-    check(ppu_graph_select(0) == 0, "fixed graph does not rebuild");
+    check(ppu_graph_select(graph) == 0, $sformatf("graph %0d does not rebuild", graph));
 
     n = ppu_load_parser(0);
     check(n > 0, "empty parser load");
@@ -175,15 +179,21 @@ module tb_model_selftest;
     int seed;
     string packets;
     string dissect;
+    string tunnel_packets;
+    string tunnel_dissect;
     seed = $urandom;
     if (!$value$plusargs("packets=%s", packets)) packets = "packets.txt";
     if (!$value$plusargs("dissect=%s", dissect)) dissect = "dissect.txt";
+    if (!$value$plusargs("tunnel_packets=%s", tunnel_packets)) tunnel_packets = "tunnel_packets.txt";
+    if (!$value$plusargs("tunnel_dissect=%s", tunnel_dissect)) tunnel_dissect = "tunnel_dissect.txt";
     $display("model self-test, C++ seed %0d", seed);
 
     @(posedge clk);
-    run_hooks(seed, packets, dissect);
-    run_loader();
+    run_hooks(seed, packets, dissect, tunnel_packets, tunnel_dissect);
+    run_loader(0);
     run_model(packets, dissect);
+    run_loader(1);
+    run_model(tunnel_packets, tunnel_dissect);
     @(posedge clk);
 
     if (failures == 0) $display("TEST PASSED");
