@@ -238,6 +238,9 @@ using namespace tb;
 extern "C" {
 
 int tb_setup(const char *test, int seed, int count) {
+  // The runner's seed, when there is one, so every seed draws its own traffic
+  const char *run_seed = getenv("TEST_SEED");
+  if (run_seed && *run_seed) seed = atoi(run_seed);
   bench = Bench();
   bench.test = test;
   bench.seed = seed;
