@@ -156,10 +156,20 @@ module ppu_csum_upd
   end
 
   // WORD SUMS
-  // Each byte goes to the high or low half of its word by the parity of the
-  // range it belongs to, so one tree serves any start alignment.
-  logic [UNITS-1:0][GROUPS-1:0][19:0] group_sum;
-  logic [UNITS-1:0][GROUPS-1:0][19:0] group_q;
+  // A byte goes to the high or low half of its word by the parity of its
+  // range start, so one tree serves any alignment. The pseudo-header has its
+  // own word because a short IP slot lets it overlap the L4 range.
+  function automatic logic [15:0] range_word(logic [7:0] b0, logic [7:0] b1, logic m0, logic m1,
+                                             logic odd);
+    logic [7:0] first;
+    logic [7:0] second;
+    first  = m0 ? b0 : 8'h00;
+    second = m1 ? b1 : 8'h00;
+    return odd ? {second, first} : {first, second};
+  endfunction
+
+  logic [UNITS-1:0][GROUPS-1:0][20:0] group_sum;
+  logic [UNITS-1:0][GROUPS-1:0][20:0] group_q;
 
   always_comb begin
     for (int u = 0; u < UNITS; u++) begin
@@ -168,28 +178,19 @@ module ppu_csum_upd
         for (int i = g * GWORDS; i < (g + 1) * GWORDS; i++) begin
           logic [7:0] b0;
           logic [7:0] b1;
-          logic       hi0;
-          logic       lo0;
-          logic       hi1;
-          logic       lo1;
           b0 = region[16*i +: 8];
           b1 = region[16*i+8 +: 8];
           if (u < 2) begin
-            hi0 = v4_mask_q[u][2*i] && !info_q[1].v4_odd[u];
-            lo0 = v4_mask_q[u][2*i] && info_q[1].v4_odd[u];
-            lo1 = v4_mask_q[u][2*i+1] && !info_q[1].v4_odd[u];
-            hi1 = v4_mask_q[u][2*i+1] && info_q[1].v4_odd[u];
+            group_sum[u][g] = group_sum[u][g]
+                              + 21'(range_word(b0, b1, v4_mask_q[u][2*i], v4_mask_q[u][2*i+1],
+                                               info_q[1].v4_odd[u]));
           end else begin
-            hi0 = (l4_mask_q[u-2][2*i] && !info_q[1].l4_odd[u-2]) || (ps_mask_q[u-2][2*i] && !info_q[1].ps_odd[u-2]);
-            lo0 = (l4_mask_q[u-2][2*i] && info_q[1].l4_odd[u-2]) || (ps_mask_q[u-2][2*i] && info_q[1].ps_odd[u-2]);
-            lo1 = (l4_mask_q[u-2][2*i+1] && !info_q[1].l4_odd[u-2])
-                  || (ps_mask_q[u-2][2*i+1] && !info_q[1].ps_odd[u-2]);
-            hi1 = (l4_mask_q[u-2][2*i+1] && info_q[1].l4_odd[u-2])
-                  || (ps_mask_q[u-2][2*i+1] && info_q[1].ps_odd[u-2]);
+            group_sum[u][g] = group_sum[u][g]
+                              + 21'(range_word(b0, b1, l4_mask_q[u-2][2*i], l4_mask_q[u-2][2*i+1],
+                                               info_q[1].l4_odd[u-2]))
+                              + 21'(range_word(b0, b1, ps_mask_q[u-2][2*i], ps_mask_q[u-2][2*i+1],
+                                               info_q[1].ps_odd[u-2]));
           end
-          group_sum[u][g] = group_sum[u][g]
-                            + 20'({(hi0 ? b0 : 8'h00) | (hi1 ? b1 : 8'h00),
-                                   (lo0 ? b0 : 8'h00) | (lo1 ? b1 : 8'h00)});
         end
       end
     end

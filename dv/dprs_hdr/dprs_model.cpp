@@ -113,6 +113,15 @@ struct Result {
 
 bool bit_of(uint64_t v, int i) { return (v >> i) & 1; }
 
+// Checksum cases met by the model, for the coverage check at the end
+enum Case { V4_EDIT, V4_INSERT, UDP_EVEN, UDP_ODD, TCP_EVEN, TCP_ODD, OVER_V6, UDP_ZERO_SENT, L4_SKIPPED, CASES };
+int case_count[CASES];
+bool counting = false;
+
+void count(int c) {
+  if (counting) case_count[c]++;
+}
+
 int first_emitted(const std::vector<Slot> &slot, const std::vector<int> &start, const std::vector<bool> &emit,
                   int kind_a, int kind_b) {
   for (int k = 0; k < kSlots; k++) {
@@ -189,7 +198,9 @@ Result run_model(const uint8_t *phv, const Meta &meta, const uint32_t *benes, co
       t += (hi << 8) | lo;
     }
     uint16_t s = fold(t);
-    uint16_t value = (hv_parsed(k) && ((meta.valid >> v) & 1)) ? inv16(fold(uint64_t(s) + meta.sum[v])) : inv16(s);
+    bool edit = hv_parsed(k) && ((meta.valid >> v) & 1);
+    count(edit ? V4_EDIT : V4_INSERT);
+    uint16_t value = edit ? inv16(fold(uint64_t(s) + meta.sum[v])) : inv16(s);
     put16(a + 10, value);
   }
 
@@ -200,11 +211,15 @@ Result run_model(const uint8_t *phv, const Meta &meta, const uint32_t *benes, co
     bool udp = slot[k].kind == UDP_OUT || slot[k].kind == UDP_IN;
     int word = udp ? 6 : 16;
     int l4 = start[k];
-    if (!hv_parsed(k) || !((meta.valid >> (2 + v)) & 1) || l4 + word + 2 > hlen) continue;
+    if (!hv_parsed(k) || !((meta.valid >> (2 + v)) & 1) || l4 + word + 2 > hlen) {
+      count(L4_SKIPPED);
+      continue;
+    }
     uint64_t t = 0;
     int ip = first_emitted(slot, start, emit, v == 0 ? V4_OUT : V4_IN, v == 0 ? V6_OUT : V6_IN);
     if (ip >= 0) {
       bool v6 = slot[ip].kind == V6_OUT || slot[ip].kind == V6_IN;
+      if (v6) count(OVER_V6);
       int from = start[ip] + (v6 ? 8 : 12);
       int to = start[ip] + (v6 ? 40 : 20);
       for (int p = from; p < to; p += 2) {
@@ -229,7 +244,11 @@ Result run_model(const uint8_t *phv, const Meta &meta, const uint32_t *benes, co
     r.l4_udp[v] = udp;
     r.l4_odd[v] = odd;
     uint16_t value = inv16(fold(uint64_t(s) + body));
-    if (udp && value == 0) value = 0xFFFF;
+    count(udp ? (odd ? UDP_ODD : UDP_EVEN) : (odd ? TCP_ODD : TCP_EVEN));
+    if (udp && value == 0) {
+      value = 0xFFFF;
+      count(UDP_ZERO_SENT);
+    }
     put16(l4 + word, value);
   }
 
@@ -401,8 +420,22 @@ extern "C" void dprs_model(const svBitVecVal *phv_words, const svBitVecVal *meta
   uint8_t phv[kPhvBytes];
   ppu::get_bytes(phv_words, phv, kPhvBytes);
   Meta m = read_meta(meta_words);
+  counting = true;
   Result r = run_model(phv, m, benes, slots, loaded != 0, nullptr);
+  counting = false;
   ppu::put_bytes(hdr, r.region.data(), kPhvBytes);
   *hlen = r.hlen;
   *err = r.err;
+}
+
+// Prints the cases met and returns how many of them never came up.
+extern "C" int dprs_cases_missed() {
+  static const char *name[CASES] = {"IPv4 edit", "IPv4 insert", "UDP even", "UDP odd", "TCP even",
+                                    "TCP odd", "L4 over IPv6", "UDP zero sent as 0xFFFF", "L4 left alone"};
+  int missed = 0;
+  for (int c = 0; c < CASES; c++) {
+    std::printf("  %-24s %d\n", name[c], case_count[c]);
+    if (case_count[c] == 0) missed++;
+  }
+  return missed;
 }

@@ -16,6 +16,7 @@ module tb_dprs_hdr;
     input int id, input int mode, output bit [PHV_W-1:0] phv, output bit [META_W-1:0] meta);
   import "DPI-C" function void dprs_explain(
     input bit [PHV_W-1:0] phv, input bit [META_W-1:0] meta, input bit [SLOTS_W-1:0] slots);
+  import "DPI-C" function int dprs_cases_missed();
   import "DPI-C" function void dprs_model(
     input bit [PHV_W-1:0] phv, input bit [META_W-1:0] meta, input bit [DP_BENES_CTL_W-1:0] benes,
     input bit [SLOTS_W-1:0] slots, input int loaded, output bit [PHV_W-1:0] hdr,
@@ -327,6 +328,10 @@ module tb_dprs_hdr;
       $error("return to record latency %0d, more than %0d", min_latency, MAX_LAT);
       failures++;
     end
+    if (dprs_cases_missed() != 0) begin
+      $error("coverage: a checksum case never came up");
+      failures++;
+    end
     if (cap_errs == 0 || no_prog_errs == 0 || switches < 2) begin
       $error("coverage: capacity errors %0d, no-program errors %0d, bank switches %0d",
              cap_errs, no_prog_errs, switches);
@@ -515,7 +520,7 @@ module tb_dprs_hdr;
       default: begin
         dcfg.switch_req = 1'b1;
         load_state      = LOAD_IDLE;
-        next_switch     = cycle + $urandom_range(300, 1500);
+        next_switch     = cycle + $urandom_range(100, 400);
       end
     endcase
 
