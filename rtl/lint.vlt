@@ -1,3 +1,27 @@
 `verilator_config
 
 // Every waiver below carries a comment giving its reason.
+
+// The package names every constant of the specification's formats, and no
+// single build reads all of them.
+lint_off -rule UNUSEDPARAM -file "*rtl/ppu_pkg.sv"
+
+// STAGES shadows the product sizing on purpose, so that the layout run can
+// build fewer stages than the package constant.
+lint_off -rule VARHIDDEN -file "*rtl/ppu_top.sv" -match "*'STAGES'*"
+lint_off -rule VARHIDDEN -file "*rtl/ppu_parser.sv" -match "*'STAGES'*"
+
+// The register port ignores the AXI protection bits and the byte offset of
+// a word address.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ppu_axil_if.sv" -match "*'awprot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ppu_axil_if.sv" -match "*'arprot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ppu_axil_if.sv" -match "*'awaddr'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ppu_axil_if.sv" -match "*'araddr'*"
+
+// The discard flag exists only on the packet buffer write port, and the
+// buffer read port and egress bus share the interface.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ppu_sbus_if.sv" -match "*'discard'*"
+
+// A returning readback slot needs only its table and parts, the rest of
+// its header is what the command sent.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ppu_rdbk_if.sv" -match "*'slot'*"
