@@ -45,3 +45,35 @@ endif
 
 # Line and branch coverage builds add --coverage-line --coverage-user here.
 TEST_VERILATOR_FLAGS ?=
+
+# SYNTHESIS
+# Slow corner (SS, 0.63 V, 100 C) of the PDK's RVT cells, in the file order
+# of the platform's config.mk, with the RAM macros as black boxes.
+FLOW_HOME         ?= /opt/orfs/flow
+SYN_PLATFORM_DIR  ?= $(FLOW_HOME)/platforms/asap7
+SYN_LIB_DIR       ?= $(SYN_PLATFORM_DIR)/lib/NLDM
+SYN_VT            ?= RVT
+SYN_CORNER        ?= SS
+SYN_LIBS          ?= $(SYN_LIB_DIR)/asap7sc7p5t_AO_$(SYN_VT)_$(SYN_CORNER)_nldm_211120.lib.gz \
+    $(SYN_LIB_DIR)/asap7sc7p5t_INVBUF_$(SYN_VT)_$(SYN_CORNER)_nldm_220122.lib.gz \
+    $(SYN_LIB_DIR)/asap7sc7p5t_OA_$(SYN_VT)_$(SYN_CORNER)_nldm_211120.lib.gz \
+    $(SYN_LIB_DIR)/asap7sc7p5t_SEQ_$(SYN_VT)_$(SYN_CORNER)_nldm_220123.lib \
+    $(SYN_LIB_DIR)/asap7sc7p5t_SIMPLE_$(SYN_VT)_$(SYN_CORNER)_nldm_211120.lib.gz
+SYN_MACROS        ?= $(SYN_LIB_DIR)/fakeram7_64x256.lib \
+    $(SYN_LIB_DIR)/fakeregfile_64x64.lib \
+    $(SYN_LIB_DIR)/fakeregfile_128x64.lib
+# Cells the platform keeps out of the flow, scan flops and clock gates among them.
+SYN_DONT_USE      ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYN_SDC           ?= syn/ppu.sdc
+SYN_THREADS       ?= 8
+SYN_EFFORT        ?= medium
+SYN_DEFINES       ?=
+
+SYN_TOOLS = $(GATESYN)
+
+# Called as $(call SYN_CMD,top,file lists,output folder,endpoint patterns).
+SYN_CMD = $(GATESYN) tools/syn.tcl -top $(1) $(addprefix -f ,$(2)) -out $(3) -sdc $(SYN_SDC) \
+    $(addprefix -lib ,$(SYN_LIBS)) $(addprefix -macro ,$(SYN_MACROS)) \
+    $(foreach pattern,$(SYN_DONT_USE),-dont_use '$(pattern)') \
+    $(addprefix -define ,$(SYN_DEFINES)) -threads $(SYN_THREADS) -effort $(SYN_EFFORT) \
+    $(foreach pattern,$(4),-report_to '$(pattern)')

@@ -1,0 +1,129 @@
+# ARGUMENTS
+set top ""
+set out ""
+set sdc ""
+set lists {}
+set libs {}
+set macros {}
+set dont_use {}
+set defines {}
+set threads 1
+set effort medium
+set path_count 20
+set report_to {}
+
+set words $argv
+while {[llength $words] > 0} {
+    set words [lassign $words flag]
+    if {[llength $words] == 0} {
+        error "syn.tcl: $flag needs a value"
+    }
+    set words [lassign $words value]
+    switch -- $flag {
+        -top      { set top $value }
+        -out      { set out $value }
+        -sdc      { set sdc $value }
+        -f        { lappend lists $value }
+        -lib      { lappend libs $value }
+        -macro    { lappend macros $value }
+        -dont_use { lappend dont_use $value }
+        -define   { lappend defines $value }
+        -threads  { set threads $value }
+        -effort   { set effort $value }
+        -paths    { set path_count $value }
+        -report_to { lappend report_to $value }
+        default   { error "syn.tcl: unknown option $flag" }
+    }
+}
+foreach {name value} [list -top $top -out $out -sdc $sdc -f $lists -lib $libs] {
+    if {$value eq ""} {
+        error "syn.tcl: $name is required"
+    }
+}
+
+# SOURCE FILES
+# A source named after a macro is its simulation model. It is left out so
+# that the macro's Liberty cell stands in its place as a black box.
+set macro_names {}
+foreach lib $macros {
+    lappend macro_names [file rootname [file tail $lib]]
+}
+
+proc expand_list {list_file} {
+    set result {}
+    set channel [open $list_file r]
+    set text [read $channel]
+    close $channel
+    foreach line [split $text "\n"] {
+        set line [string trim [regsub {//.*$|#.*$} $line ""]]
+        if {$line eq ""} {
+            continue
+        }
+        set parts [regexp -all -inline {\S+} $line]
+        if {[lindex $parts 0] eq "-f" && [llength $parts] == 2} {
+            lappend result {*}[expand_list [lindex $parts 1]]
+        } elseif {[llength $parts] == 1 && ![string match -* $line] && ![string match +* $line]} {
+            lappend result $line
+        } else {
+            error "syn.tcl: $list_file: cannot read \"$line\""
+        }
+    }
+    return $result
+}
+
+set sources {}
+set dropped {}
+foreach list_file $lists {
+    foreach source [expand_list $list_file] {
+        if {[lsearch -exact $macro_names [file rootname [file tail $source]]] >= 0} {
+            lappend dropped $source
+        } elseif {[lsearch -exact $sources $source] < 0} {
+            lappend sources $source
+        }
+    }
+}
+foreach source $dropped {
+    puts "syn.tcl: $source left out, the macro library gives the cell"
+}
+
+# LIBRARIES
+# Standard cells come first because the first library sets the units.
+foreach lib [concat $libs $macros] {
+    read_liberty -dont_use $dont_use $lib
+}
+
+# DESIGN
+set_thread_count $threads
+set_design_rules -same_polarity
+set read_options [list -top $top]
+foreach name $defines {
+    lappend read_options -define $name
+}
+read_rtl {*}$read_options {*}$sources
+read_sdc $sdc
+
+# SYNTHESIS
+file mkdir $out
+synthesize -effort $effort
+
+# REPORTS
+report_results > $out/results.txt
+report_estimate -path_count 4 > $out/estimate.txt
+report_checks -path_count $path_count > $out/paths.txt
+report_checks -path_count 1000 -format end > $out/endpoints.txt
+report_cell_usage -flat > $out/cells.txt
+report_design_area > $out/area.txt
+report_memories > $out/memories.txt
+report_check_types > $out/design_rules.txt
+
+# NAMED PATH GROUPS
+set channel [open $out/paths_to.txt w]
+close $channel
+foreach pattern $report_to {
+    set channel [open $out/paths_to.txt a]
+    puts $channel "\nWorst path to $pattern"
+    close $channel
+    report_checks -path_count 1 -to $pattern >> $out/paths_to.txt
+}
+
+write_netlist $out/$top.v
