@@ -22,6 +22,11 @@ help:
 	@echo "make test         run dv/tests.list on every seed (TESTS=\"a b\", JOBS=N, SIM=$(SIM))"
 	@echo "make elab         read the whole design in synthesis and refuse latches, loops,"
 	@echo "                  undriven and multiply driven nets"
+	@echo "make synth        synthesize $(TOP) at the slow corner against syn/ppu.sdc into"
+	@echo "                  $(BUILD)/syn/$(TOP)/"
+	@echo "make synth-unit   synthesize one unit (UNIT=<module>, FILES=\"<lists>\" unless"
+	@echo "                  syn/units.mk lists it) into $(BUILD)/syn/<module>/, with the"
+	@echo "                  worst path to each endpoint pattern of PATHS=\"<patterns>\""
 	@echo "make check-tools  check that every tool of these targets is on PATH"
 	@echo "make clean        remove $(BUILD)/"
 
@@ -49,6 +54,27 @@ elab: rtl-list
 	@$(call require_tools,$(ELAB_TOOLS))
 	@mkdir -p $(BUILD)
 	$(ELAB_CMD) 2>&1 | tee $(BUILD)/elab.log
+
+# SYNTHESIS
+include syn/units.mk
+
+.PHONY: synth synth-unit
+
+UNIT  ?=
+FILES ?= $(UNIT_FILES_$(UNIT))
+PATHS ?= $(UNIT_PATHS_$(UNIT))
+
+synth: rtl-list
+	@$(call require_tools,$(SYN_TOOLS))
+	@mkdir -p $(BUILD)/syn/$(TOP)
+	$(call SYN_CMD,$(TOP),$(RTL_LIST),$(BUILD)/syn/$(TOP),$(PATHS)) 2>&1 | tee $(BUILD)/syn/$(TOP)/syn.log
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "UNIT=<module> is required" >&2; exit 1; }
+	@test -n "$(FILES)" || { echo "no file lists for $(UNIT): give FILES=\"<lists>\"" >&2; exit 1; }
+	@$(call require_tools,$(SYN_TOOLS))
+	@mkdir -p $(BUILD)/syn/$(UNIT)
+	$(call SYN_CMD,$(UNIT),$(FILES),$(BUILD)/syn/$(UNIT),$(PATHS)) 2>&1 | tee $(BUILD)/syn/$(UNIT)/syn.log
 
 check-tools:
 	@$(call require_tools,$(LINT_TOOLS) $(ELAB_TOOLS) $(TEST_TOOLS) python3)
