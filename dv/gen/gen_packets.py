@@ -4,7 +4,8 @@
 packets.txt has one packet a line, as a kind label and the bytes in hex. A
 kind ending in _e<N> expects parse error code N from the tunnel graph, and
 _badsum expects the IPv4 checksum error. The tunnel set goes to
-tunnel_packets.txt and tunnel_dissect.txt. dissect.txt has a block per packet:
+tunnel_packets.txt and tunnel_dissect.txt, and fixed corner cases for the
+tunnel graph to corner_packets.txt and corner_dissect.txt. dissect.txt has a block per packet:
 "packet N", one line per layer with its offset (@=N) and field=value pairs
 (values in hex, options as their raw bytes, "-" when empty), and "end".
 """
@@ -250,6 +251,61 @@ def build_tunnel(rng, index):
     return "eth_" + label, bytes(pkt)
 
 
+# CORNER CASES
+# Fixed packets for the tunnel graph, with random field values.
+
+def corner_packets(rng):
+    def eth(ethertype):
+        return Ether(dst=mac(rng), src=mac(rng), type=ethertype)
+
+    def tcp():
+        return TCP(sport=rng.randrange(PORT_LOW, PORT_HIGH), dport=rng.randrange(PORT_LOW, PORT_HIGH), flags="A")
+
+    def udp(dport=None):
+        return UDP(sport=rng.randrange(PORT_LOW, PORT_HIGH),
+                   dport=dport if dport else rng.randrange(PORT_LOW, PORT_HIGH))
+
+    def geneve(words):
+        return GENEVE(vni=rng.randrange(1 << 24), proto=0x6558, optionlen=words,
+                      options=bytes(rng.randrange(256) for _ in range(4 * words)))
+
+    def dest_options(length):
+        return IPv6ExtHdrDestOpt(options=[PadN(optdata=bytes(length - 4))])
+
+    outer = [eth(0x0800), ip_layer(rng, 4, 17)]
+    inner = [eth(0x0800), ip_layer(rng, 4, 6), tcp()]
+    cases = [
+        # GENEVE without options, with the most options the window holds, and
+        # with the largest option length
+        ("ipv4_geneve0", outer + [udp(6081), geneve(0)] + inner, 128, 0),
+        ("ipv4_geneve51", outer + [udp(6081), geneve(51)] + inner, 400, 0),
+        ("ipv4_geneve52_e2", outer + [udp(6081), geneve(52)] + inner, 400, 2),
+        ("ipv4_geneve63_e2", outer + [udp(6081), geneve(63)] + inner, 400, 2),
+        # extension chains ending just inside the window and crossing its end
+        ("ipv6_ext3_inside", [eth(0x86DD), ip_layer(rng, 6, 60), dest_options(64), dest_options(64),
+                              dest_options(72), tcp()], 400, 0),
+        ("ipv6_ext4_across_e2", [eth(0x86DD), ip_layer(rng, 6, 60)] + [dest_options(64) for _ in range(4)]
+         + [tcp()], 400, 2),
+        # MPLS at and past the configured depth
+        ("mpls2_ipv4_udp", [eth(0x8847), MPLS(label=16, s=0, ttl=64), MPLS(label=17, s=1, ttl=64),
+                            ip_layer(rng, 4, 17), udp()], 60, 0),
+        ("mpls3_ipv4_udp_e3", [eth(0x8847), MPLS(label=16, s=0), MPLS(label=17, s=0), MPLS(label=18, s=1),
+                               ip_layer(rng, 4, 17), udp()], 60, 3),
+        # decapsulation leaves 129 bytes, a one-byte tail segment
+        ("ipv4_vxlan_eth_ipv4_tcp_tail1", outer + [udp(4789), VXLAN(vni=rng.randrange(1 << 24))] + inner,
+         50 + 129, 0),
+        ("ipv4_gre_ipv4_udp_min", [eth(0x0800), ip_layer(rng, 4, 47), GRE(proto=0x0800), ip_layer(rng, 4, 17),
+                                   udp()], 60, 0),
+    ]
+    packets = []
+    for label, layers, size, error in cases:
+        pkt = stack(layers)
+        header = len(bytes(pkt))
+        pkt = pkt / Raw(bytes(rng.randrange(256) for _ in range(max(size, header, MIN_FRAME) - header)))
+        packets.append(("eth_" + label, bytes(pkt)))
+    return packets
+
+
 # DISSECTION
 
 def field_text(layer, field):
@@ -298,21 +354,25 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=300)
-    parser.add_argument("--set", choices=["fixed", "tunnel", "all"], default="all",
-                        help="packets for the fixed graph, the tunnel graph or both")
+    parser.add_argument("--set", choices=["fixed", "tunnel", "corner", "all"], default="all",
+                        help="packets for the fixed graph, the tunnel graph, its corner cases or all three")
     parser.add_argument("--out", default=".")
     args = parser.parse_args()
 
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    sets = {"fixed": [("", build)], "tunnel": [("tunnel_", build_tunnel)],
-            "all": [("", build), ("tunnel_", build_tunnel)]}[args.set]
-    for prefix, maker in sets:
+    def random_set(maker):
+        return lambda rng: [maker(rng, index) for index in range(args.count)]
+
+    sets = {"fixed": ("", random_set(build)), "tunnel": ("tunnel_", random_set(build_tunnel)),
+            "corner": ("corner_", corner_packets)}
+    chosen = list(sets) if args.set == "all" else [args.set]
+    for name in chosen:
+        prefix, maker = sets[name]
         rng = random.Random(args.seed)
         with open(out / f"{prefix}packets.txt", "w") as packets, \
                 open(out / f"{prefix}dissect.txt", "w") as dissection:
-            for index in range(args.count):
-                kind, data = maker(rng, index)
+            for index, (kind, data) in enumerate(maker(rng)):
                 packets.write(f"{kind} {data.hex()}\n")
                 dissection.write(f"packet {index}\n")
                 for line in dissect(data):

@@ -913,6 +913,24 @@ int ppu_selftest_tunnels(const char *packet_path, const char *dissect_path) {
     }
     expect(ok, where + " edited checksum of " + bad);
     if (sent.bytes != want) fail(where + " edited egress differs outside the checksums");
+
+    // decapsulation: every outer header removed leaves the inner packet
+    uint64_t outer = 0, inner = 0;
+    for (const HeaderInfo &h : g.headers)
+      for (int e = 0; e < h.elements; e++) (h.level ? inner : outer) |= 1ull << (h.hv_idx + e);
+    if (!(out.meta.hv & inner)) continue;
+    int start = -1;
+    int level = 0;
+    for (const Layer &layer : d) {
+      if (level && start < 0) start = layer.offset;
+      if (std::find(g.tunnel_layers.begin(), g.tunnel_layers.end(), layer.name) != g.tunnel_layers.end()) level = 1;
+    }
+    Meta decap = out.meta;
+    decap.hv &= ~outer;
+    model_deparse(g.deparse, true, out.phv, decap, p, sent);
+    std::vector<uint8_t> bare(p.begin() + std::max(start, 0), p.end());
+    if (bare.size() < 60) bare.resize(60, 0);
+    if (start < 0 || sent.bytes != bare) fail(where + " decapsulated egress differs from the inner packet");
   }
   return failures_seen;
 }

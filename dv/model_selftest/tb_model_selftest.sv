@@ -77,6 +77,8 @@ module tb_model_selftest;
     check(n == 0, $sformatf("scapy packets: %0d failures", n));
     n = ppu_selftest_tunnels(tunnel_packets, tunnel_dissect);
     check(n == 0, $sformatf("scapy tunnel packets: %0d failures", n));
+    n = ppu_selftest_tunnels("corner_packets.txt", "corner_dissect.txt");
+    check(n == 0, $sformatf("corner cases: %0d failures", n));
   endtask
 
   // LOAD PROGRAMS
@@ -194,6 +196,7 @@ module tb_model_selftest;
     run_model(packets, dissect);
     run_loader(1);
     run_model(tunnel_packets, tunnel_dissect);
+    run_model("corner_packets.txt", "corner_dissect.txt");
     @(posedge clk);
 
     if (failures == 0) $display("TEST PASSED");
