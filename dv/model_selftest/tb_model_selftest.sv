@@ -42,11 +42,14 @@ module tb_model_selftest;
 
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
-  logic clk = 1'b0;
-  int   cycles = 0;
-  int   failures = 0;
+  logic clk;
+  int   cycles;
+  int   failures;
 
-  always #5 clk = ~clk;
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
 
   // WATCHDOG
   always @(posedge clk) begin
@@ -86,7 +89,7 @@ module tb_model_selftest;
     int n;
     int commits;
     int addr;
-    bit [31:0] word;
+    bit [0:0] valid_bit;
     check(ppu_graph_select(graph) == 0, $sformatf("graph %0d does not build", graph));
     check(ppu_graph_select(7) == -1, "an undefined graph was accepted");
     check(ppu_graph_select(graph) == 0, $sformatf("graph %0d does not rebuild", graph));
@@ -104,8 +107,8 @@ module tb_model_selftest;
       for (int e = 0; e < 32; e++)
         if (ppu_entry_valid(s, e) != 0) commits--;
     check(commits == 13, $sformatf("%0d commits beyond the entries, want 13", commits));
-    word = ppu_entry_word(0, 0, 2);
-    check(ppu_entry_valid(0, 0) == 1 && word[16] == 1'b1, "entry 0 of stage 0 not valid");
+    valid_bit = 1'(ppu_entry_word(0, 0, 2) >> 16);
+    check(ppu_entry_valid(0, 0) == 1 && valid_bit[0] == 1'b1, "entry 0 of stage 0 not valid");
 
     n = ppu_load_deparser(1);
     check(n == 201, $sformatf("deparser load of %0d writes", n));
@@ -137,10 +140,10 @@ module tb_model_selftest;
 
     for (int idx = first; idx < first + count; idx++) begin
       len = ppu_pkt_len(idx);
-      err = ppu_model_parse_pkt(idx, idx & 'hffff, idx % 256, 64'h1234_5678_0000_0000 + idx, phv, meta);
+      err = ppu_model_parse_pkt(idx, idx & 'hffff, idx % 256, 64'h1234_5678_0000_0000 + 64'(idx), phv, meta);
       check(meta[15:0] == 16'(idx), $sformatf("packet %0d id", idx));
       check(meta[23:16] == 8'(idx % 256), $sformatf("packet %0d port", idx));
-      check(meta[87:24] == 64'h1234_5678_0000_0000 + idx, $sformatf("packet %0d ts", idx));
+      check(meta[87:24] == 64'h1234_5678_0000_0000 + 64'(idx), $sformatf("packet %0d ts", idx));
       check(meta[96:88] == 9'(len > 256 ? 256 : len), $sformatf("packet %0d wlen", idx));
       check(meta[97] == (len > 256), $sformatf("packet %0d trunc", idx));
       check(int'(meta[100:98]) == err, $sformatf("packet %0d err_code", idx));
@@ -150,8 +153,8 @@ module tb_model_selftest;
 
       // window entry point gives the same result
       ppu_pkt_window(idx, win);
-      void'(ppu_model_parse(win, len > 256 ? 256 : len, len > 256, idx & 'hffff, idx % 256,
-                            64'h1234_5678_0000_0000 + idx, phv_again, meta_again));
+      void'(ppu_model_parse(win, len > 256 ? 256 : len, int'(len > 256), idx & 'hffff, idx % 256,
+                            64'h1234_5678_0000_0000 + 64'(idx), phv_again, meta_again));
       check(ppu_phv_compare(phv_again, phv) == 0, $sformatf("packet %0d window PHV", idx));
       check(ppu_meta_compare(meta_again, meta) == 0, $sformatf("packet %0d window metadata", idx));
 
