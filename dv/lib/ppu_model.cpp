@@ -401,6 +401,12 @@ void model_deparse(const DeparseProgram &program, bool loaded, const uint8_t *ph
   }
 }
 
+PairAction pairing_action(uint32_t return_id, uint32_t buffer_id) {
+  uint32_t d = (return_id - buffer_id) & 0xFFFF;
+  if (d == 0) return kPair;
+  return d < 0x8000 ? kDiscardBuffer : kDiscardReturn;
+}
+
 // DISSECTION
 
 namespace {

@@ -65,6 +65,10 @@ struct DeparseOut {
 void model_deparse(const DeparseProgram &program, bool loaded, const uint8_t *phv, const Meta &meta,
                    const std::vector<uint8_t> &packet, DeparseOut &out);
 
+// Pairing of a return with the buffer head by ID
+enum PairAction { kPair = 0, kDiscardBuffer = 1, kDiscardReturn = 2 };
+PairAction pairing_action(uint32_t return_id, uint32_t buffer_id);
+
 // CHECKSUM HELPERS
 // Residue of an IPv4 header and the L4 body sum as the specification defines
 // them, on a plain byte array.

@@ -651,6 +651,68 @@ int ppu_selftest_errors(void) {
   model_parse(marked, window, 20, false, out);
   expect_eq(out.meta.pay_off, 6, "mark with a stop pay_off");
 
+  // length modes, round-up and the length field of the start entry
+  int v4 = -1;
+  for (int i = 0; i < kEntries; i++)
+    if (t.entry[0][i].valid && t.entry[0][i].key_value == 0x0800 && t.entry[0][i].key_mask) v4 = i;
+  struct Length {
+    int mode;
+    int len_const;
+    bool round4;
+    int byte;
+    int shift;
+    int width;
+    int next;
+  };
+  const Length lengths[] = {{1, 10, false, 14, 4, 4, 14},   // version nibble 4 + 10
+                            {3, 6, false, 14, 0, 1, 14},    // IHL bit 0 x 8 + 6
+                            {2, 2, false, 14, 0, 4, 22},    // IHL x 4 + 2
+                            {0, 13, true, 0, 0, 0, 16},     // 13 rounded up
+                            {1, 0, true, 15, 0, 8, 0}};     // TOS 0 rounded up
+  for (const Length &c : lengths) {
+    Tables len = t;
+    len.start_kctl.len_byte = c.byte;
+    len.start_kctl.len_shift = c.shift;
+    len.start_kctl.len_width = c.width;
+    Action &a = len.entry[0][v4].action;
+    a.len_mode = c.mode;
+    a.len_const = c.len_const;
+    a.round4 = c.round4;
+    uint8_t win[kWindowBytes] = {};
+    std::memcpy(win, p.data(), p.size());
+    model_parse(len, win, static_cast<int>(p.size()), false, out, true);
+    std::string where = "length mode " + std::to_string(c.mode) + " const " + std::to_string(c.len_const);
+    expect(!out.trace.empty() && out.trace[0].find(" next " + std::to_string(c.next)) != std::string::npos,
+           where + " trace " + (out.trace.empty() ? std::string("none") : out.trace[0]));
+    if (c.next == 14) expect_eq(out.meta.pay_off, 42, where + " pay_off");
+  }
+  Tables far = t;
+  far.start_kctl.len_byte = 63;
+  far.entry[0][v4].action.len_mode = 1;
+  model_parse(far, p.data(), 60, false, out);
+  expect_eq(out.meta.err_code, kErrOverrun, "length field past the window");
+  expect_eq(out.meta.stop_stage, 0, "length field past the window stop_stage");
+
+  // constants replace routed bytes, then the slice is written
+  Tables constant = t;
+  Action &c = constant.entry[0][v4].action;
+  c.const_mask = 0x5;
+  c.const_pos = 8;
+  c.const_val = {0xAA, 0xBB, 0xCC, 0xDD};
+  parse_packet(constant, p, out);
+  expect_eq(out.phv[8], 0xAA, "constant over the ethertype");
+  expect_eq(out.phv[9], p[13], "routed byte between constants");
+  expect_eq(out.phv[10], 0xCC, "constant on a free slice byte");
+  expect_eq(out.phv[11], 0, "constant with its mask bit clear");
+
+  // pairing by packet ID
+  expect_eq(pairing_action(5, 5), kPair, "pairing of equal IDs");
+  expect_eq(pairing_action(6, 5), kDiscardBuffer, "buffer packet without a return");
+  expect_eq(pairing_action(0, 0xFFFF), kDiscardBuffer, "buffer packet without a return across the wrap");
+  expect_eq(pairing_action(5, 6), kDiscardReturn, "return without a buffer packet");
+  expect_eq(pairing_action(0x8005, 5), kDiscardReturn, "return half the ID space ahead");
+  expect_eq(pairing_action(0x8004, 5), kDiscardBuffer, "return just under half the ID space ahead");
+
   // deparse: drop, no program, capacity, padding
   parse_packet(t, p, out);
   DeparseOut sent;
