@@ -1,14 +1,5 @@
 #!/usr/bin/env python3
-"""Write a packet set and scapy's dissection of it for the parser tests.
-
-packets.txt has one packet a line, as a kind label and the bytes in hex. A
-kind ending in _e<N> expects parse error code N from the tunnel graph, and
-_badsum expects the IPv4 checksum error. The tunnel set goes to
-tunnel_packets.txt and tunnel_dissect.txt, and fixed corner cases for the
-tunnel graph to corner_packets.txt and corner_dissect.txt. dissect.txt has a block per packet:
-"packet N", one line per layer with its offset (@=N) and field=value pairs
-(values in hex, options as their raw bytes, "-" when empty), and "end".
-"""
+"""Write scapy packet sets and their dissections for the parser tests."""
 
 import argparse
 import random
@@ -349,6 +340,14 @@ def dissect(data):
         layer = layer.payload
     return lines
 
+
+# OUTPUT
+# <set>packets.txt holds a packet a line, a kind label and the bytes in hex.
+# A kind ending in _e<N> expects parse error code N, and _badsum expects the
+# IPv4 checksum error. <set>dissect.txt holds a block a packet: "packet N",
+# a line a layer with its offset (@=N) and field=value pairs in hex (options
+# as raw bytes, "-" when empty), and "end". The fixed set has no prefix, the
+# others are tunnel_ and corner_.
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
