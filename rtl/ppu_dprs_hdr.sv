@@ -74,9 +74,11 @@ module ppu_dprs_hdr
   assign pop  = hdr.ready && hdr.valid[0];
 
   always_ff @(posedge clk) begin
-    if (push) begin
-      queue_rec[wr_ptr]   <= eng_rec;
-      queue_valid[wr_ptr] <= eng_valid;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (push && wr_ptr == PTR_W'(i)) begin
+        queue_rec[i]   <= eng_rec;
+        queue_valid[i] <= eng_valid;
+      end
     end
   end
 
@@ -98,8 +100,24 @@ module ppu_dprs_hdr
     end
   end
 
-  assign hdr.valid = (count != '0) ? queue_valid[rd_ptr] : 2'b00;
-  assign hdr.rec   = queue_rec[rd_ptr];
+  // Head select as an AND-OR over the entries, because DEPTH is not a power
+  // of two and an indexed read would leave the unused codes undefined.
+  logic [1:0]     head_valid;
+  hdr_rec_t [1:0] head_rec;
+
+  always_comb begin
+    head_valid = '0;
+    head_rec   = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (rd_ptr == PTR_W'(i)) begin
+        head_valid = head_valid | queue_valid[i];
+        head_rec   = head_rec | queue_rec[i];
+      end
+    end
+  end
+
+  assign hdr.valid = (count != '0) ? head_valid : 2'b00;
+  assign hdr.rec   = head_rec;
 
   // Ready promises a queue entry to every pair in the engines, so the
   // engines never stall and a stopped realigner loses nothing.

@@ -306,6 +306,11 @@ void make_program(uint32_t seed, uint32_t *benes, uint32_t *slots) {
   }
   while (order.size() < 24 && rng.chance(80)) order.push_back(filler(rng));
 
+  // Length bytes are distinct so that every slot sees its own length field.
+  std::vector<int> len_bytes(kPhvBytes);
+  for (int b = 0; b < kPhvBytes; b++) len_bytes[b] = b;
+  for (int b = kPhvBytes - 1; b > 0; b--) std::swap(len_bytes[b], len_bytes[rng.below(b + 1)]);
+
   int pos = rng.below(8);
   int hv_base = rng.below(64);
   for (int k = 0; k < static_cast<int>(order.size()) && k < kSlots; k++) {
@@ -317,7 +322,7 @@ void make_program(uint32_t seed, uint32_t *benes, uint32_t *slots) {
     slot.pos = pos;
     slot.cap = s.cap;
     slot.len_mode = s.len_mode;
-    slot.len_byte = rng.below(kPhvBytes);
+    slot.len_byte = len_bytes[k];
     slot.len_shift = s.len_shift;
     slot.len_width = s.len_width;
     slot.len_const = s.len_const;

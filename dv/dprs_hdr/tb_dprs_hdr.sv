@@ -192,6 +192,7 @@ module tb_dprs_hdr;
   bit  stall_phase;
   bit  taken;
   int  no_prog_left;
+  int  backpressured;
 
   task automatic make_return(int slot);
     bit [PHV_W-1:0]  data;
@@ -280,6 +281,7 @@ module tb_dprs_hdr;
     no_prog_errs = 0;
     switches     = 0;
     busy_pct     = 60;
+    backpressured = 0;
     reset_model();
     reset_at = packets / 2;
     drain    = 0;
@@ -332,13 +334,13 @@ module tb_dprs_hdr;
       $error("coverage: a checksum case never came up");
       failures++;
     end
-    if (cap_errs == 0 || no_prog_errs == 0 || switches < 2) begin
-      $error("coverage: capacity errors %0d, no-program errors %0d, bank switches %0d",
-             cap_errs, no_prog_errs, switches);
+    if (cap_errs == 0 || no_prog_errs == 0 || switches < 2 || backpressured == 0) begin
+      $error("coverage: capacity errors %0d, no-program errors %0d, bank switches %0d, stalled returns %0d",
+             cap_errs, no_prog_errs, switches, backpressured);
       failures++;
     end
-    $display("records %0d, min latency %0d, capacity errors %0d, no-program %0d, zero-UDP aims %0d, switches %0d",
-             checked, min_latency, cap_errs, no_prog_errs, zero_udp, switches);
+    $display("records %0d, min latency %0d, capacity errors %0d, no-program %0d, zero-UDP aims %0d, switches %0d, stalled returns %0d",
+             checked, min_latency, cap_errs, no_prog_errs, zero_udp, switches, backpressured);
     if (failures == 0) $display("TEST PASSED");
     $finish;
   end
@@ -463,7 +465,7 @@ module tb_dprs_hdr;
       taken     = 1'b0;
     end
     if (rtn.valid == 2'b00 && sent < packets && (exp_loaded[exp_active] || no_prog_left > 0)) begin
-      if (stall_phase ? $urandom_range(0, 99) < 10 : $urandom_range(0, 99) < busy_pct) begin
+      if ($urandom_range(0, 99) < busy_pct) begin
         make_return(0);
         rtn.valid = 2'b01;
         if (!exp_loaded[exp_active]) no_prog_left--;
@@ -473,6 +475,8 @@ module tb_dprs_hdr;
         end
       end
     end
+
+    if (!rtn.ready && rtn.valid[0]) backpressured++;
 
     // realigner: phases of back-pressure
     if ($urandom_range(0, 199) == 0) stall_phase = !stall_phase;
