@@ -157,8 +157,9 @@ struct Tables {
   int mpls_limit = 0;
 };
 
-// Places every state at each stage where it can be reached from the start.
-// Returns an empty string, or the reason the graph does not fit.
+// Places each state at every stage where a path from the start reaches it
+// with both stack counters within the graph's limits, so the tables suit
+// those limits only. Returns an empty string, or why the graph does not fit.
 std::string build_tables(const Graph &graph, Tables &tables);
 
 // ENCODING
