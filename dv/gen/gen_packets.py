@@ -144,8 +144,8 @@ def ip_layer(rng, version, proto):
     return IPv6(src=ipv6_addr(rng), dst=ipv6_addr(rng), hlim=rng.randrange(2, 256), nh=proto)
 
 
-def inner_stack(rng, with_ethernet):
-    version = rng.choice([4, 6])
+def inner_stack(rng, with_ethernet, version=None):
+    version = version or rng.choice([4, 6])
     transport = rng.choice(["tcp", "udp"])
     layers = []
     if with_ethernet:
@@ -212,8 +212,9 @@ def build_tunnel(rng, index):
             if start + 8 + 4 * words > min(len(pkt), WINDOW):
                 error = 2
     elif kind == "gre":
+        # the tunnel graph takes IPv6 behind GRE only with an Ethernet header
         with_ethernet = rng.random() < 0.5
-        inner, name = inner_stack(rng, with_ethernet)
+        inner, name = inner_stack(rng, with_ethernet, None if with_ethernet else 4)
         eth.type = 0x0800 if outer_version == 4 else 0x86DD
         proto = 0x6558 if with_ethernet else (0x0800 if isinstance(inner[0], IP) else 0x86DD)
         keyed = rng.random() < 0.5
@@ -282,6 +283,10 @@ def corner_packets(rng):
                             ip_layer(rng, 4, 17), udp()], 60, 0),
         ("mpls3_ipv4_udp_e3", [eth(0x8847), MPLS(label=16, s=0), MPLS(label=17, s=0), MPLS(label=18, s=1),
                                ip_layer(rng, 4, 17), udp()], 60, 3),
+        # an inner extension chain crossing the window end behind VXLAN
+        ("ipv4_vxlan_eth_ipv6_ext3_across_e2", outer + [udp(4789), VXLAN(vni=rng.randrange(1 << 24)),
+                                                        eth(0x86DD), ip_layer(rng, 6, 60), dest_options(64),
+                                                        dest_options(64), dest_options(64), tcp()], 400, 2),
         # decapsulation leaves 129 bytes, a one-byte tail segment
         ("ipv4_vxlan_eth_ipv4_tcp_tail1", outer + [udp(4789), VXLAN(vni=rng.randrange(1 << 24))] + inner,
          50 + 129, 0),

@@ -64,11 +64,11 @@ extern "C" {
 
 int ppu_graph_select(int graph) {
   Context &c = context();
-  if (graph != 0 && graph != 1) {
+  if (graph < 0 || graph > 2) {
     say("graph " + std::to_string(graph) + " is not defined");
     return -1;
   }
-  c.graph = graph == 0 ? fixed_graph() : tunnel_graph();
+  c.graph = graph == 0 ? fixed_graph() : graph == 1 ? tunnel_graph() : tunnel_mark_graph();
   std::string why = build_tables(c.graph, c.tables);
   if (!why.empty()) {
     say("graph " + c.graph.name + " does not load: " + why);

@@ -54,8 +54,8 @@
 extern "C" {
 
 // GRAPH AND LOADER
-// ppu_graph_select builds graph 0 (the fixed graph) or 1 (the tunnel graph)
-// and returns 0, or -1 with a message. The load functions build a list of register writes and return
+// ppu_graph_select builds graph 0 (fixed), 1 (tunnel) or 2 (tunnel with the
+// inner payload mark) and returns 0, or -1 with a message. The load functions build a list of register writes and return
 // its length. ppu_deparse_loaded tells the deparser model whether the active
 // bank holds a program (it does after ppu_load_deparser).
 int ppu_graph_select(int graph);

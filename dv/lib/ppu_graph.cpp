@@ -208,9 +208,9 @@ void length_by_field(DeparseSlot &s, int phv_byte, int shift, int width) {
   s.len_width = width;
 }
 
-Graph make_graph(bool tunnels) {
+Graph make_graph(bool tunnels, bool inner_mark) {
   Graph g;
-  g.name = tunnels ? "tunnel" : "fixed";
+  g.name = inner_mark ? "tunnel_mark" : tunnels ? "tunnel" : "fixed";
   g.start_state = kEth;
   g.vlan_limit = tunnels ? 0 : kVlanElements;
   g.mpls_limit = tunnels ? kMplsElements : 0;
@@ -402,6 +402,8 @@ Graph make_graph(bool tunnels) {
     a.len_const = 8;
     a.hv_en = true;
     a.hv_idx = kHvVxlan;
+    a.mark_en = inner_mark;
+    a.mark_const = inner_mark ? 8 : 0;
     vxlan.transitions.push_back(on(0, 0, go(a, kInnerEth)));
     g.states.push_back(vxlan);
 
@@ -420,6 +422,8 @@ Graph make_graph(bool tunnels) {
 
     // GRE: key bits 15:0 protocol, bits 18:16 the S, R and C flags, which
     // must be clear. The key flag adds four bytes through the length field.
+    // IPv6 is carried only behind an inner Ethernet header, which keeps the
+    // widest stage within 32 entries.
     KeyControl gre_key = with_length(key_field(2, 2), 0, 5, 1);
     gre_key.bytes.push_back({0, 0xD0});
     State gre = make_state("gre", kGre, gre_key);
@@ -429,8 +433,8 @@ Graph make_graph(bool tunnels) {
     a.len_const = 4;
     a.hv_en = true;
     a.hv_idx = kHvGre;
+    a.mark_en = inner_mark;
     gre.transitions.push_back(on(0x0800, 0x7FFFF, go(a, kInnerIpv4)));
-    gre.transitions.push_back(on(0x86DD, 0x7FFFF, go(a, kInnerIpv6)));
     gre.transitions.push_back(on(0x6558, 0x7FFFF, go(a, kInnerEth)));
     gre.transitions.push_back(on(0, 0, done(Action())));
     g.states.push_back(gre);
@@ -486,6 +490,10 @@ Graph make_graph(bool tunnels) {
     a.len_const = 40;
     a.hv_en = true;
     a.hv_idx = kHvInnerIpv6;
+    Action inner_ext = a;
+    inner_ext.mark_en = true;
+    inner_ext.mark_const = 40;
+    for (uint32_t nh : {0u, 60u}) inner_ipv6_last.transitions.push_back(on(nh, 0xFF, go(inner_ext, kIpv6Ext)));
     inner_protocol_branches(inner_ipv6_last, a);
     g.states.push_back(inner_ipv6_last);
 
@@ -573,6 +581,11 @@ Graph make_graph(bool tunnels) {
     h = header("ipv6_dest", "IPv6ExtHdrDestOpt", kHvIpv6Ext, kIpv6ExtLayout, 8);
     g.headers.push_back(h);
 
+    h = header("inner_ipv6_hop", "IPv6ExtHdrHopByHop", kHvIpv6Ext, kIpv6ExtLayout, 8, 1);
+    g.headers.push_back(h);
+    h = header("inner_ipv6_dest", "IPv6ExtHdrDestOpt", kHvIpv6Ext, kIpv6ExtLayout, 8, 1);
+    g.headers.push_back(h);
+
     h = header("vxlan", "VXLAN", kHvVxlan, kVxlanLayout, 8);
     h.fields = {{"flags", 0, 8}, {"vni", 32, 24}};
     g.headers.push_back(h);
@@ -630,8 +643,8 @@ Graph make_graph(bool tunnels) {
   add_slot(g, kHvTcp, 60, 6, tcp_map);
   length_by_field(g.deparse.slots.back(), tcp_map[12], 4, 4);
   add_slot(g, kHvUdp, 8, 5, phv_map(kUdpLayout, 8));
-  if (tunnels) {
-    add_slot(g, kHvVxlan, 8, 0, phv_map(kVxlanLayout, 8));
+  if (tunnels) add_slot(g, kHvVxlan, 8, 0, phv_map(kVxlanLayout, 8));
+  if (tunnels && !inner_mark) {
     std::vector<int> gre_map = phv_map(kGreLayout, 8);
     add_slot(g, kHvGre, 8, 0, gre_map);
     length_by_field(g.deparse.slots.back(), gre_map[0], 5, 1);
@@ -651,8 +664,10 @@ Graph make_graph(bool tunnels) {
 
 }  // namespace
 
-Graph fixed_graph() { return make_graph(false); }
+Graph fixed_graph() { return make_graph(false, false); }
 
-Graph tunnel_graph() { return make_graph(true); }
+Graph tunnel_graph() { return make_graph(true, false); }
+
+Graph tunnel_mark_graph() { return make_graph(true, true); }
 
 }  // namespace ppu

@@ -38,6 +38,11 @@ Graph fixed_graph();
 // headers, so they and all after them are sent from the packet buffer.
 Graph tunnel_graph();
 
+// The tunnel graph with the payload mark at the inner Ethernet header of
+// VXLAN and at the start of GRE. GRE and the inner headers are then for
+// classification only and have no deparse slots.
+Graph tunnel_mark_graph();
+
 }  // namespace ppu
 
 #endif

@@ -893,7 +893,7 @@ int ppu_selftest_packets(const char *packet_path, const char *dissect_path) {
 
 // TUNNEL PACKETS
 
-int ppu_selftest_tunnels(const char *packet_path, const char *dissect_path) {
+int ppu_selftest_tunnels(const char *packet_path, const char *dissect_path, int graph) {
   failures_seen = 0;
   std::vector<std::vector<uint8_t>> packets;
   std::vector<std::string> kinds;
@@ -905,10 +905,10 @@ int ppu_selftest_tunnels(const char *packet_path, const char *dissect_path) {
   expect(!packets.empty(), "no tunnel packets");
   expect_eq(packets.size(), dissections.size(), "tunnel dissection count");
 
-  Graph g = tunnel_graph();
+  Graph g = graph == 2 ? tunnel_mark_graph() : tunnel_graph();
   Tables t;
   std::string why = build_tables(g, t);
-  expect(why.empty(), "tunnel graph does not load: " + why);
+  expect(why.empty(), g.name + " graph does not load: " + why);
   std::string reason;
   expect(!deparser_writes(g.deparse, 1, reason).empty(), "tunnel deparse program does not route: " + reason);
   Rng rng(7);
@@ -928,10 +928,14 @@ int ppu_selftest_tunnels(const char *packet_path, const char *dissect_path) {
                         {"inner_tcp", 1, 3},  {"inner_udp", 1, 5},   {"tcp", 1, 7},         {"udp", 0, 1},
                         {"mpls", 3, -1},      {"inner_eth", 5, 1}};
 
+  uint64_t emitted = 0;
+  for (const DeparseSlot &slot : g.deparse.slots)
+    if (slot.en) emitted |= 1ull << slot.hv_idx;
+
   for (size_t n = 0; n < packets.size() && n < dissections.size(); n++) {
     const std::vector<uint8_t> &p = packets[n];
     const Dissection &d = dissections[n];
-    std::string where = "packet " + std::to_string(n) + " " + kinds[n];
+    std::string where = g.name + " packet " + std::to_string(n) + " " + kinds[n];
 
     ParseOut out;
     parse_packet(t, p, out);
@@ -940,6 +944,18 @@ int ppu_selftest_tunnels(const char *packet_path, const char *dissect_path) {
     std::vector<std::string> report;
     if (check_dissection(g, d, out.phv, out.meta, report))
       for (const std::string &line : report) fail(where + " " + line);
+
+    // a chain crossing the window end stops at the first mark
+    if (kinds[n].find("_across") != std::string::npos) {
+      int mark = -1;
+      bool vxlan = false;
+      for (const Layer &layer : d) {
+        if (mark < 0 && vxlan && graph == 2) mark = layer.offset;
+        if (mark < 0 && layer.name.rfind("IPv6ExtHdr", 0) == 0) mark = layer.offset;
+        vxlan |= layer.name == "VXLAN";
+      }
+      expect_eq(out.meta.pay_off, static_cast<uint64_t>(mark), where + " pay_off at the mark");
+    }
 
     DeparseOut sent;
     model_deparse(g.deparse, true, out.phv, out.meta, p, sent);
@@ -953,7 +969,7 @@ int ppu_selftest_tunnels(const char *packet_path, const char *dissect_path) {
     std::vector<uint8_t> want = p;
     for (const Edit &e : edits) {
       const HeaderInfo &h = header_named(g, e.header);
-      if (!((out.meta.hv >> h.hv_idx) & 1)) continue;
+      if (!((out.meta.hv & emitted) >> h.hv_idx & 1)) continue;
       int at = header_offset(g, d, h, 0);
       if (at < 0) {
         fail(where + " no offset for " + h.name);
@@ -976,11 +992,12 @@ int ppu_selftest_tunnels(const char *packet_path, const char *dissect_path) {
     expect(ok, where + " edited checksum of " + bad);
     if (sent.bytes != want) fail(where + " edited egress differs outside the checksums");
 
-    // decapsulation: every outer header removed leaves the inner packet
+    // decapsulation: with every outer header removed, the inner headers and
+    // the payload are left, or the payload alone where it starts earlier
     uint64_t outer = 0, inner = 0;
     for (const HeaderInfo &h : g.headers)
       for (int e = 0; e < h.elements; e++) (h.level ? inner : outer) |= 1ull << (h.hv_idx + e);
-    if (!(out.meta.hv & inner)) continue;
+    if (!(out.meta.hv & inner & ~outer)) continue;
     int start = -1;
     int level = 0;
     for (const Layer &layer : d) {
@@ -990,6 +1007,7 @@ int ppu_selftest_tunnels(const char *packet_path, const char *dissect_path) {
     Meta decap = out.meta;
     decap.hv &= ~outer;
     model_deparse(g.deparse, true, out.phv, decap, p, sent);
+    start = std::min(start, static_cast<int>(out.meta.pay_off));
     std::vector<uint8_t> bare(p.begin() + std::max(start, 0), p.end());
     if (bare.size() < 60) bare.resize(60, 0);
     if (start < 0 || sent.bytes != bare) fail(where + " decapsulated egress differs from the inner packet");

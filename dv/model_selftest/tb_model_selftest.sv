@@ -7,7 +7,8 @@ module tb_model_selftest;
   import "DPI-C" function int ppu_selftest_checksum();
   import "DPI-C" function int ppu_selftest_errors();
   import "DPI-C" function int ppu_selftest_packets(input string packets, input string dissect);
-  import "DPI-C" function int ppu_selftest_tunnels(input string packets, input string dissect);
+  import "DPI-C" function int ppu_selftest_tunnels(input string packets, input string dissect,
+                                                   input int graph);
 
   // TESTBENCH API
   import "DPI-C" function int ppu_graph_select(input int graph);
@@ -78,10 +79,12 @@ module tb_model_selftest;
     check(n == 0, $sformatf("parse and deparse cases: %0d failures", n));
     n = ppu_selftest_packets(packets, dissect);
     check(n == 0, $sformatf("scapy packets: %0d failures", n));
-    n = ppu_selftest_tunnels(tunnel_packets, tunnel_dissect);
-    check(n == 0, $sformatf("scapy tunnel packets: %0d failures", n));
-    n = ppu_selftest_tunnels("corner_packets.txt", "corner_dissect.txt");
-    check(n == 0, $sformatf("corner cases: %0d failures", n));
+    for (int graph = 1; graph <= 2; graph++) begin
+      n = ppu_selftest_tunnels(tunnel_packets, tunnel_dissect, graph);
+      check(n == 0, $sformatf("scapy tunnel packets, graph %0d: %0d failures", graph, n));
+      n = ppu_selftest_tunnels("corner_packets.txt", "corner_dissect.txt", graph);
+      check(n == 0, $sformatf("corner cases, graph %0d: %0d failures", graph, n));
+    end
   endtask
 
   // LOAD PROGRAMS
@@ -197,9 +200,11 @@ module tb_model_selftest;
     run_hooks(seed, packets, dissect, tunnel_packets, tunnel_dissect);
     run_loader(0);
     run_model(packets, dissect);
-    run_loader(1);
-    run_model(tunnel_packets, tunnel_dissect);
-    run_model("corner_packets.txt", "corner_dissect.txt");
+    for (int graph = 1; graph <= 2; graph++) begin
+      run_loader(graph);
+      run_model(tunnel_packets, tunnel_dissect);
+      run_model("corner_packets.txt", "corner_dissect.txt");
+    end
     @(posedge clk);
 
     if (failures == 0) $display("TEST PASSED");
