@@ -3,7 +3,7 @@
 
 // C functions for the testbench, imported with "DPI-C". Packed vectors are
 // passed as svBitVecVal arrays (uint32_t, word 0 holds bits 31:0), so byte b
-// of a window, PHV or segment is bits 8b+7:8b as in the specification.
+// of a window, PHV or segment is bits 8b+7:8b.
 //
 // SV declarations:
 //

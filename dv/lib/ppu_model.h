@@ -70,8 +70,7 @@ enum PairAction { kPair = 0, kDiscardBuffer = 1, kDiscardReturn = 2 };
 PairAction pairing_action(uint32_t return_id, uint32_t buffer_id);
 
 // CHECKSUM HELPERS
-// Residue of an IPv4 header and the L4 body sum as the specification defines
-// them, on a plain byte array.
+// IPv4 residue fold(~HC + ~S) and header verify on a plain byte array
 uint16_t ipv4_residue(const uint8_t *header, int bytes);
 bool ipv4_header_ok(const uint8_t *header, int bytes);
 

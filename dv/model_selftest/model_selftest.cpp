@@ -35,9 +35,9 @@ void expect_eq(uint64_t got, uint64_t want, const std::string &what) {
   if (got != want) fail(what + " got " + hex(got) + " want " + hex(want));
 }
 
-// SPEC DECODE
-// Field positions typed from the interface specification, not taken from
-// the register header, so the two are checked against each other.
+// FIELD DECODE
+// Field positions are typed here rather than taken from the register
+// header, so the header's layout is checked as well.
 
 uint32_t key_from_words(const uint32_t *w, int lsb, const uint8_t *la) {
   uint64_t key_in = 0;
