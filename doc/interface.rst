@@ -517,6 +517,11 @@ len_const  51:43   Constant added to the length
 csum_kind  55:52   Checksum kind of the slot
 ========== ======= =====================================================
 
+Slots must sit in the template in emit order without overlap, so
+``pos[k] + cap[k] <= pos[k+1]`` and ``pos + cap <= 512`` for every slot in
+use. A program that breaks this rule gives undefined headers. Bits 31:24 of
+a slot's upper word are not stored and read as zero.
+
 Rebuilding a packet
 ~~~~~~~~~~~~~~~~~~~
 
@@ -562,6 +567,8 @@ Checksum rewrite
   ``~fold(S' + B')``. A UDP checksum that comes out as ``0x0000`` is sent as
   ``0xFFFF``, because zero means no checksum in UDP.
 - IPv6 slots (kinds 3 and 4) only supply the pseudo-header.
+- Only the first emitted slot of each kind takes part, and an IPv4 slot
+  shorter than 12 bytes is not rewritten.
 
 Pairing and resynchronisation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -584,7 +591,8 @@ Deparse errors
 ===================== ========================================================
 Error                 Cause
 ===================== ========================================================
-Capacity              An emitted slot is longer than its capacity
+Capacity              An emitted slot is longer than its capacity, or the
+                      emitted slots add up to more than 512 bytes
 No program            The active bank has not been loaded since reset
 ===================== ========================================================
 
