@@ -1,0 +1,153 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had no part
+in it. They worked concrete cases through it, recomputed its budgets, and
+reported only faults they could show with a failing case. A second reading
+of the plan against the requirements added the cases S1 to S6. Every
+finding below was fixed in the plan before the RTL was written, and each
+names the test or run that covers it. Test names are those of
+``dv/tests.list``.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A stop after a payload mark overwrote the mark. VXLAN with the mark at
+       50 and an inner IPv6 extension chain overrunning at 232 set H to 232,
+       so bytes 50 to 231 never left.
+     - High
+     - On a stop the payload offset is the smaller of the stopping offset and
+       the mark, and the first mark stands.
+     - ``lane`` and ``lane4`` (mark followed by a stop). The top-level VXLAN
+       case is not yet covered.
+   * - R2
+     - One IPv4 and one L4 sum per PHV. A VXLAN transit packet with an outer
+       TTL decrement and a decapsulated one with an inner TTL decrement could
+       not both be right.
+     - High
+     - Four checksum roles (outer and inner IPv4 and L4), each with its own
+       parse-time value, and every emitted slot with a role is rewritten.
+     - ``csum_parse``, ``phv`` and ``dprs_hdr`` at unit level. The top-level
+       VXLAN pair with tshark validation is not yet covered.
+   * - R3
+     - Maintenance slots had no rate limit, and each costs two windows. A
+       commit every 2 to 8 cycles at 64-byte line rate overflowed the queue.
+     - High
+     - At most one slot every 16 cycles.
+     - ``cfg`` (slots exactly 16 cycles apart, checker ``a_slot_gap``),
+       ``seg_hq`` (slots at the highest rate during 64-byte line rate, no
+       overflow), the lane checker on slot spacing.
+   * - R4
+     - The staging buffer could be rewritten while a commit's slot was in
+       flight, and a deparse commit held in a stalled deparser blocked the
+       register port or wrote stale data.
+     - High
+     - The slot carries a snapshot and the write response returns at issue.
+       The deparse program is double-buffered and writes during a pending
+       switch end with SLVERR.
+     - ``cfg`` (commit followed at once by staging writes), ``dprs_hdr``
+       (bank switch with packets in flight).
+   * - R5
+     - 65 to 88-byte frames grown by 64 bytes need 5.06 segments a beat on a
+       four-segment bus, and cutting 129-byte packets to 65 bytes needs 5.06
+       buffer segments a beat.
+     - High
+     - The deparser rate is the 400 Gb/s of the egress port, and the buffer
+       read port is six segments wide.
+     - ``rlgn`` (egress paced at 400 Gb/s, 1.00 utilisation for +64 and -64
+       byte changes and for 129 to 65 bytes).
+   * - R6
+     - Stage cycle c3 chained the action read, two adds, a round-up add and a
+       compare, about 3.9 ns against 3.0 ns.
+     - High
+     - The match-independent length terms are computed in c2, so c3 keeps
+       one one-hot read, a select, a constant add and one 10-bit add.
+     - Synthesis of one stage at the slow corner (``make synth-unit``).
+   * - R7
+     - A plain token bucket deep enough to start a jumbo frame let about 30
+       beats of four starts through, overflowing the queue.
+     - Medium
+     - Line rate is a deficit meter with the credit capped at four minimum
+       frames.
+     - ``seg_hq`` and ``top_mix`` (the generator implements the meter).
+   * - R8
+     - An upset in a matching entry made packets match a later good entry
+       with no error, and reset from a random state left about half of the
+       entries with bad parity.
+     - Medium
+     - Reset clears TCAM words and short actions with good parity, and a
+       packet takes the parity code when any entry at or before its match
+       fails.
+     - ``lane4`` (random initial state, bad-parity commits above and below
+       the match).
+   * - R9
+     - The start entry and stack limits were plain registers, so about 30
+       windows could be parsed with a half-written start entry.
+     - Medium
+     - All parser configuration reaches the lanes through slots.
+     - ``lane`` and ``lane4`` (start entry and limits changed under traffic).
+   * - R10
+     - The realigner built an egress segment from the header region or from
+       buffer segments, never both, so the boundary segment lost bytes.
+     - Medium
+     - Each egress byte is selected on its own.
+     - ``rlgn`` (every H and H' alignment). The formal byte-conservation
+       proof is not yet run.
+   * - R11
+     - The storage table left out the held lookahead, the Benes pipeline and
+       the deparser image pipeline.
+     - Medium
+     - The table was completed.
+     - Synthesis area report of the whole design (``make synth``).
+   * - S1
+     - A frame received with a bad FCS was stored, returned and sent, and
+       the egress MAC appended a fresh, good FCS.
+     - High
+     - ``rx_err`` at EOP travels through the packet buffer to ``tx_err`` at
+       the egress EOP, and the MAC must send the frame with a bad FCS.
+     - ``rlgn`` (err carried to the egress EOP), ``top_edit``.
+   * - S2
+     - An edit inside a tunnel (a VXLAN VNI, an inner MAC address) left the
+       outer UDP checksum stale, because each role was updated only from its
+       own slot.
+     - High
+     - The L4 role value covers everything from the L4 header to the end of
+       the packet, and the rewrite sums every emitted byte from the L4 slot
+       to H', with alignment and the pseudo-header length.
+     - ``phv`` and ``dprs_hdr`` at unit level. A top-level VXLAN edit is not
+       yet covered.
+   * - S3
+     - A cut-through MAC idles inside long packets, and a receiver that took
+       the next cycle as the packet's next beat misparsed it.
+     - High
+     - Idle beats are allowed inside a packet, and a packet continues in its
+       next beat with a valid segment 0.
+     - ``seg_hq`` (idle beats inside packets, SOP in segment 3).
+   * - S4
+     - The incremental update turned a valid UDP checksum of 0xFFFF into
+       0x0000, which means no checksum.
+     - Medium
+     - A UDP checksum that comes out as 0x0000 is sent as 0xFFFF.
+     - ``dprs_hdr``.
+   * - S5
+     - After a reset in traffic, old returns or old buffer packets could pair
+       with new ones of the same ID.
+     - High
+     - The packet buffer and the match-action pipeline must be flushed
+       whenever ``rst_n`` is asserted.
+     - ``top_reset``.
+   * - S6
+     - Removing a VLAN tag from a minimum frame sent a 56-byte runt.
+     - Medium
+     - The deparser pads every packet shorter than 60 bytes with zeros.
+     - ``rlgn`` (padding), ``top_edit``.
