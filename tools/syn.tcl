@@ -116,14 +116,25 @@ report_design_area > $out/area.txt
 report_memories > $out/memories.txt
 report_check_types > $out/design_rules.txt
 
-# NAMED PATH GROUPS
-set channel [open $out/paths_to.txt w]
-close $channel
-foreach pattern $report_to {
-    set channel [open $out/paths_to.txt a]
-    puts $channel "\nWorst path to $pattern"
-    close $channel
-    report_checks -path_count 1 -to $pattern >> $out/paths_to.txt
-}
-
 write_netlist $out/$top.v
+
+# NAMED PATH GROUPS
+# Each group is reported into a file of its own and then appended, because a
+# report that fails empties its file. A pattern that names no endpoint is
+# noted and does not stop the run, which has already written its netlist.
+set groups {}
+set part $out/paths_to.part
+foreach pattern $report_to {
+    append groups "\nWorst path to $pattern\n"
+    if {[catch {report_checks -path_count 1 -to $pattern > $part} message]} {
+        append groups "no path: $message\n"
+    } else {
+        set channel [open $part r]
+        append groups [read $channel]
+        close $channel
+    }
+}
+file delete $part
+set channel [open $out/paths_to.txt w]
+puts -nonewline $channel $groups
+close $channel
