@@ -36,7 +36,7 @@ Port      Width Dir    Description
 clk       1     in     Clock, 333 MHz
 rst_n     1     in     Synchronous reset, active low
 ts        64    in     Timestamp, sampled in the SOP beat of a packet
-irq       1     out    Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+irq       1     out    Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)`` registered
 ========= ===== ====== ==============================================
 
 Receive bus (MAC client, no backpressure)
@@ -626,6 +626,9 @@ Reads of write-only registers return zero. Any access outside the map, a write
 to a read-only register, and the refusals listed below end with SLVERR and
 have no effect.
 
+The interrupt output is registered, so it follows a change of
+``IRQ_STATUS`` or ``IRQ_ENABLE`` one cycle later.
+
 STATUS: bit 0 readback data valid, bit 1 active deparse bank, bit 2 bank
 switch pending, bit 3 bank 0 loaded, bit 4 bank 1 loaded.
 
@@ -700,9 +703,10 @@ A readback returns, in the readback buffer with the staging layout, the
 entry parts named in ``parts`` as stored (wide action from lane 0), the
 start entry, or the limits of the named stage. Every other word reads as
 zero. Word 63 holds the stored parity bits (bit 0 TCAM
-word, bit 1 short action, bit 2 wide action). ``STATUS`` bit 0 and
-``IRQ_STATUS`` bit 5 are set when the data arrives, and a new readback
-command clears ``STATUS`` bit 0.
+word, bit 1 short action, bit 2 wide action). A new readback command
+clears ``STATUS`` bit 0. Readbacks complete in order, and ``STATUS`` bit 0
+and ``IRQ_STATUS`` bit 5 are set when the data of the most recent readback
+command arrives, so the buffer then holds that command's data.
 
 Deparse banks
 ~~~~~~~~~~~~~
@@ -735,6 +739,7 @@ An AXI read and write in the same cycle         Both proceed. A read of the regi
 A counter increment and clear in one cycle      The counter restarts at that cycle's increment.
 An interrupt status event and its W1C clear     The event wins and the bit stays set.
 A readback while the previous one is in flight  Both complete in order, and the buffer keeps the later.
+                                                ``STATUS`` bit 0 is set only by the later one.
 =============================================== ======================================================
 
 Reset

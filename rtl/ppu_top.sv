@@ -28,6 +28,8 @@ module ppu_top
     output logic [         BUS_W-1:0] pbw_data,
 
     // PHV OUTPUT
+  // Valids and readies are gated with rst_n so that nothing is handed over
+  // in the first cycle of reset, before the unit registers have cleared.
     output logic [         1:0] phv_valid,
     output logic [ 2*PHV_W-1:0] phv_data,
     output logic [2*META_W-1:0] phv_meta,
@@ -123,7 +125,7 @@ module ppu_top
 
   // PHV OUTPUT
   assign phv.ready   = 1'b1;
-  assign phv_valid   = phv.valid;
+  assign phv_valid   = phv.valid & {2{rst_n}};
   assign phv_data    = phv.data;
   assign phv_meta    = phv.meta;
 
@@ -131,7 +133,7 @@ module ppu_top
   assign rtn.valid   = rtn_valid;
   assign rtn.data    = rtn_data;
   assign rtn.meta    = rtn_meta;
-  assign rtn_ready   = rtn.ready;
+  assign rtn_ready   = rtn.ready & rst_n;
 
   // PACKET BUFFER READ
   assign pbr.valid   = pbr_valid;
@@ -142,11 +144,11 @@ module ppu_top
   assign pbr.tag     = pbr_id;
   assign pbr.discard = '0;
   assign pbr.data    = pbr_data;
-  assign pbr_ready   = pbr.ready;
+  assign pbr_ready   = pbr.ready & rst_n;
 
   // EGRESS BUS
   assign tx.ready    = tx_ready;
-  assign tx_valid    = tx.valid;
+  assign tx_valid    = tx.valid & {SEGS{rst_n}};
   assign tx_sop      = tx.sop;
   assign tx_eop      = tx.eop;
   assign tx_bytes    = tx.bytes;
