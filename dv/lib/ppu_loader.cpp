@@ -223,6 +223,15 @@ Words bank_image(const DeparseProgram &program, std::string &reason) {
     reason = "more than 32 slots";
     return Words();
   }
+  int end = 0;
+  for (const DeparseSlot &slot : program.slots) {
+    if (!slot.en) continue;
+    if (slot.pos < end || slot.pos + slot.cap > kTemplateBytes) {
+      reason = "slots overlap or leave the template";
+      return Words();
+    }
+    end = slot.pos + slot.cap;
+  }
   Bits benes;
   if (!benes_route(9, program.template_source, benes)) {
     reason = "a PHV byte feeds two template bytes";

@@ -333,9 +333,22 @@ void model_deparse(const DeparseProgram &program, bool loaded, const uint8_t *ph
   }
   int h_new = static_cast<int>(region.size());
   out.header_len = h_new;
+  if (h_new > kTemplateBytes) {
+    out.status = kCapacity;
+    return;
+  }
+
+  // only the first emitted slot of each checksum kind takes part
+  std::vector<Emitted> first;
+  for (const Emitted &e : emitted) {
+    int kind = e.slot->csum_kind;
+    bool seen = false;
+    for (const Emitted &f : first) seen |= f.slot->csum_kind == kind;
+    if (kind && !seen) first.push_back(e);
+  }
 
   // IPv4 headers
-  for (const Emitted &e : emitted) {
+  for (const Emitted &e : first) {
     int kind = e.slot->csum_kind;
     if ((kind != 1 && kind != 2) || e.length < 12) continue;
     int v = kind - 1;
@@ -353,7 +366,7 @@ void model_deparse(const DeparseProgram &program, bool loaded, const uint8_t *ph
 
   // inner L4, then outer L4
   for (int v = 1; v >= 0; v--) {
-    for (const Emitted &e : emitted) {
+    for (const Emitted &e : first) {
       int kind = e.slot->csum_kind;
       if (kind < 5 || kind_level(kind) != v) continue;
       bool udp = kind == 5 || kind == 7;
@@ -364,7 +377,7 @@ void model_deparse(const DeparseProgram &program, bool loaded, const uint8_t *ph
 
       uint64_t pseudo = 0;
       bool pseudo_known = true;
-      for (const Emitted &ip : emitted) {
+      for (const Emitted &ip : first) {
         int ik = ip.slot->csum_kind;
         if (ik < 1 || ik > 4 || kind_level(ik) != v) continue;
         int first = ik <= 2 ? 12 : 8;

@@ -734,6 +734,55 @@ int ppu_selftest_errors(void) {
   model_deparse(small, true, out.phv, m, p, sent);
   expect_eq(sent.status, kCapacity, "capacity status");
 
+  // a second IPv4 slot of the same kind keeps the bytes the PHV gives it
+  DeparseProgram copy = g.deparse;
+  const HeaderInfo &ipv4 = header_named(g, "ipv4");
+  DeparseSlot second = copy.slots[3];
+  second.hv_idx = 20;
+  second.pos = copy.slots.back().pos + copy.slots.back().cap;
+  second.cap = 20;
+  second.len_mode = 0;
+  second.len_const = 20;
+  copy.slots.push_back(second);
+  for (int i = 0; i < 20; i++) copy.template_source[second.pos + i] = ipv4.phv_byte[i];
+  std::string reason;
+  expect(bank_image(copy, reason).empty(), "a PHV byte routed to two template bytes was accepted");
+  for (int i = 0; i < 20; i++) copy.template_source[second.pos + i] = -1;
+  expect(!bank_image(copy, reason).empty(), "a slot on free template bytes was refused: " + reason);
+  DeparseProgram overlap = g.deparse;
+  overlap.slots[2].pos -= 2;
+  expect(bank_image(overlap, reason).empty(), "overlapping slots were accepted");
+  parse_packet(t, p, out);
+  m = out.meta;
+  m.hv |= 1ull << 20;
+  uint8_t edited[kPhvBytes];
+  std::memcpy(edited, out.phv, kPhvBytes);
+  edited[ipv4.phv_byte[8]] -= 1;
+  for (int i = 0; i < 20; i++) copy.template_source[second.pos + i] = 14 * kSliceBytes + i;
+  for (int i = 0; i < 20; i++) edited[14 * kSliceBytes + i] = edited[ipv4.phv_byte[i]];
+  model_deparse(copy, true, edited, m, p, sent);
+  expect_eq(sent.bytes.size(), p.size() + 20, "second IPv4 slot length");
+  if (sent.bytes.size() == p.size() + 20) {
+    expect(ipv4_header_ok(&sent.bytes[14], 20), "first IPv4 slot rewritten");
+    expect_eq(static_cast<uint64_t>(sent.bytes[42 + 10] << 8 | sent.bytes[42 + 11]),
+              static_cast<uint64_t>(p[24] << 8 | p[25]), "second IPv4 slot checksum kept");
+    expect_eq(sent.bytes[42 + 8], static_cast<uint64_t>(static_cast<uint8_t>(p[22] - 1)), "second IPv4 slot TTL");
+  }
+
+  // emitted slots past 512 bytes
+  DeparseProgram huge;
+  huge.template_source.assign(kTemplateBytes, -1);
+  DeparseSlot big;
+  big.en = true;
+  big.hv_idx = kHvEthernet;
+  big.cap = 300;
+  big.len_const = 300;
+  huge.slots = {big, big};
+  huge.slots[1].pos = 200;
+  parse_packet(t, p, out);
+  model_deparse(huge, true, out.phv, out.meta, p, sent);
+  expect_eq(sent.status, kCapacity, "header region over 512 bytes");
+
   std::vector<uint8_t> tiny = udp_packet(0, 99);
   tiny.resize(60, 0);
   parse_packet(t, tiny, out);
