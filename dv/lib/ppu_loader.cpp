@@ -19,7 +19,7 @@ uint32_t Action::byte_mask() const {
   uint32_t mask = 0;
   for (const Move &m : moves) mask |= 1u << m.dst;
   for (int k = 0; k < 4; k++)
-    if (((const_mask >> k) & 1) && const_pos + k < kSliceBytes) mask |= 1u << (const_pos + k);
+    if ((const_mask >> k) & 1) mask |= 1u << ((const_pos + k) % kSliceBytes);
   return mask;
 }
 

@@ -181,7 +181,7 @@ void model_parse(const Tables &tables, const uint8_t *window, int wlen, bool tru
     uint8_t routed[kSliceBytes] = {};
     for (const Move &mv : a->moves) routed[mv.dst] = LA[mv.src];
     for (int k = 0; k < 4; k++)
-      if (((a->const_mask >> k) & 1) && a->const_pos + k < kSliceBytes) routed[a->const_pos + k] = a->const_val[k];
+      if ((a->const_mask >> k) & 1) routed[(a->const_pos + k) % kSliceBytes] = a->const_val[k];
     uint32_t mask = a->byte_mask();
     int shift = a->stack_sel ? element * a->stack_stride : 0;
     for (int j = 0; j < kSliceBytes; j++) {

@@ -590,6 +590,9 @@ int ppu_selftest_errors(void) {
   expect_eq(out.meta.stop_stage, 0, "no match stop_stage");
   expect_eq(out.meta.pay_off, 0, "no match pay_off");
   expect_eq(out.meta.hv, 0, "no match hv");
+  model_parse(cut, other.data(), 12, false, out);
+  expect_eq(out.meta.err_code, kErrOverrun, "overrun and no match err_code");
+  expect_eq(out.meta.err_flags, 1u << 1, "overrun and no match flag only the overrun");
 
   // parity: entries above the match do not count, the matched wide action does
   int hit = -1;
@@ -704,6 +707,13 @@ int ppu_selftest_errors(void) {
   expect_eq(out.phv[9], p[13], "routed byte between constants");
   expect_eq(out.phv[10], 0xCC, "constant on a free slice byte");
   expect_eq(out.phv[11], 0, "constant with its mask bit clear");
+  c.const_mask = 0x7;
+  c.const_pos = 30;
+  parse_packet(constant, p, out);
+  expect_eq(out.phv[30], 0xAA, "constant at slice byte 30");
+  expect_eq(out.phv[31], 0xBB, "constant at slice byte 31");
+  expect_eq(out.phv[0], 0xCC, "constant wrapping to slice byte 0");
+  expect_eq(c.byte_mask() & 0xC0000001u, 0xC0000001u, "byte mask of wrapping constants");
 
   // pairing by packet ID
   expect_eq(pairing_action(5, 5), kPair, "pairing of equal IDs");
