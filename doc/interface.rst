@@ -560,8 +560,8 @@ Checksum rewrite
   ``hv_parse[hv_idx]`` and ``valid[2 + v]`` are set and its checksum word lies
   wholly inside the new header region. With ``l4'`` the slot's first byte in
   the new header region, ``len' = l4len[v] + H' - l4'``. ``S'`` is the sum of
-  the pseudo-header words of the emitted IPv4 or IPv6 slot of level ``v``
-  (zero if none), the protocol, ``len'`` and the new header bytes ``l4'`` to
+  the pseudo-header words of the first emitted IPv4 or IPv6 slot of level
+  ``v`` (zero if none), the protocol, ``len'`` and the new header bytes ``l4'`` to
   ``H' - 1`` with the checksum word as zero. ``B'`` is ``sum[2 + v]``,
   byte-swapped when ``H' - l4'`` is odd. The checksum becomes
   ``~fold(S' + B')``. A UDP checksum that comes out as ``0x0000`` is sent as
@@ -597,6 +597,8 @@ No program            The active bank has not been loaded since reset
 ===================== ========================================================
 
 The packet is discarded, ``DP_ERR`` counts it and the status bit is set.
+A return with ``drop`` set counts only in ``DROPS``, even when its program
+would also give a deparse error.
 
 Registers
 ---------
@@ -691,8 +693,9 @@ index     20:16  Entry, 0 to 31
 The command travels down both lanes as a maintenance slot that holds a copy of
 the staged data, and each part is written as the slot passes its point of use.
 A packet therefore sees every part of a commit wholly before or wholly after
-it, in the order of lane entry. Stack limits are kept in every stage and are
-changed the same way, so a packet never sees a limit change between stages.
+it, in the order of lane entry. Stack limits are kept in every stage. A limits commit writes
+every stage's copy as the slot passes it, whatever its stage field, so a
+packet never sees a limit change between stages.
 Slots leave at most once every 16 cycles, and the write response to CMD
 returns when the slot enters the lanes, so the staging buffer can be written
 again at once. CMD ends with SLVERR and has no effect when op or table is
