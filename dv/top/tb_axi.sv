@@ -3,6 +3,7 @@ module tb_axi
 (
   input  logic                  clk,
   input  logic                  rst_n,
+  input  longint                cycle,
   output logic                  awvalid,
   input  logic                  awready,
   output logic [AXI_ADDR_W-1:0] awaddr,
@@ -31,6 +32,9 @@ module tb_axi
   int reads;
   int write_wait;             // edges until the last write address was taken
   int read_wait;
+  longint write_taken;        // cycle the last write's address and data were both taken
+  longint write_response;     // cycle its response was taken
+  longint read_taken;
 
   initial begin
     awvalid = 1'b0;
@@ -88,10 +92,12 @@ module tb_axi
       if (data_delay > 0) data_delay--;
       if (++waited > TIMEOUT) $fatal(1, "AXI write to %h not accepted", addr);
     end
+    write_taken = cycle;
     while (!bvalid) begin
       @(posedge clk);
       if (++waited > TIMEOUT) $fatal(1, "AXI write to %h got no response", addr);
     end
+    write_response = cycle;
     resp = bresp;
     bready <= 1'b0;
     writes++;
@@ -113,6 +119,7 @@ module tb_axi
       if (!address_done && arready) begin
         address_done = 1'b1;
         read_wait    = waited + 1;
+        read_taken   = cycle;
         arvalid <= 1'b0;
       end
       if (++waited > TIMEOUT) $fatal(1, "AXI read of %h got no data", addr);

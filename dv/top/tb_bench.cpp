@@ -144,7 +144,13 @@ struct Bench {
   int dp_errors = 0;
   int cut = 0;
   int err_count[5] = {0, 0, 0, 0, 0};
+  int runts_padded = 0;
+  int err_frames = 0;
+  int all_ones_checked = 0;
   int graph_switch_seq = -1;           // first sequence parsed by the new graph
+  int graph_count[2] = {0, 0};
+  std::vector<int64_t> tx_sop_cycles;
+  std::map<int, std::pair<int64_t, int64_t>> cleared;   // counter, clear write taken to response
   Rng rng{1};
 };
 
@@ -390,6 +396,7 @@ int tb_phv_check(const svBitVecVal *data, const svBitVecVal *meta, long long cyc
       fail("%s", "packet parsed by the old start entry after one parsed by the new\n");
     if (bench.graph_switch_seq >= 0 && matches[1]) graph_used = 1;
     packet->graph = graph_used;
+    bench.graph_count[graph_used]++;
     for (int c = 0; c < 5; c++)
       if (seen.meta.err_flags & (1u << c)) bench.err_count[c]++;
     if (packet->dissection >= 0) {
@@ -417,6 +424,7 @@ void tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
   const Edit &edit = packet->edit;
   for (const auto &write : edit.bytes) phv.data[write.first] = write.second;
   phv.meta.hv &= ~edit.hv_clear;
+  phv.meta.hv |= edit.hv_set;
   if (edit.egr_port >= 0) phv.meta.egr_port = static_cast<uint32_t>(edit.egr_port);
   if (edit.drop) phv.meta.drop = 1;
 
@@ -464,6 +472,7 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
     bench.tx_bytes.clear();
     bench.tx_port = static_cast<uint8_t>(port);
     bench.tx_sop_cycle = cycle;
+    bench.tx_sop_cycles.push_back(cycle);
     Packet *packet = bench.tx_current >= 0 ? &bench.packets[bench.tx_current] : nullptr;
     if (packet && packet->rtn_isolated && packet->rtn_cycle >= 0)
       bench.deparse_latency.add(cycle - packet->rtn_cycle);
@@ -501,6 +510,20 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
     }
     bench.failures++;
   }
+  // COVERAGE OF THE EDIT CASES
+  if (packet.egress.size() == 60 && packet.bytes.size() + packet.egress_header < 60 + packet.phv.meta.pay_off)
+    bench.runts_padded++;
+  if (err) bench.err_frames++;
+  if (packet.name.find("ffff") != std::string::npos) {
+    size_t at = static_cast<size_t>(packet.egress_header) - 2;
+    bench.all_ones_checked++;
+    if (packet.egress_header < 2 || bench.tx_bytes.size() < at + 2 || bench.tx_bytes[at] != 0xFF ||
+        bench.tx_bytes[at + 1] != 0xFF) {
+      printf("egress packet %s (ID %u): UDP checksum not sent as ffff\n", packet.name.c_str(), packet.seq & 0xFFFF);
+      bench.failures++;
+    }
+  }
+
   // The body from the payload offset on leaves unchanged, after the new headers
   size_t old_offset = packet.phv.meta.pay_off;
   size_t new_offset = static_cast<size_t>(packet.egress_header);
@@ -549,12 +572,15 @@ void tb_reset_epoch() {
   bench.drops = 0;
   bench.dp_errors = 0;
   for (int &count : bench.err_count) count = 0;
+  bench.tx_sop_cycles.clear();
+  bench.cleared.clear();
 }
 
 void tb_send_limit(int limit) { bench.config.send_limit = limit < 0 ? bench.packets.size() : static_cast<size_t>(limit); }
 
 // Expected counter value since the last reset, or -1 when the test does not know it.
 long long tb_expect_counter(int index) {
+  if (bench.cleared.count(index)) return -1;
   switch (index) {
     case 0: return static_cast<long long>(bench.order.size());
     case 1: return bench.phvs;
@@ -568,6 +594,65 @@ long long tb_expect_counter(int index) {
     default: return bench.config.table_parity_expected;
   }
 }
+
+// COUNTER CLEAR
+// A clear takes effect at some cycle between its write being taken and its
+// response, and the counter then holds the increments from that cycle on.
+// Counted events trail the cycle the testbench sees them by a few cycles, so
+// the window opens earlier by that much.
+void tb_counter_clear(int index, long long taken, long long response) { bench.cleared[index] = {taken, response}; }
+
+int tb_counter_cleared(int index) { return bench.cleared.count(index) ? 1 : 0; }
+
+int tb_cleared_check(int index, int value) {
+  const int64_t kEventDelay = 64;
+  std::vector<int64_t> events;
+  if (index == 0) {
+    for (int i : bench.order) events.push_back(bench.packets[i].sop_cycle);
+  } else if (index == 1) {
+    for (int i : bench.order)
+      if (bench.packets[i].phv_seen) events.push_back(bench.packets[i].phv_cycle);
+  } else if (index == 2) {
+    events = bench.tx_sop_cycles;
+  } else {
+    return 0;
+  }
+  std::sort(events.begin(), events.end());
+  auto window = bench.cleared[index];
+  int64_t first = window.first - kEventDelay;
+  int64_t low = -1;
+  int64_t high = -1;
+  for (int64_t x = first; x <= window.second; x++) {
+    int64_t after = events.end() - std::lower_bound(events.begin(), events.end(), x);
+    if (after == value) {
+      printf("counter %d after its clear: %d, the events from cycle %lld on (window %lld to %lld)\n", index, value,
+             static_cast<long long>(x), static_cast<long long>(first), static_cast<long long>(window.second));
+      return 0;
+    }
+    if (low < 0 || after < low) low = after;
+    if (high < 0 || after > high) high = after;
+  }
+  printf("counter %d reads %d after its clear, expected %lld to %lld for a clear between cycles %lld and %lld\n",
+         index, value, static_cast<long long>(low), static_cast<long long>(high), static_cast<long long>(first),
+         static_cast<long long>(window.second));
+  bench.failures++;
+  return 1;
+}
+
+// REGISTER TEST IMAGES AND PHASES
+int tb_spare_word(int which, int word) { return static_cast<int>(spare_word(bench.config, which, word)); }
+
+int tb_spare_parity(int which) { return spare_parity(bench.config, which); }
+
+int tb_phase_end(int phase) {
+  const auto &ends = bench.config.phase_end;
+  if (phase < 0 || phase >= static_cast<int>(ends.size())) return static_cast<int>(bench.packets.size());
+  return static_cast<int>(ends[phase]);
+}
+
+int tb_graph_switch() { return bench.graph_switch_seq; }
+
+int tb_graph_count(int graph) { return graph == 0 || graph == 1 ? bench.graph_count[graph] : 0; }
 
 int tb_entry_word(int stage, int index, int word) {
   return static_cast<int>(entry_image_word(bench.config, stage, index, word));
@@ -597,6 +682,8 @@ int tb_final(int line_rate) {
   }
   printf("packets sent %zu, PHVs %d, egress packets %d, discarded %d, dropped %d, cut by reset %d\n",
          bench.order.size(), bench.phvs, bench.egress_packets, bench.discards, bench.drops, bench.cut);
+  printf("runts padded to 60 bytes: %d, frames sent with tx_err: %d, UDP checksums checked as ffff: %d\n",
+         bench.runts_padded, bench.err_frames, bench.all_ones_checked);
   printf("lane latency: %lld cycles (constant over %lld packets)\n", static_cast<long long>(bench.lane_latency.min),
          static_cast<long long>(bench.lane_latency.count));
   printf("bus to PHV latency: min %lld max %lld cycles\n", static_cast<long long>(bench.bus_latency.min),

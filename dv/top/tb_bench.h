@@ -45,6 +45,7 @@ struct Edit {
   bool drop = false;
   int egr_port = -1;            // -1 leaves the parser's value
   uint64_t hv_clear = 0;        // header-valid bits cleared
+  uint64_t hv_set = 0;          // header-valid bits set, for inserted headers
   std::vector<std::pair<int, uint8_t>> bytes;   // PHV byte writes
 };
 
@@ -56,6 +57,8 @@ struct Packet {
   bool checksums_good = true;   // tshark must find every checksum good
   std::string name;
   int dissection = -1;          // scapy's dissection, when the packet came from scapy
+  int edit_kind = 0;            // a directed edit, see EditKind
+  uint32_t edit_value = 0;
 
   // run state
   int epoch = -1;
@@ -85,10 +88,26 @@ struct Packet {
   bool dp_error = false;
 };
 
+// DIRECTED EDITS
+enum EditKind {
+  kEditRandom = 0,      // the test's random edits
+  kEditNone = 1,
+  kEditVlanPop = 2,
+  kEditVlanPush = 3,    // insert a tag with VLAN ID edit_value
+  kEditUdpSport = 4,    // UDP source port becomes edit_value
+  kEditVni = 5,         // VXLAN VNI becomes edit_value
+  kEditInnerMac = 6,    // inner destination MAC rewritten
+  kEditInnerAddr = 7,   // inner IPv4 source address becomes edit_value
+  kEditDecap = 8,       // outer headers up to VXLAN removed
+};
+
 // PACKET SOURCES
 Packet build_udp(uint32_t length, uint32_t serial, int vlan_tags, bool tcp);
+Packet build_udp6(uint32_t length, uint32_t serial);
 void set_ipv4_checksum(std::vector<uint8_t> &bytes, int offset);
 void set_l4_checksum(std::vector<uint8_t> &bytes, int ip_offset);
+void set_udp6_checksum(std::vector<uint8_t> &bytes, int ip_offset);
+bool udp_checksum_all_ones(Packet &packet, int ip_offset, bool ipv6);
 
 // CAPTURE
 void pcap_write(const std::string &path, const std::vector<std::vector<uint8_t>> &frames);

@@ -7,6 +7,9 @@ package tb_dpi_pkg;
   import "DPI-C" function void tb_send_limit(input int limit);
   import "DPI-C" function int  tb_entry_word(input int stage, input int index, input int word);
   import "DPI-C" function int  tb_entry_valid(input int stage, input int index);
+  import "DPI-C" function int  tb_spare_word(input int which, input int word);
+  import "DPI-C" function int  tb_spare_parity(input int which);
+  import "DPI-C" function int  tb_phase_end(input int phase);
 
   // RECEIVE TRAFFIC
   import "DPI-C" function int  tb_rx_next(output int len, output byte unsigned port, output bit err);
@@ -31,6 +34,11 @@ package tb_dpi_pkg;
   import "DPI-C" function void     tb_reset_epoch();
   import "DPI-C" function longint  tb_expect_counter(input int index);
   import "DPI-C" function int      tb_final(input int line_rate);
+  import "DPI-C" function void     tb_counter_clear(input int index, input longint taken, input longint response);
+  import "DPI-C" function int      tb_counter_cleared(input int index);
+  import "DPI-C" function int      tb_cleared_check(input int index, input int value);
+  import "DPI-C" function int      tb_graph_switch();
+  import "DPI-C" function int      tb_graph_count(input int graph);
 
   // REGISTER MAP, read from the C register header
   import "DPI-C" function int  tb_reg(input string name);

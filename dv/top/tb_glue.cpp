@@ -147,6 +147,192 @@ void error_packets(std::vector<Packet> &packets, int count, Rng &rng) {
   }
 }
 
+// DIRECTED EDITS
+// Runts, a bad FCS, UDP checksums that must go out as 0xFFFF with and
+// without an edit, and an inserted VLAN tag.
+bool edit_cases(std::vector<Packet> &packets, Rng &rng, std::string &reason) {
+  uint32_t serial = 50000;
+  for (int i = 0; i < 4; i++) {
+    Packet runt = build_udp(60, serial++, 1, i & 1);
+    runt.edit_kind = kEditVlanPop;
+    runt.err = i == 3;
+    runt.name = "runt-vlan-pop";
+    packets.push_back(runt);
+  }
+  for (int i = 0; i < 3; i++) {
+    Packet bad = build_udp(60 + rng.below(400), serial++, i, i == 2);
+    bad.err = true;
+    bad.edit_kind = kEditNone;
+    bad.name = "bad-fcs";
+    packets.push_back(bad);
+  }
+  for (int ipv6 = 0; ipv6 < 2; ipv6++) {
+    for (int edited = 0; edited < 2; edited++) {
+      for (int size : {64, 200}) {
+        Packet p = ipv6 ? build_udp6(size, serial++) : build_udp(size, serial++, edited, false);
+        int ip = ipv6 ? 14 : 14 + 4 * edited;
+        if (!udp_checksum_all_ones(p, ip, ipv6)) {
+          reason = "could not build a UDP packet whose checksum is 0xFFFF";
+          return false;
+        }
+        p.edit_kind = kEditNone;
+        p.name = ipv6 ? "udp6-ffff" : "udp4-ffff";
+        if (edited) {
+          // The sum is all ones with this source port, so the edit back to it
+          // must send 0xFFFF.
+          int l4 = ip + (ipv6 ? 40 : 20);
+          p.edit_value = (p.bytes[l4] << 8) | p.bytes[l4 + 1];
+          p.bytes[l4] ^= 0x40;
+          if (ipv6) set_udp6_checksum(p.bytes, ip);
+          else set_l4_checksum(p.bytes, ip);
+          p.edit_kind = kEditUdpSport;
+          p.name += "-edited";
+        }
+        packets.push_back(p);
+      }
+    }
+  }
+  for (int i = 0; i < 4; i++) {
+    Packet push = build_udp(i < 2 ? 60 : 60 + rng.below(1400), serial++, 0, i & 1);
+    push.edit_kind = kEditVlanPush;
+    push.edit_value = 0x123 + i;
+    push.name = "vlan-push";
+    packets.push_back(push);
+  }
+  return true;
+}
+
+// REGISTER TEST ENTRIES
+// A random entry for a state no path reaches, so committing it never changes
+// a parse. Moves and constants stay within the 16-byte extraction limit.
+ppu::Entry random_entry(Rng &rng, int state) {
+  ppu::Entry e;
+  e.valid = true;
+  e.state = state;
+  e.key_mask = static_cast<uint32_t>(rng.next());
+  e.key_value = static_cast<uint32_t>(rng.next()) & e.key_mask;
+  ppu::Action &a = e.action;
+  a.len_mode = static_cast<int>(rng.below(4));
+  a.len_const = static_cast<int>(rng.below(512));
+  a.round4 = rng.chance(50);
+  a.next_state = static_cast<int>(rng.below(256));
+  a.accept = rng.chance(50);
+  a.stack_op = static_cast<int>(rng.below(3));
+  a.mark_en = rng.chance(50);
+  a.mark_const = static_cast<int>(rng.below(256));
+  a.slice = static_cast<int>(rng.below(16));
+  std::vector<int> sources(ppu::kLookahead);
+  std::vector<int> targets(ppu::kSliceBytes);
+  for (int i = 0; i < ppu::kLookahead; i++) sources[i] = i;
+  for (int i = 0; i < ppu::kSliceBytes; i++) targets[i] = i;
+  for (int i = ppu::kLookahead - 1; i > 0; i--) std::swap(sources[i], sources[rng.below(i + 1)]);
+  for (int i = ppu::kSliceBytes - 1; i > 0; i--) std::swap(targets[i], targets[rng.below(i + 1)]);
+  int moves = 1 + static_cast<int>(rng.below(12));
+  for (int i = 0; i < moves; i++) a.moves.push_back({sources[i], targets[i]});
+  a.stack_sel = static_cast<int>(rng.below(3));
+  a.stack_stride = static_cast<int>(rng.below(16));
+  a.const_mask = static_cast<int>(rng.below(16));
+  a.const_pos = static_cast<int>(rng.below(29));
+  for (auto &value : a.const_val) value = static_cast<uint8_t>(rng.below(256));
+  a.hv_en = rng.chance(50);
+  a.hv_idx = static_cast<int>(rng.below(64));
+  a.csum_kind = static_cast<int>(rng.below(9));
+  a.v4_verify = rng.chance(50);
+  int key_bytes = 1 + static_cast<int>(rng.below(4));
+  for (int k = 0; k < key_bytes; k++)
+    e.next_kctl.bytes.push_back({static_cast<int>(rng.below(ppu::kLookahead)), static_cast<uint8_t>(rng.below(256))});
+  e.next_kctl.len_byte = static_cast<int>(rng.below(ppu::kLookahead));
+  e.next_kctl.len_shift = static_cast<int>(rng.below(8));
+  e.next_kctl.len_width = static_cast<int>(rng.below(9));
+  return e;
+}
+
+void make_spares(Config &config, Rng &rng) {
+  config.spare.assign(kSpares, ppu::Words());
+  config.spare[kSpareA] = ppu::staging_image(random_entry(rng, 0xEE));
+  config.spare[kSpareB] = ppu::staging_image(random_entry(rng, 0xEF));
+
+  // Bits are added to the byte mask until 17 are set
+  ppu::Words wide = config.spare[kSpareA];
+  int lsb = 32 * PPU_STAGE_WACT_WORD + PPU_WACT_BYTE_MASK_LSB;
+  int set = 0;
+  for (int j = 0; j < 32; j++) set += (wide[(lsb + j) / 32] >> ((lsb + j) % 32)) & 1;
+  for (int j = 0; j < 32 && set < 17; j++) {
+    uint32_t &word = wide[(lsb + j) / 32];
+    uint32_t bit = 1u << ((lsb + j) % 32);
+    if (!(word & bit)) {
+      word |= bit;
+      set++;
+    }
+  }
+  config.spare[kSpareWideMask] = wide;
+
+  const ppu::Tables &t0 = config.tables[0];
+  config.spare[kSpareStart0] = ppu::start_image(t0.start_state, t0.start_kctl);
+  const ppu::Tables &t1 = config.graphs > 1 ? config.tables[1] : t0;
+  config.spare[kSpareStart1] = ppu::start_image(t1.start_state, t1.start_kctl);
+  config.spare[kSpareLimits] = {static_cast<uint32_t>((t0.vlan_limit & 15) | ((t0.mpls_limit & 15) << 4))};
+}
+
+// START ENTRY CHANGE
+// Graph 1 starts in its own state, whose key control reads the ethertype
+// bytes the other way round, and whose stage 0 entries match the swapped
+// values and also write a constant into slice 0 byte 0. A packet parsed with
+// the state of one start entry and the key control of the other then matches
+// neither graph.
+constexpr int kAltState = 0xA0;
+constexpr uint8_t kAltMarker = 0xA5;
+
+bool alternate_start(Config &config, std::string &reason) {
+  const ppu::Tables &base = config.tables[0];
+  ppu::Tables &alt = config.tables[1];
+  config.graphs = 2;
+  config.graph[1] = config.graph[0];
+  alt = base;
+  int next = 0;
+  for (int i = 0; i < ppu::kEntries; i++)
+    if (base.entry[0][i].valid) next = i + 1;
+  std::vector<int> added;
+  for (int i = 0; i < ppu::kEntries; i++) {
+    const ppu::Entry &e = base.entry[0][i];
+    if (!e.valid || e.state != base.start_state) continue;
+    if (next == ppu::kEntries || e.key_mask > 0xFFFF) {
+      reason = "stage 0 has no room for the alternate start entries";
+      return false;
+    }
+    ppu::Entry n = e;
+    n.state = kAltState;
+    n.key_value = ppu::swap16(static_cast<uint16_t>(e.key_value));
+    n.key_mask = ppu::swap16(static_cast<uint16_t>(e.key_mask));
+    n.action.const_mask |= 1;
+    n.action.const_pos = 0;
+    n.action.const_val[0] = kAltMarker;
+    if (__builtin_popcount(n.action.byte_mask()) > 16) {
+      reason = "the alternate start entry extracts more than 16 bytes";
+      return false;
+    }
+    alt.entry[0][next] = n;
+    added.push_back(next++);
+  }
+  alt.start_state = kAltState;
+  alt.start_kctl = ppu::KeyControl();
+  alt.start_kctl.bytes = {{12, 0xFF}, {13, 0xFF}};
+  alt.start_kctl.len_byte = base.start_kctl.len_byte;
+  alt.start_kctl.len_shift = base.start_kctl.len_shift;
+  alt.start_kctl.len_width = base.start_kctl.len_width;
+
+  WriteList &entries = config.lists[kListAlternate];
+  for (int index : added) {
+    WriteList one = to_list(ppu::entry_writes(alt, 0, index));
+    entries.insert(entries.end(), one.begin(), one.end());
+  }
+  WriteList &start = config.lists[kListStart];
+  ppu::Words image = ppu::start_image(alt.start_state, alt.start_kctl);
+  for (size_t w = 0; w < image.size(); w++) start.push_back({PPU_REG_STAGE(w), image[w]});
+  start.push_back({PPU_REG_CMD, ppu_cmd_word(PPU_OP_COMMIT, PPU_TABLE_START, 0, 0, 0, 0)});
+  return true;
+}
+
 }  // namespace
 
 // SCENARIOS
@@ -174,6 +360,14 @@ bool make_config(const std::string &test, int seed, int count, Config &config, s
     config.vlan_pop_percent = 50;
     config.ttl_percent = 50;
     mix_packets(packets, count > 0 ? count : 400, rng);
+    for (Packet &packet : packets)
+      if (rng.chance(10)) packet.err = true;
+    std::vector<Packet> directed;
+    if (!edit_cases(directed, rng, reason)) return false;
+    for (Packet &packet : directed) {
+      size_t at = rng.below(static_cast<uint32_t>(packets.size() + 1));
+      packets.insert(packets.begin() + static_cast<long>(at), packet);
+    }
     return true;
   }
   if (test == "errors") {
@@ -182,7 +376,20 @@ bool make_config(const std::string &test, int seed, int count, Config &config, s
     return true;
   }
   if (test == "cfg") {
-    line64_packets(packets, count > 0 ? count : 200, rng);
+    // Mixed sizes for the bank switch under backpressure, then minimum
+    // frames at line rate for the commits, the counter clear and the start
+    // entry change.
+    if (!alternate_start(config, reason)) return false;
+    make_spares(config, rng);
+    size_t first = 40;
+    for (size_t i = 0; i < first; i++) {
+      packets.push_back(build_udp(60 + rng.below(1440), static_cast<uint32_t>(i), static_cast<int>(rng.below(2)),
+                                  rng.chance(30)));
+      packets.back().port = static_cast<uint8_t>(rng.below(256));
+    }
+    config.phase_end.push_back(first);
+    line64_packets(packets, count > 0 ? count : 3000, rng);
+    config.phase_end.push_back(packets.size());
     return true;
   }
   if (test == "reset") {
@@ -200,6 +407,23 @@ uint32_t entry_image_word(const Config &config, int stage, int index, int word) 
 }
 
 bool entry_valid(const Config &config, int stage, int index) { return config.tables[0].entry[stage][index].valid; }
+
+uint32_t spare_word(const Config &config, int which, int word) {
+  if (which < 0 || which >= static_cast<int>(config.spare.size())) return 0;
+  const ppu::Words &image = config.spare[which];
+  return word >= 0 && word < static_cast<int>(image.size()) ? image[word] : 0;
+}
+
+// Stored parity bits of an entry image as readback word 63 gives them
+int spare_parity(const Config &config, int which) {
+  if (which < 0 || which >= static_cast<int>(config.spare.size())) return 0;
+  ppu::Words image = config.spare[which];
+  image.resize(PPU_STAGE_WORDS, 0);
+  uint32_t tcam = ppu_parity(image.data(), 32 * PPU_STAGE_TCAM_WORD, PPU_TCAM_BITS);
+  uint32_t sact = ppu_parity(image.data(), 32 * PPU_STAGE_SACT_WORD, PPU_SACT_BITS);
+  uint32_t wact = ppu_parity(image.data(), 32 * PPU_STAGE_WACT_WORD, PPU_WACT_BITS);
+  return static_cast<int>(tcam | (sact << 1) | (wact << 2));
+}
 
 const WriteList &config_writes(const Config &config, int which) { return config.lists[which]; }
 
@@ -262,9 +486,87 @@ std::string dissection_check(const Config &config, int graph, const Packet &pack
 }
 
 // MATCH-ACTION EDITS
+namespace {
+
+void write_field(const ppu::HeaderInfo *header, const Phv &phv, Edit &edit, int first, int count, uint64_t value) {
+  (void)phv;
+  for (int i = 0; i < count; i++) {
+    int at = header->phv_byte[first + i];
+    if (at >= 0) edit.bytes.push_back({at, static_cast<uint8_t>(value >> (8 * (count - 1 - i)))});
+  }
+}
+
+bool has(const Phv &phv, int hv) { return (phv.meta.hv >> hv) & 1; }
+
+// A directed edit. Returns false when the packet's PHV has no header for it.
+bool directed_edit(const Config &config, Packet &packet, const Phv &phv) {
+  const ppu::Graph &graph = config.graph[packet.graph];
+  Edit &edit = packet.edit;
+  const ppu::HeaderInfo *eth = find_header(graph, "eth");
+  switch (packet.edit_kind) {
+    case kEditNone:
+      return true;
+    case kEditVlanPop:
+      if (!has(phv, ppu::kHvVlan)) return false;
+      edit.hv_clear |= 1ull << ppu::kHvVlan;
+      return true;
+    case kEditVlanPush: {
+      const ppu::HeaderInfo *vlan = find_header(graph, "vlan");
+      if (!vlan || has(phv, ppu::kHvVlan)) return false;
+      int type_at = eth->phv_byte[12];
+      uint32_t ethertype = (phv.data[type_at] << 8) | phv.data[eth->phv_byte[13]];
+      write_field(eth, phv, edit, 12, 2, 0x8100);
+      write_field(vlan, phv, edit, 0, 2, packet.edit_value & 0x0FFF);
+      write_field(vlan, phv, edit, 2, 2, ethertype);
+      edit.hv_set |= 1ull << ppu::kHvVlan;
+      return true;
+    }
+    case kEditUdpSport: {
+      const ppu::HeaderInfo *udp = find_header(graph, "udp");
+      if (!udp || !has(phv, udp->hv_idx)) return false;
+      write_field(udp, phv, edit, 0, 2, packet.edit_value);
+      return true;
+    }
+    case kEditVni: {
+      const ppu::HeaderInfo *vxlan = find_header(graph, "vxlan");
+      if (!vxlan || !has(phv, vxlan->hv_idx)) return false;
+      write_field(vxlan, phv, edit, 4, 3, packet.edit_value);
+      return true;
+    }
+    case kEditInnerMac: {
+      const ppu::HeaderInfo *inner = find_header(graph, "inner_eth");
+      if (!inner || !has(phv, inner->hv_idx)) return false;
+      write_field(inner, phv, edit, 0, 6, 0x020000AB0000ull | packet.edit_value);
+      return true;
+    }
+    case kEditInnerAddr: {
+      const ppu::HeaderInfo *inner = find_header(graph, "inner_ipv4");
+      if (!inner || !has(phv, inner->hv_idx)) return false;
+      write_field(inner, phv, edit, 12, 4, packet.edit_value);
+      return true;
+    }
+    case kEditDecap: {
+      const ppu::HeaderInfo *vxlan = find_header(graph, "vxlan");
+      if (!vxlan || !has(phv, vxlan->hv_idx) || !has(phv, ppu::kHvInnerEth)) return false;
+      edit.hv_clear |= (1ull << ppu::kHvEthernet) | (1ull << ppu::kHvIpv4) | (1ull << ppu::kHvIpv6) |
+                       (1ull << ppu::kHvUdp) | (1ull << vxlan->hv_idx);
+      return true;
+    }
+    default:
+      return false;
+  }
+}
+
+}  // namespace
+
 void choose_edit(const Config &config, Rng &rng, Packet &packet, const Phv &phv) {
   Edit &edit = packet.edit;
   edit = Edit();
+  if (packet.edit_kind != kEditRandom) {
+    if (phv.meta.err_code == 0 && !directed_edit(config, packet, phv))
+      printf("packet %s: no header for its directed edit %d\n", packet.name.c_str(), packet.edit_kind);
+    return;
+  }
   if (config.port_percent && rng.chance(config.port_percent)) edit.egr_port = static_cast<int>(rng.below(256));
   if (config.drop_percent && rng.chance(config.drop_percent)) edit.drop = true;
   if (phv.meta.err_code != 0) return;

@@ -43,6 +43,19 @@ struct Config {
   ppu::Tables tables[2];
   std::vector<ppu::Dissection> dissections;
   WriteList lists[kLists];
+  std::vector<ppu::Words> spare;        // staging images for the register tests
+  std::vector<size_t> phase_end;        // packets sent by the end of each traffic phase
+};
+
+// SPARE IMAGES
+enum SpareImage {
+  kSpareA = 0,          // random entry, state never reached
+  kSpareB = 1,          // another one
+  kSpareWideMask = 2,   // entry A with 17 bits set in byte_mask
+  kSpareStart0 = 3,     // start entry of graph 0
+  kSpareStart1 = 4,     // start entry of graph 1
+  kSpareLimits = 5,     // stack limits of graph 0
+  kSpares = 6
 };
 
 bool make_config(const std::string &test, int seed, int count, Config &config, std::vector<Packet> &packets,
@@ -50,6 +63,8 @@ bool make_config(const std::string &test, int seed, int count, Config &config, s
 const WriteList &config_writes(const Config &config, int which);
 uint32_t entry_image_word(const Config &config, int stage, int index, int word);
 bool entry_valid(const Config &config, int stage, int index);
+uint32_t spare_word(const Config &config, int which, int word);
+int spare_parity(const Config &config, int which);
 
 void model_parse(const Config &config, int graph, const Packet &packet, Phv &out);
 bool model_deparse(const Config &config, int graph, const Packet &packet, const Phv &rtn, Packet &result);

@@ -51,6 +51,38 @@ void set_l4_checksum(std::vector<uint8_t> &bytes, int ip_offset) {
   put16(bytes, at, check);
 }
 
+// The UDP header follows a 40-byte IPv6 header at ip_offset.
+void set_udp6_checksum(std::vector<uint8_t> &bytes, int ip_offset) {
+  int l4 = ip_offset + 40;
+  int length = (bytes[ip_offset + 4] << 8) | bytes[ip_offset + 5];
+  put16(bytes, l4 + 6, 0);
+  uint32_t sum = ones_sum(&bytes[ip_offset + 8], 32, 0);
+  sum = ones_sum(&bytes[l4], length, sum + 17 + length);
+  while (sum >> 16) sum = (sum & 0xFFFF) + (sum >> 16);
+  uint32_t check = ~sum & 0xFFFF;
+  put16(bytes, l4 + 6, check == 0 ? 0xFFFF : check);
+}
+
+// Changes the first payload word so the UDP sum comes out as 0xFFFF, whose
+// checksum 0x0000 must be sent as 0xFFFF. Returns false if the packet has no
+// payload word for it.
+bool udp_checksum_all_ones(Packet &packet, int ip_offset, bool ipv6) {
+  std::vector<uint8_t> &b = packet.bytes;
+  int l4 = ip_offset + (ipv6 ? 40 : 4 * (b[ip_offset] & 15));
+  int length = (b[l4 + 4] << 8) | b[l4 + 5];
+  if (length < 10 || l4 + 10 > static_cast<int>(b.size())) return false;
+  put16(b, l4 + 6, 0);
+  uint32_t sum = ipv6 ? ones_sum(&b[ip_offset + 8], 32, 0) : ones_sum(&b[ip_offset + 12], 8, 0);
+  sum = ones_sum(&b[l4], length, sum + 17 + length);
+  uint32_t word = (b[l4 + 8] << 8) | b[l4 + 9];
+  word += ~sum & 0xFFFF;
+  while (word >> 16) word = (word & 0xFFFF) + (word >> 16);
+  put16(b, l4 + 8, word);
+  if (ipv6) set_udp6_checksum(b, ip_offset);
+  else set_l4_checksum(b, ip_offset);
+  return b[l4 + 6] == 0xFF && b[l4 + 7] == 0xFF;
+}
+
 // BUILT PACKETS
 // Ethernet, up to two VLAN tags, IPv4 and UDP or TCP, padded with a counting
 // pattern so a shifted body byte shows.
@@ -111,6 +143,40 @@ Packet build_udp(uint32_t length, uint32_t serial, int vlan_tags, bool tcp) {
   set_l4_checksum(b, ip);
   char name[48];
   snprintf(name, sizeof name, "built-%u-%u", serial, length);
+  packet.name = name;
+  return packet;
+}
+
+// Ethernet, IPv6 and UDP with the same counting pattern
+Packet build_udp6(uint32_t length, uint32_t serial) {
+  Packet packet;
+  std::vector<uint8_t> &b = packet.bytes;
+  if (length < 14 + 40 + 8 + 2) length = 14 + 40 + 8 + 2;
+  b.assign(length, 0);
+  for (uint32_t i = 0; i < length; i++) b[i] = static_cast<uint8_t>(i * 5 + serial);
+  const uint8_t dst[6] = {0x02, 0x00, 0x5e, 0x10, 0x00, 0x02};
+  const uint8_t src[6] = {0x02, 0x00, 0x5e, 0x30, static_cast<uint8_t>(serial >> 8), static_cast<uint8_t>(serial)};
+  memcpy(&b[0], dst, 6);
+  memcpy(&b[6], src, 6);
+  put16(b, 12, 0x86DD);
+  int ip = 14;
+  b[ip] = 0x60;
+  b[ip + 1] = 0;
+  put16(b, ip + 2, serial & 0xFFFF);
+  put16(b, ip + 4, length - ip - 40);
+  b[ip + 6] = 17;
+  b[ip + 7] = 64;
+  for (int i = 0; i < 16; i++) {
+    b[ip + 8 + i] = static_cast<uint8_t>(i == 0 ? 0xfd : i == 15 ? serial : 0x11 * i);
+    b[ip + 24 + i] = static_cast<uint8_t>(i == 0 ? 0xfd : i == 15 ? 7 : 0x22);
+  }
+  int l4 = ip + 40;
+  put16(b, l4, 2048 + (serial & 0x3FF));
+  put16(b, l4 + 2, 5000);
+  put16(b, l4 + 4, length - l4);
+  set_udp6_checksum(b, ip);
+  char name[48];
+  snprintf(name, sizeof name, "built6-%u-%u", serial, length);
   packet.name = name;
   return packet;
 }

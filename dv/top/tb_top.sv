@@ -227,6 +227,7 @@ module tb_top;
   tb_axi u_axi (
     .clk     (clk),
     .rst_n   (rst_n),
+    .cycle   (cycle),
     .awvalid (awvalid),
     .awready (awready),
     .awaddr  (awaddr),
@@ -396,6 +397,10 @@ module tb_top;
     longint    expected;
     for (int i = 0; i < 16; i++) begin
       reg_read(regs.reg_count_base + 16'(4 * i), value);
+      if (tb_counter_cleared(i) != 0) begin
+        if (tb_cleared_check(i, value) != 0) fail($sformatf("counter %0d after its clear under traffic", i));
+        continue;
+      end
       expected = tb_expect_counter(i);
       if (expected >= 0 && value !== expected[31:0])
         fail($sformatf("counter %0d reads %0d, expected %0d", i, value, expected));
@@ -497,21 +502,148 @@ module tb_top;
     finish_test(1'b0);
   endtask
 
-  // Reset values, refusals, and a commit and readback in every stage
+  // REGISTER TEST HELPERS
+  localparam int SPARE_A         = 0;
+  localparam int SPARE_B         = 1;
+  localparam int SPARE_WIDE_MASK = 2;
+  localparam int SPARE_START0    = 3;
+  localparam int SPARE_START1    = 4;
+  localparam int SPARE_LIMITS    = 5;
+  localparam int ENTRY_WORDS     = 27;
+  localparam int START_WORDS     = 9;
+  localparam int PARITY_WORD     = 63;
+  localparam int OP_COMMIT       = 1;
+  localparam int OP_READBACK     = 2;
+  localparam int TABLE_ENTRY     = 0;
+  localparam int TABLE_START     = 1;
+  localparam int TABLE_LIMITS    = 2;
+  localparam int SLVERR          = 2;
+
+  function automatic bit [31:0] cmd_word(input int op, input int table_sel, input int parts, input int stage,
+                                         input int index);
+    return 32'(op) | (32'(table_sel) << 2) | (32'(parts) << 4) | (32'(stage) << 8) | (32'(index) << 16);
+  endfunction
+
+  task automatic stage_spare(input int which);
+    bit [15:0] addr;
+    bit [31:0] data;
+    for (int w = 0; w < ENTRY_WORDS; w++) begin
+      addr = 16'(regs.reg_stage_base + 4 * w);
+      data = tb_spare_word(which, w);
+      reg_write(addr, data);
+      staged[addr] = data;
+    end
+  endtask
+
+  task automatic wait_readback(input string what);
+    bit [31:0] status;
+    int        polls;
+    polls = 0;
+    do begin
+      reg_read(regs.reg_status, status);
+      if (++polls > 200) $fatal(1, "readback of %s never arrived", what);
+    end while (!status[0]);
+  endtask
+
+  task automatic readback(input bit [31:0] command, input string what);
+    reg_write(regs.reg_cmd, command);
+    wait_readback(what);
+  endtask
+
+  // Readback of an entry whose part p holds image source[p]. Words of parts
+  // not read back are zero, and word 63 has the stored parity of each part read.
+  task automatic expect_entry(input string what, input int parts, input int source[3]);
+    bit [31:0] data;
+    bit [31:0] expected;
+    bit [31:0] mask;
+    int        part;
+    for (int w = 0; w < 64; w++) begin
+      part = w < 3 ? 0 : w == 3 ? 1 : w < ENTRY_WORDS ? 2 : -1;
+      expected = part >= 0 && parts[part] ? tb_spare_word(source[part], w) : 32'h0;
+      mask = '1;
+      if (w == PARITY_WORD) begin
+        expected = 0;
+        for (int p = 0; p < 3; p++) begin
+          int parity;
+          parity = tb_spare_parity(source[p]);
+          expected[p] = parts[p] && parity[p];
+        end
+        mask = 32'(parts);
+      end
+      reg_read(regs.reg_rdbk_base + 16'(4 * w), data);
+      if ((data & mask) !== (expected & mask))
+        fail($sformatf("%s: readback word %0d is %h, expected %h (mask %h)", what, w, data, expected, mask));
+    end
+  endtask
+
+  task automatic expect_image(input string what, input int which, input int words, input int checked);
+    bit [31:0] data;
+    bit [31:0] expected;
+    for (int w = 0; w < checked; w++) begin
+      expected = w < words ? tb_spare_word(which, w) : 32'h0;
+      reg_read(regs.reg_rdbk_base + 16'(4 * w), data);
+      if (data !== expected) fail($sformatf("%s: readback word %0d is %h, expected %h", what, w, data, expected));
+    end
+  endtask
+
+  // Write and read issued together. When all three are taken at one edge the
+  // read returns the value from before the write.
+  task automatic write_read_together(input bit [15:0] addr, input bit [31:0] data, input bit [31:0] old_value);
+    bit [1:0]  write_resp;
+    bit [1:0]  read_resp;
+    bit [31:0] seen;
+    fork
+      u_axi.write(addr, data, write_resp);
+      u_axi.read(addr, seen, read_resp);
+    join
+    if (write_resp !== 2'd0 || read_resp !== 2'd0) fail($sformatf("write and read of %h together: responses %0d and %0d", addr, write_resp, read_resp));
+    if (u_axi.write_taken != u_axi.read_taken)
+      fail($sformatf("write and read issued together were taken at cycles %0d and %0d", u_axi.write_taken, u_axi.read_taken));
+    else if (seen !== old_value)
+      fail($sformatf("read of %h taken with a write of %h returned %h, expected the old value %h", addr, data, seen, old_value));
+    reg_expect(addr, data);
+  endtask
+
+  // Reset values, refusals, commits and readback in every part, back-to-back
+  // commits, a bank switch under backpressure, a counter clear and a start
+  // entry change under traffic
   task automatic test_cfg();
     bit [31:0] data;
     bit [31:0] status;
+    bit [31:0] value;
+    bit [15:0] bank_base;
     int        index;
-    int        polls;
+    int        parts;
+    int        source[3];
+    int        real_stage;
+    int        real_index;
+    int        commands;
+    longint    last_response;
+    longint    spacing;
+    longint    spacing_min;
+    int        discards_before;
 
+    // FIRST CYCLE AFTER RESET
+    // The block must take a write and a read issued in the first cycle, and
+    // the read sees the reset value.
+    write_read_together(regs.reg_irq_enable, 32'h15, 32'h0);
+    if (u_axi.write_wait != 1 || u_axi.read_wait != 1)
+      fail($sformatf("accesses in the first cycle after reset taken after %0d and %0d edges", u_axi.write_wait, u_axi.read_wait));
+    reg_write(regs.reg_irq_enable, 32'h0);
+
+    // RESET VALUES
     reg_expect(regs.reg_id, regs.id_value);
     reg_expect(regs.reg_status, 32'h0);
     reg_expect(regs.reg_irq_status, 32'h0);
     reg_expect(regs.reg_irq_enable, 32'h0);
     reg_expect(regs.reg_parity_info, 32'h0);
-    for (int i = 0; i < 16; i++) reg_expect(regs.reg_count_base + 4 * i, 32'h0);
+    reg_expect(regs.reg_dp_ctrl, 32'h0);
+    reg_expect(regs.reg_cnt_clear, 32'h0);
+    reg_expect(regs.reg_cmd, 32'h0);
+    for (int i = 0; i < 16; i++) reg_expect(regs.reg_count_base + 16'(4 * i), 32'h0);
+    if (irq !== 1'b0) fail("irq set after reset");
 
-    // read and write, strobes
+    // READ AND WRITE, STROBES
     reg_write(regs.reg_irq_enable, 32'h2A);
     reg_expect(regs.reg_irq_enable, 32'h2A);
     begin
@@ -520,18 +652,49 @@ module tb_top;
       if (resp !== 2'd0) fail("write with no strobe refused");
     end
     reg_expect(regs.reg_irq_enable, 32'h2A);
+    write_read_together(regs.reg_irq_enable, 32'h11, 32'h2A);
     reg_write(regs.reg_irq_enable, 32'h0);
 
-    // refusals
-    reg_write(regs.reg_id, 32'h1234, 2'd2);
-    reg_expect(regs.reg_id, regs.id_value);
-    reg_read(16'h0030, data, 2'd2);
-    reg_write(16'h2000, 32'h1, 2'd2);
-    reg_write(regs.reg_dp0_base, 32'hFFFF_FFFF, 2'd2);
-    reg_write(regs.reg_cmd, 32'h3, 2'd2);
-    reg_write(regs.reg_cmd, 32'h0000_0C01, 2'd2);
+    // UNMAPPED ADDRESSES
+    begin
+      bit [15:0] unmapped[11] = '{16'h001C, 16'h0024, 16'h00FC, 16'h0300, 16'h0440, 16'h0800, 16'h1320,
+                                  16'h17FC, 16'h1B20, 16'h2000, 16'hFFFC};
+      foreach (unmapped[i]) begin
+        reg_read(unmapped[i], data, SLVERR);
+        reg_write(unmapped[i], 32'hFFFF_FFFF, SLVERR);
+      end
+    end
 
-    // every stage commits its entries, then reads one back in every part
+    // READ-ONLY REGISTERS
+    reg_write(regs.reg_id, 32'h1234, SLVERR);
+    reg_write(regs.reg_status, 32'h1F, SLVERR);
+    reg_write(regs.reg_parity_info, 32'h8000_0FFF, SLVERR);
+    reg_write(regs.reg_rdbk_base, 32'h5555_5555, SLVERR);
+    reg_write(regs.reg_rdbk_base + 16'h00FC, 32'h7, SLVERR);
+    reg_write(regs.reg_count_base, 32'h100, SLVERR);
+    reg_write(regs.reg_count_base + 16'h003C, 32'h100, SLVERR);
+    reg_expect(regs.reg_id, regs.id_value);
+    reg_expect(regs.reg_status, 32'h0);
+    reg_expect(regs.reg_parity_info, 32'h0);
+    reg_expect(regs.reg_count_base, 32'h0);
+    reg_expect(regs.reg_count_base + 16'h003C, 32'h0);
+
+    // ACTIVE BANK AND BAD COMMANDS
+    reg_write(regs.reg_dp0_base, 32'hFFFF_FFFF, SLVERR);
+    reg_write(regs.reg_cmd, cmd_word(0, TABLE_ENTRY, 7, 0, 0), SLVERR);
+    reg_write(regs.reg_cmd, cmd_word(3, TABLE_ENTRY, 7, 0, 0), SLVERR);
+    reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, 3, 7, 0, 0), SLVERR);
+    reg_write(regs.reg_cmd, cmd_word(OP_READBACK, 3, 7, 0, 0), SLVERR);
+    reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 7, 12, 0), SLVERR);
+    reg_write(regs.reg_cmd, cmd_word(OP_READBACK, TABLE_ENTRY, 7, 15, 31), SLVERR);
+    reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_LIMITS, 0, 12, 0), SLVERR);
+    reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 0, 3, 5), SLVERR);
+    reg_write(regs.reg_cmd, cmd_word(OP_READBACK, TABLE_ENTRY, 0, 3, 5), SLVERR);
+    reg_expect(regs.reg_status, 32'h0);
+    reg_expect(regs.reg_irq_status, 32'h0);
+
+    // FULL LOAD
+    // Every stage commits its entries, then reads one back in every part.
     u_axi.skew_max = 3;
     configure();
     u_axi.skew_max = 0;
@@ -539,21 +702,175 @@ module tb_top;
       index = -1;
       for (int i = 0; i < 32 && index < 0; i++) if (tb_entry_valid(stage, i) != 0) index = i;
       if (index < 0) continue;
-      reg_write(regs.reg_cmd, 32'h2 | (32'h7 << 4) | (stage << 8) | (index << 16));
-      polls = 0;
-      do begin
-        reg_read(regs.reg_status, status);
-        if (++polls > 200) $fatal(1, "readback of stage %0d entry %0d never arrived", stage, index);
-      end while (!status[0]);
-      for (int word = 0; word < 27; word++)
-        reg_expect(regs.reg_rdbk_base + 4 * word, tb_entry_word(stage, index, word));
+      readback(cmd_word(OP_READBACK, TABLE_ENTRY, 7, stage, index), $sformatf("stage %0d entry %0d", stage, index));
+      for (int word = 0; word < ENTRY_WORDS; word++)
+        reg_expect(regs.reg_rdbk_base + 16'(4 * word), tb_entry_word(stage, index, word));
     end
 
+    // START ENTRY AND LIMITS
+    readback(cmd_word(OP_READBACK, TABLE_START, 0, 0, 0), "the start entry");
+    expect_image("start entry", SPARE_START0, START_WORDS, PARITY_WORD);
+    for (int stage = 0; stage < 12; stage++) begin
+      readback(cmd_word(OP_READBACK, TABLE_LIMITS, 0, stage, 0), $sformatf("the limits of stage %0d", stage));
+      expect_image($sformatf("limits of stage %0d", stage), SPARE_LIMITS, 1, stage == 0 ? PARITY_WORD : 2);
+    end
+
+    // COMMIT TO STAGE 11, THEN NEW STAGING AT ONCE
+    // The slot reaches stage 11 long after the staging words are rewritten.
+    stage_spare(SPARE_A);
+    reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 7, 11, 31));
+    stage_spare(SPARE_B);
+    readback(cmd_word(OP_READBACK, TABLE_ENTRY, 7, 11, 31), "stage 11 entry 31");
+    source = '{SPARE_A, SPARE_A, SPARE_A};
+    expect_entry("stage 11 entry 31 after its commit", 7, source);
+
+    // ONE PART AT A TIME
+    for (int part = 0; part < 3; part++) begin
+      reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 1 << part, 11, 31));
+      source[part] = SPARE_B;
+      readback(cmd_word(OP_READBACK, TABLE_ENTRY, 7, 11, 31), "stage 11 entry 31");
+      expect_entry($sformatf("stage 11 entry 31 after a commit of part %0d", part), 7, source);
+    end
+    for (int part = 0; part < 3; part++) begin
+      readback(cmd_word(OP_READBACK, TABLE_ENTRY, 1 << part, 11, 31), "stage 11 entry 31");
+      expect_entry($sformatf("stage 11 entry 31, part %0d alone", part), 1 << part, source);
+    end
+
+    // WIDE ACTION WITH 17 BYTES
+    // Refused whenever the wide action is committed, and of no effect.
+    stage_spare(SPARE_WIDE_MASK);
+    reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 7, 11, 31), SLVERR);
+    reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 4, 11, 31), SLVERR);
+    reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 6, 11, 31), SLVERR);
+    readback(cmd_word(OP_READBACK, TABLE_ENTRY, 7, 11, 31), "stage 11 entry 31");
+    expect_entry("stage 11 entry 31 after refused commits", 7, source);
+    reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 1, 11, 31));
+    source[0] = SPARE_WIDE_MASK;
+    readback(cmd_word(OP_READBACK, TABLE_ENTRY, 7, 11, 31), "stage 11 entry 31");
+    expect_entry("stage 11 entry 31 after a TCAM commit", 7, source);
+
+    // ALTERNATE START ENTRIES
+    // Graph 1's stage 0 entries go in now. No packet reaches their state
+    // until its start entry is committed under traffic below.
+    load_list(3);
+
+    // BANK SWITCH UNDER BACKPRESSURE
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 30;
     u_rx.start_percent = 50;
+    u_tx.ready_mode    = 3;
+    tb_send_limit(tb_phase_end(0));
     u_rx.enable = 1'b1;
+    while (u_mau.returns < 4) @(posedge clk);
+    repeat (200) @(posedge clk);
+    if (u_tx.packets != 0) fail("egress moved while tx_ready was held low");
+
+    reg_read(regs.reg_status, status);
+    bank_base = status[1] ? regs.reg_dp0_base : regs.reg_dp1_base;
+    for (int i = 0; i < tb_cfg_count(1); i++) begin
+      int word;
+      int bank_data;
+      tb_cfg_get(1, i, word, bank_data);
+      reg_write(bank_base + 16'(4 * word), bank_data);
+    end
+    reg_write(regs.reg_dp_ctrl, 32'h1);
+    reg_read(regs.reg_status, status);
+    if (!status[2]) fail("no bank switch pending while the egress is held");
+    reg_read(regs.reg_dp0_base + 16'h0010, value);
+    reg_write(regs.reg_dp0_base + 16'h0010, ~value, SLVERR);
+    reg_expect(regs.reg_dp0_base + 16'h0010, value);
+    reg_read(regs.reg_dp1_base + 16'h0220, value);
+    reg_write(regs.reg_dp1_base + 16'h0220, ~value, SLVERR);
+    reg_expect(regs.reg_dp1_base + 16'h0220, value);
+    reg_write(regs.reg_dp_ctrl, 32'h1, SLVERR);
+    repeat (2000) @(posedge clk);
+    reg_read(regs.reg_status, status);
+    if (!status[2]) fail("bank switch completed while the egress was held");
+    $display("bank switch pending with the egress held for %0d cycles, %0d returns taken, %0d packets sent",
+             2000, u_mau.returns, u_tx.packets);
+
+    u_tx.ready_mode = 0;
+    begin
+      int polls;
+      polls = 0;
+      do begin
+        reg_read(regs.reg_status, status);
+        if (++polls > 2000) $fatal(1, "bank switch still pending after the egress was released");
+      end while (status[2]);
+    end
+    if (status[1] !== (bank_base == regs.reg_dp1_base))
+      fail($sformatf("active bank %0d after the switch", status[1]));
+    if (status[4:3] !== 2'b11) fail($sformatf("banks loaded %b after the switch, expected 11", status[4:3]));
+    reg_write(bank_base, 32'h0, SLVERR);
+    while (tb_outstanding() > 0) @(posedge clk);
+
+    // BACK-TO-BACK COMMANDS AT LINE RATE
+    // A live entry is committed again and again with its own data, with
+    // readbacks among the commits. Responses must be 16 cycles apart.
+    u_rx.pace_mode     = 0;
+    u_pbuf.full_beats  = 1'b1;
+    u_mau.delay_min    = 2;
+    u_mau.delay_max    = 12;
+    u_mau.pair_percent = 100;
+    discards_before    = u_pbuf.discards;
+    tb_send_limit(-1);
+    real_stage = 2;
+    real_index = -1;
+    for (int i = 0; i < 32 && real_index < 0; i++) if (tb_entry_valid(real_stage, i) != 0) real_index = i;
+    for (int w = 0; w < ENTRY_WORDS; w++) begin
+      bit [15:0] addr;
+      addr = 16'(regs.reg_stage_base + 4 * w);
+      data = tb_entry_word(real_stage, real_index, w);
+      reg_write(addr, data);
+      staged[addr] = data;
+    end
+    repeat (100) @(posedge clk);
+    commands = 0;
+    spacing_min = -1;
+    last_response = -1;
+    for (int i = 0; i < 30; i++) begin
+      if (i == 29)     data = cmd_word(OP_READBACK, TABLE_ENTRY, 7, 11, 31);
+      else if (i % 3 == 2) data = cmd_word(OP_READBACK, TABLE_ENTRY, 7, real_stage, real_index);
+      else             data = cmd_word(OP_COMMIT, TABLE_ENTRY, 7, real_stage, real_index);
+      reg_write(regs.reg_cmd, data);
+      if (last_response >= 0) begin
+        spacing = u_axi.write_response - last_response;
+        if (spacing_min < 0 || spacing < spacing_min) spacing_min = spacing;
+        if (spacing < 16) fail($sformatf("command %0d answered %0d cycles after the previous one", i, spacing));
+      end
+      last_response = u_axi.write_response;
+      commands++;
+    end
+    $display("back-to-back commands: %0d, closest responses %0d cycles apart", commands, spacing_min);
+
+    // COUNTER CLEAR UNDER TRAFFIC
+    reg_write(regs.reg_cnt_clear, 32'h7);
+    for (int i = 0; i < 3; i++) tb_counter_clear(i, u_axi.write_taken, u_axi.write_response);
+
+    // START ENTRY CHANGE UNDER TRAFFIC
+    if (!u_rx.busy()) fail("traffic ended before the start entry change");
+    load_list(2);
+
+    // Readback data comes from the end of the lanes, so a readback issued
+    // shortly before the last one can still set the status bit after the
+    // last command cleared it. The buffer is judged once both are surely back.
+    repeat (300) @(posedge clk);
+    reg_read(regs.reg_status, status);
+    if (!status[0]) fail("no readback data valid after the last readback");
+    expect_entry("stage 11 entry 31 after two readbacks in flight", 7, source);
+    readback(cmd_word(OP_READBACK, TABLE_ENTRY, 7, real_stage, real_index), "a live entry");
+    for (int w = 0; w < ENTRY_WORDS; w++)
+      reg_expect(regs.reg_rdbk_base + 16'(4 * w), tb_entry_word(real_stage, real_index, w));
+
     wait_done();
+    if (u_pbuf.discards != discards_before)
+      fail($sformatf("%0d header queue discards at line rate with back-to-back commands", u_pbuf.discards - discards_before));
+    $display("start entry change: %0d packets parsed by the old entry, %0d by the new, first new at sequence %0d",
+             tb_graph_count(0), tb_graph_count(1), tb_graph_switch());
+    if (tb_graph_count(0) == 0 || tb_graph_count(1) == 0 || tb_graph_switch() < 0)
+      fail("the start entry change did not split the traffic");
+    readback(cmd_word(OP_READBACK, TABLE_START, 0, 0, 0), "the start entry");
+    expect_image("start entry after the change", SPARE_START1, START_WORDS, PARITY_WORD);
     finish_test(1'b0);
   endtask
 
