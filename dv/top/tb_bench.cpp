@@ -147,6 +147,8 @@ struct Bench {
   int runts_padded = 0;
   int err_frames = 0;
   int all_ones_checked = 0;
+  int edits_sent[16] = {};
+  int bus_faults[3] = {0, 0, 0};
   int graph_switch_seq = -1;           // first sequence parsed by the new graph
   int graph_count[2] = {0, 0};
   std::vector<int64_t> tx_sop_cycles;
@@ -293,6 +295,12 @@ void tb_rx_sop(int index, unsigned int id, unsigned long long ts, long long cycl
   packet.sent = true;
   if ((packet.seq & 0xFFFF) != id) fail("%s", "receive ID count out of step\n");
   bench.order.push_back(index);
+}
+
+int tb_rx_merge(int index) { return bench.packets[index].merge_segment; }
+
+void tb_bus_fault(int kind) {
+  if (kind >= 0 && kind < 3) bench.bus_faults[kind]++;
 }
 
 void tb_rx_cut(int index) {
@@ -514,6 +522,7 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
   if (packet.egress.size() == 60 && packet.bytes.size() + packet.egress_header < 60 + packet.phv.meta.pay_off)
     bench.runts_padded++;
   if (err) bench.err_frames++;
+  if (packet.edit_kind > 0 && packet.edit_kind < 16) bench.edits_sent[packet.edit_kind]++;
   if (packet.name.find("ffff") != std::string::npos) {
     size_t at = static_cast<size_t>(packet.egress_header) - 2;
     bench.all_ones_checked++;
@@ -574,6 +583,7 @@ void tb_reset_epoch() {
   for (int &count : bench.err_count) count = 0;
   bench.tx_sop_cycles.clear();
   bench.cleared.clear();
+  for (int &count : bench.bus_faults) count = 0;
 }
 
 void tb_send_limit(int limit) { bench.config.send_limit = limit < 0 ? bench.packets.size() : static_cast<size_t>(limit); }
@@ -586,7 +596,7 @@ long long tb_expect_counter(int index) {
     case 1: return bench.phvs;
     case 2: return bench.egress_packets;
     case 3: return bench.discards;
-    case 4: case 5: case 6: return 0;
+    case 4: case 5: case 6: return bench.bus_faults[index - 4];
     case 7: case 8: case 9: case 10: case 11: return bench.err_count[index - 7];
     case 12: return bench.dp_errors;
     case 13: return 0;
@@ -684,6 +694,16 @@ int tb_final(int line_rate) {
          bench.order.size(), bench.phvs, bench.egress_packets, bench.discards, bench.drops, bench.cut);
   printf("runts padded to 60 bytes: %d, frames sent with tx_err: %d, UDP checksums checked as ffff: %d\n",
          bench.runts_padded, bench.err_frames, bench.all_ones_checked);
+  printf("directed edits sent: vlan pop %d, vlan push %d, udp port %d, vni %d, inner mac %d, inner address %d,"
+         " decapsulation %d\n", bench.edits_sent[kEditVlanPop], bench.edits_sent[kEditVlanPush],
+         bench.edits_sent[kEditUdpSport], bench.edits_sent[kEditVni], bench.edits_sent[kEditInnerMac],
+         bench.edits_sent[kEditInnerAddr], bench.edits_sent[kEditDecap]);
+  for (int kind = 1; kind < 16; kind++) {
+    if (((bench.config.required_edits >> kind) & 1) && bench.edits_sent[kind] == 0) {
+      printf("no packet with directed edit %d reached the egress\n", kind);
+      bench.failures++;
+    }
+  }
   printf("lane latency: %lld cycles (constant over %lld packets)\n", static_cast<long long>(bench.lane_latency.min),
          static_cast<long long>(bench.lane_latency.count));
   printf("bus to PHV latency: min %lld max %lld cycles\n", static_cast<long long>(bench.bus_latency.min),

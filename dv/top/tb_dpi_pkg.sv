@@ -18,6 +18,8 @@ package tb_dpi_pkg;
   import "DPI-C" function void tb_rx_sop(input int index, input int unsigned id, input longint unsigned ts,
                                          input longint cycle);
   import "DPI-C" function void tb_rx_cut(input int index);
+  import "DPI-C" function int  tb_rx_merge(input int index);
+  import "DPI-C" function void tb_bus_fault(input int kind);
 
   // CHECKS
   import "DPI-C" function void tb_pbw_discard(input int unsigned id);

@@ -64,27 +64,51 @@ void mix_packets(std::vector<Packet> &packets, int count, Rng &rng) {
   }
 }
 
-bool scapy_packets(Config &config, std::vector<Packet> &packets, std::string &reason) {
+// A set of the generator, read from <prefix>packets.txt and <prefix>dissect.txt
+// in the run folder. Its checksums are judged good only when checked says so
+// and the kind expects no error.
+bool scapy_packets(Config &config, std::vector<Packet> &packets, std::string &reason, const std::string &prefix = "",
+                   bool checked = false) {
   std::vector<std::vector<uint8_t>> frames;
   std::vector<std::string> kinds;
-  if (!ppu::read_packets("packets.txt", frames, kinds)) {
-    reason = "scapy packet set packets.txt missing in the run folder";
+  std::vector<ppu::Dissection> dissections;
+  std::string packet_file = prefix + "packets.txt";
+  std::string dissect_file = prefix + "dissect.txt";
+  if (!ppu::read_packets(packet_file, frames, kinds)) {
+    reason = "scapy packet set " + packet_file + " missing in the run folder";
     return false;
   }
-  if (!ppu::read_dissections("dissect.txt", config.dissections) || config.dissections.size() != frames.size()) {
-    reason = "scapy dissection dissect.txt missing or not matching the packets";
+  if (!ppu::read_dissections(dissect_file, dissections) || dissections.size() != frames.size()) {
+    reason = "scapy dissection " + dissect_file + " missing or not matching the packets";
     return false;
   }
+  size_t first = config.dissections.size();
+  config.dissections.insert(config.dissections.end(), dissections.begin(), dissections.end());
   for (size_t i = 0; i < frames.size(); i++) {
     Packet packet;
     packet.bytes = frames[i];
     packet.name = i < kinds.size() ? kinds[i] : "scapy";
-    packet.dissection = static_cast<int>(i);
+    packet.dissection = static_cast<int>(first + i);
     packet.port = static_cast<uint8_t>(i * 37);
-    packet.checksums_good = false;
+    packet.checksums_good = checked && packet.name.find("_e") == std::string::npos &&
+                            packet.name.find("badsum") == std::string::npos;
     packets.push_back(packet);
   }
   return true;
+}
+
+// Edits of the inner headers and decapsulation, in turn over the VXLAN packets
+void vxlan_edits(std::vector<Packet> &packets, Rng &rng) {
+  int turn = 0;
+  for (Packet &packet : packets) {
+    if (packet.name.find("vxlan_eth") == std::string::npos || packet.name.find("_e") != std::string::npos) continue;
+    bool inner_ipv4 = packet.name.find("vxlan_eth_ipv4") != std::string::npos;
+    const int kinds[4] = {kEditVni, kEditInnerMac, inner_ipv4 ? kEditInnerAddr : kEditVni, kEditDecap};
+    packet.edit_kind = kinds[turn++ % 4];
+    packet.edit_value = static_cast<uint32_t>(rng.next());
+    if (packet.edit_kind == kEditVni) packet.edit_value &= 0xFFFFFF;
+    if (packet.edit_kind == kEditInnerMac) packet.edit_value &= 0xFFFF;
+  }
 }
 
 // ERROR CLASSES
@@ -200,6 +224,37 @@ bool edit_cases(std::vector<Packet> &packets, Rng &rng, std::string &reason) {
     packets.push_back(push);
   }
   return true;
+}
+
+// INGRESS
+// Faults with merged frames among mixed sizes, long frames for cut-through
+// pacing, minimum frames for the overflow burst and then for line rate.
+void ingress_packets(Config &config, std::vector<Packet> &packets, Rng &rng) {
+  uint32_t serial = 0;
+  for (int i = 0; i < 150; i++) {
+    int tags = static_cast<int>(rng.below(2));
+    if (rng.chance(12)) {
+      int segment = 1 + static_cast<int>(rng.below(3));
+      Packet merged = build_udp(64 * segment, serial++, tags, false);
+      Packet second = build_udp(60 + rng.below(300), serial++, 0, rng.chance(50));
+      merged.bytes.insert(merged.bytes.end(), second.bytes.begin(), second.bytes.end());
+      merged.merge_segment = segment;
+      merged.name = "merged";
+      packets.push_back(merged);
+    } else {
+      packets.push_back(build_udp(60 + rng.below(600), serial++, tags, rng.chance(30)));
+    }
+  }
+  config.phase_end.push_back(packets.size());
+  for (int i = 0; i < 24; i++)
+    packets.push_back(build_udp(i % 2 ? 1500 : 60 + rng.below(140), serial++, static_cast<int>(rng.below(2)), false));
+  config.phase_end.push_back(packets.size());
+  for (int i = 0; i < 600; i++)
+    packets.push_back(build_udp(i % 50 == 25 ? 1000 : 60, serial++, 0, rng.chance(30)));
+  config.phase_end.push_back(packets.size());
+  for (int i = 0; i < 1500; i++) packets.push_back(build_udp(60, serial++, static_cast<int>(rng.below(2)), false));
+  config.phase_end.push_back(packets.size());
+  for (Packet &packet : packets) packet.port = static_cast<uint8_t>(rng.below(256));
 }
 
 // REGISTER TEST ENTRIES
@@ -339,7 +394,17 @@ bool alternate_start(Config &config, std::string &reason) {
 bool make_config(const std::string &test, int seed, int count, Config &config, std::vector<Packet> &packets,
                  std::string &reason) {
   Rng rng(static_cast<uint64_t>(seed) * 1000003 + test.size());
-  if (!load_graph(config, 0, ppu::fixed_graph(), reason)) return false;
+  bool tunnels = test == "edit_tunnel" || test == "corner";
+  if (!load_graph(config, 0, tunnels ? ppu::tunnel_graph() : ppu::fixed_graph(), reason)) return false;
+
+  if (test == "edit_tunnel") {
+    config.port_percent = 30;
+    config.ttl_percent = 50;
+    if (!scapy_packets(config, packets, reason, "tunnel_", true)) return false;
+    vxlan_edits(packets, rng);
+    config.required_edits = (1u << kEditVni) | (1u << kEditInnerMac) | (1u << kEditInnerAddr) | (1u << kEditDecap);
+    return true;
+  }
 
   if (test == "smoke") {
     return scapy_packets(config, packets, reason);
@@ -364,6 +429,7 @@ bool make_config(const std::string &test, int seed, int count, Config &config, s
       if (rng.chance(10)) packet.err = true;
     std::vector<Packet> directed;
     if (!edit_cases(directed, rng, reason)) return false;
+    config.required_edits = (1u << kEditVlanPop) | (1u << kEditVlanPush) | (1u << kEditUdpSport);
     for (Packet &packet : directed) {
       size_t at = rng.below(static_cast<uint32_t>(packets.size() + 1));
       packets.insert(packets.begin() + static_cast<long>(at), packet);
@@ -390,6 +456,10 @@ bool make_config(const std::string &test, int seed, int count, Config &config, s
     config.phase_end.push_back(first);
     line64_packets(packets, count > 0 ? count : 3000, rng);
     config.phase_end.push_back(packets.size());
+    return true;
+  }
+  if (test == "ingress") {
+    ingress_packets(config, packets, rng);
     return true;
   }
   if (test == "reset") {

@@ -45,6 +45,7 @@ struct Config {
   WriteList lists[kLists];
   std::vector<ppu::Words> spare;        // staging images for the register tests
   std::vector<size_t> phase_end;        // packets sent by the end of each traffic phase
+  uint32_t required_edits = 0;          // directed edit kinds that must reach the egress, bit per kind
 };
 
 // SPARE IMAGES

@@ -13,7 +13,9 @@ module tb_rx
   output logic [SEGS-1:0]           rx_err,
   output logic [SEGS*PORT_W-1:0]    rx_port,
   output logic [BUS_W-1:0]          rx_data,
-  output logic [SEGS*ID_W-1:0]      rx_id      // expected ID of each SOP segment
+  output logic [SEGS*ID_W-1:0]      rx_id,     // expected ID of each SOP segment
+  output logic [SEGS-1:0]           rx_keep,   // segments the packet buffer port must repeat
+  output logic [SEGS-1:0]           rx_keep_sop
 );
 
   localparam int WIRE_RATE  = 150;             // wire bytes a cycle at 400 Gb/s
@@ -28,7 +30,14 @@ module tb_rx
   int  pace_mode      = PACE_LINE;
   int  idle_percent   = 0;                     // random mode, idle beats in percent
   int  start_percent  = 100;                   // random mode, chance of a start at a free segment
+  int  fault_percent  = 0;                     // chance of a bus fault at a free segment
+  bit  align_long     = 1'b0;                  // packets over 1,024 bytes start in segment 3
   bit  enable         = 1'b0;
+
+  // BUS FAULTS
+  localparam int FAULT_IDLE_DATA = 0;
+  localparam int FAULT_SOP_OPEN  = 1;
+  localparam int FAULT_EOP_IDLE  = 2;
 
   // PACKET STATE
   int          open_index;
@@ -46,6 +55,10 @@ module tb_rx
   int unsigned next_id;
   int          starts;
   int          cut_packets;
+  int          open_merge;                     // segment of the open packet that carries a stray SOP
+  bit          seen_sop;                       // faults only count after the first SOP
+  int          faults[3];
+  int          paced_idle;                     // idle beats inside an open packet
 
   function automatic bit fetch_next();
     int len;
@@ -77,9 +90,12 @@ module tb_rx
     logic [SEGS*PORT_W-1:0]    port;
     logic [BUS_W-1:0]          data;
     logic [SEGS*ID_W-1:0]      ids;
+    logic [SEGS-1:0]           keep;
+    logic [SEGS-1:0]           keep_sop;
     bit   [SEG_W-1:0]          segment;
     int                        seg;
     bit                        idle;
+    int                        kind;
 
     valid = '0;
     sop   = '0;
@@ -89,6 +105,8 @@ module tb_rx
     port  = '0;
     data  = '0;
     ids   = '0;
+    keep  = '0;
+    keep_sop = '0;
 
     if (!rst_n) begin
       // A packet cut by reset is dropped from the expected streams
@@ -99,17 +117,41 @@ module tb_rx
       open_index = -1;
       next_id    = 0;
       balance    = 0;
+      seen_sop   = 1'b0;
     end else begin
       balance = balance + WIRE_RATE;
       if (balance > CREDIT_CAP) balance = CREDIT_CAP;
 
       idle = !enable;
       if (pace_mode == PACE_RAND && $urandom_range(99) < idle_percent) idle = 1'b1;
-      if (open_index >= 0 && !released()) idle = 1'b1;
+      if (open_index >= 0 && !released()) begin
+        idle = 1'b1;
+        paced_idle++;
+      end
 
       seg = 0;
       while (!idle && seg < SEGS) begin
+        // FAULT OUTSIDE A PACKET
+        if (open_index < 0 && seen_sop && fault_percent > 0 && $urandom_range(99) < fault_percent) begin
+          kind = $urandom_range(1) ? FAULT_EOP_IDLE : FAULT_IDLE_DATA;
+          valid[seg] = 1'b1;
+          data[seg*SEG_W +: SEG_W] = {16{$urandom}};
+          if (kind == FAULT_EOP_IDLE) begin
+            eop[seg] = 1'b1;
+            err[seg] = 1'($urandom_range(1));
+            bytes[seg*SEG_CNT_W +: SEG_CNT_W] = SEG_CNT_W'($urandom_range(SEG_BYTES, 1));
+          end
+          faults[kind]++;
+          tb_bus_fault(kind);
+          seg++;
+          continue;
+        end
+
         // START
+        if (open_index < 0 && align_long && seg != SEGS - 1 && fetch_next() && next_len > 1024) begin
+          seg++;
+          continue;
+        end
         if (open_index < 0) begin
           if (pace_mode == PACE_RAND) begin
             if ($urandom_range(99) >= start_percent) break;
@@ -127,7 +169,10 @@ module tb_rx
           balance    = balance - (open_len + WIRE_EXTRA);
           // The beat is sampled one edge later, when ts and cycle have moved on by one
           tb_rx_sop(open_index, next_id, ts + 1, cycle + 1);
+          open_merge = tb_rx_merge(open_index);
+          seen_sop = 1'b1;
           sop[seg] = 1'b1;
+          keep_sop[seg] = 1'b1;
           port[seg*PORT_W +: PORT_W] = open_port;
           ids[seg*ID_W +: ID_W] = ID_W'(next_id);
           next_id = (next_id + 1) & 32'hFFFF;
@@ -135,8 +180,16 @@ module tb_rx
         end
 
         // SEGMENT
+        // A stray SOP merges the next bytes into the open packet.
+        if (open_sent > 0 && open_sent / SEG_BYTES == open_merge) begin
+          sop[seg] = 1'b1;
+          port[seg*PORT_W +: PORT_W] = PORT_W'($urandom);
+          faults[FAULT_SOP_OPEN]++;
+          tb_bus_fault(FAULT_SOP_OPEN);
+        end
         tb_rx_seg(open_index, open_sent / SEG_BYTES, segment);
         valid[seg] = 1'b1;
+        keep[seg]  = 1'b1;
         data[seg*SEG_W +: SEG_W] = segment;
         if (open_len - open_sent <= SEG_BYTES) begin
           eop[seg] = 1'b1;
@@ -159,6 +212,8 @@ module tb_rx
     rx_port  <= port;
     rx_data  <= data;
     rx_id    <= ids;
+    rx_keep  <= keep;
+    rx_keep_sop <= keep_sop;
   end
 
   initial begin
@@ -168,6 +223,10 @@ module tb_rx
     next_id     = 0;
     starts      = 0;
     cut_packets = 0;
+    open_merge  = -1;
+    seen_sop    = 1'b0;
+    faults      = '{0, 0, 0};
+    paced_idle  = 0;
   end
 
   function automatic bit busy();

@@ -35,6 +35,8 @@ module tb_top;
   logic [SEGS*PORT_W-1:0]       rx_port;
   logic [BUS_W-1:0]             rx_data;
   logic [SEGS*ID_W-1:0]         rx_id;
+  logic [SEGS-1:0]              rx_keep;
+  logic [SEGS-1:0]              rx_keep_sop;
   logic [SEGS-1:0]              pbw_valid;
   logic [SEGS-1:0]              pbw_sop;
   logic [SEGS-1:0]              pbw_eop;
@@ -165,15 +167,17 @@ module tb_top;
     .rx_err   (rx_err),
     .rx_port  (rx_port),
     .rx_data  (rx_data),
-    .rx_id    (rx_id)
+    .rx_id    (rx_id),
+    .rx_keep     (rx_keep),
+    .rx_keep_sop (rx_keep_sop)
   );
 
   tb_pbuf u_pbuf (
     .clk         (clk),
     .rst_n       (rst_n),
     .cycle       (cycle),
-    .rx_valid    (rx_valid),
-    .rx_sop      (rx_sop),
+    .rx_valid    (rx_keep),
+    .rx_sop      (rx_keep_sop),
     .rx_eop      (rx_eop),
     .rx_bytes    (rx_bytes),
     .rx_err      (rx_err),
@@ -874,6 +878,77 @@ module tb_top;
     finish_test(1'b0);
   endtask
 
+  task automatic wait_phase(input int phase);
+    tb_send_limit(tb_phase_end(phase));
+    u_rx.enable = 1'b1;
+    do @(posedge clk);
+    while (tb_outstanding() != 0 || u_rx.open_index >= 0 || u_rx.have_next);
+  endtask
+
+  // Bus faults with merged frames, cut-through pacing, a header queue
+  // overflow burst and line rate again
+  task automatic test_ingress();
+    bit [31:0] value;
+    int        discards_burst;
+    int        idle_before;
+
+    u_mau.delay_min    = 2;
+    u_mau.delay_max    = 12;
+    u_mau.pair_percent = 100;
+    configure();
+    reg_write(regs.reg_irq_enable, 32'h18);
+
+    // BUS FAULTS
+    u_rx.pace_mode     = 2;
+    u_rx.idle_percent  = 20;
+    u_rx.start_percent = 60;
+    u_rx.fault_percent = 8;
+    wait_phase(0);
+    u_rx.fault_percent = 0;
+    $display("bus faults: %0d data segments and %0d EOPs outside a packet, %0d SOPs inside one",
+             u_rx.faults[0], u_rx.faults[2], u_rx.faults[1]);
+    if (u_rx.faults[0] == 0 || u_rx.faults[1] == 0 || u_rx.faults[2] == 0) fail("a bus fault kind was never injected");
+    reg_read(regs.reg_irq_status, value);
+    if (!value[3] || irq !== 1'b1) fail($sformatf("bus faults left IRQ_STATUS %h and irq %b", value, irq));
+    reg_write(regs.reg_irq_status, 32'h8);
+    reg_expect(regs.reg_irq_status, 32'h0, 32'h8);
+
+    // CUT-THROUGH PACING
+    // Long frames start in segment 3 and then come at wire speed, with idle
+    // beats inside them.
+    idle_before = u_rx.paced_idle;
+    u_rx.pace_mode  = 1;
+    u_rx.align_long = 1'b1;
+    wait_phase(1);
+    u_rx.align_long = 1'b0;
+    $display("cut-through: %0d idle beats inside packets", u_rx.paced_idle - idle_before);
+    if (u_rx.paced_idle == idle_before) fail("no idle beat inside a packet under cut-through pacing");
+
+    // OVERFLOW BURST
+    // Four minimum frames every beat is above line rate and must overflow.
+    u_rx.pace_mode     = 2;
+    u_rx.idle_percent  = 0;
+    u_rx.start_percent = 100;
+    wait_phase(2);
+    discards_burst = u_pbuf.discards;
+    $display("overflow burst: %0d packets discarded by the header queue", discards_burst);
+    if (discards_burst == 0) fail("four minimum frames a beat did not overflow the header queue");
+    reg_read(regs.reg_irq_status, value);
+    if (!value[4]) fail($sformatf("IRQ_STATUS %h after the overflow burst", value));
+
+    // LINE RATE AGAIN
+    u_rx.pace_mode    = 0;
+    u_pbuf.full_beats = 1'b1;
+    wait_phase(3);
+    wait_done();
+    if (u_pbuf.discards != discards_burst)
+      fail($sformatf("%0d more discards at line rate after the burst", u_pbuf.discards - discards_burst));
+    reg_write(regs.reg_irq_status, 32'h3F);
+    reg_expect(regs.reg_irq_status, 32'h0);
+    if (irq !== 1'b0) fail("irq still set after its status was cleared");
+    finish_test(1'b0);
+  endtask
+
   task automatic test_errors();
     u_rx.pace_mode      = 2;
     u_rx.idle_percent   = 20;
@@ -905,9 +980,11 @@ module tb_top;
       "line64": test_line(1'b0);
       "mix":    test_line(1'b1);
       "edit":   test_edit();
+      "edit_tunnel": test_edit();
       "reset":  test_reset();
       "cfg":    test_cfg();
       "errors": test_errors();
+      "ingress": test_ingress();
       default:  $fatal(1, "no test named %s", test_name);
     endcase
   end
