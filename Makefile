@@ -62,7 +62,7 @@ include syn/units.mk
 
 UNIT  ?=
 FILES ?= $(UNIT_FILES_$(UNIT))
-PATHS ?= $(UNIT_PATHS_$(UNIT))
+PATHS ?= $(UNIT_PATHS_$(or $(UNIT),$(TOP)))
 
 synth: rtl-list
 	@$(call require_tools,$(SYN_TOOLS))

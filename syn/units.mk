@@ -18,3 +18,10 @@ UNIT_FILES_ppu_dprs_rlgn_core = rtl/common.f rtl/rlgn.f
 UNIT_PATHS_ppu_stage = g_lane*.u_align.la* g_lane*.u_key.key* u_tcam.onehot_q* \
     u_tcam.hit_q* g_lane*.u_len.rec* g_lane*.u_csum.early_q* g_lane*.u_xtr.u_benes.* \
     g_lane*.u_xtr.res*
+UNIT_PATHS_ppu_parser = g_stage*.u_stage.g_lane*.u_align.la* g_stage*.u_stage.u_tcam.onehot_q* \
+    g_stage*.u_stage.g_lane*.u_len.rec* g_stage*.u_stage.g_lane*.u_csum.early_q* \
+    g_stage*.u_stage.g_lane*.u_xtr.res*
+UNIT_PATHS_ppu_top = u_parser.g_stage*.u_stage.g_lane*.u_align.la* \
+    u_parser.g_stage*.u_stage.u_tcam.onehot_q* u_parser.g_stage*.u_stage.g_lane*.u_len.rec* \
+    u_parser.g_stage*.u_stage.g_lane*.u_csum.early_q* u_hq.* u_phv.* u_dprs.u_hdr.* \
+    u_dprs.u_rlgn.*
