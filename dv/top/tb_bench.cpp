@@ -2,6 +2,7 @@
 #include "tb_glue.h"
 
 #include <algorithm>
+#include <cctype>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -149,6 +150,8 @@ struct Bench {
   int all_ones_checked = 0;
   int edits_sent[16] = {};
   int bus_faults[3] = {0, 0, 0};
+  int offsets_checked = 0;
+  int tails_checked = 0;
   int graph_switch_seq = -1;           // first sequence parsed by the new graph
   int graph_count[2] = {0, 0};
   std::vector<int64_t> tx_sop_cycles;
@@ -407,6 +410,24 @@ int tb_phv_check(const svBitVecVal *data, const svBitVecVal *meta, long long cyc
     bench.graph_count[graph_used]++;
     for (int c = 0; c < 5; c++)
       if (seen.meta.err_flags & (1u << c)) bench.err_count[c]++;
+    // The generator's own expectations, apart from the model
+    if (bench.config.kind_errors && graph_used == 0) {
+      uint32_t code = static_cast<uint32_t>(kind_error(packet->name));
+      if (seen.meta.err_code != code) {
+        printf("PHV of packet %s has error code %u, its kind expects %u\n", packet->name.c_str(), seen.meta.err_code,
+               code);
+        bench.failures++;
+      }
+    }
+    for (const auto &expected : bench.config.payload_offsets) {
+      if (packet->name != expected.first) continue;
+      bench.offsets_checked++;
+      if (seen.meta.pay_off != expected.second) {
+        printf("PHV of packet %s has payload offset %u, expected %u\n", packet->name.c_str(), seen.meta.pay_off,
+               expected.second);
+        bench.failures++;
+      }
+    }
     if (packet->dissection >= 0) {
       std::string why = dissection_check(bench.config, graph_used, *packet, seen);
       if (!why.empty()) {
@@ -522,6 +543,15 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
   if (packet.egress.size() == 60 && packet.bytes.size() + packet.egress_header < 60 + packet.phv.meta.pay_off)
     bench.runts_padded++;
   if (err) bench.err_frames++;
+  if (packet.name.find("tail1") != std::string::npos) {
+    bench.tails_checked++;
+    printf("egress packet %s (ID %u): %zu bytes\n", packet.name.c_str(), packet.seq & 0xFFFF, bench.tx_bytes.size());
+    if (bench.tx_bytes.size() % 64 != 1) {
+      printf("egress packet %s: %zu bytes, expected one byte in its last segment\n", packet.name.c_str(),
+             bench.tx_bytes.size());
+      bench.failures++;
+    }
+  }
   if (packet.edit_kind > 0 && packet.edit_kind < 16) bench.edits_sent[packet.edit_kind]++;
   if (packet.name.find("ffff") != std::string::npos) {
     size_t at = static_cast<size_t>(packet.egress_header) - 2;
@@ -698,6 +728,11 @@ int tb_final(int line_rate) {
          " decapsulation %d\n", bench.edits_sent[kEditVlanPop], bench.edits_sent[kEditVlanPush],
          bench.edits_sent[kEditUdpSport], bench.edits_sent[kEditVni], bench.edits_sent[kEditInnerMac],
          bench.edits_sent[kEditInnerAddr], bench.edits_sent[kEditDecap]);
+  if (!bench.config.payload_offsets.empty() && bench.offsets_checked < static_cast<int>(bench.config.payload_offsets.size())) {
+    printf("payload offsets checked on %d packets, expected %zu\n", bench.offsets_checked,
+           bench.config.payload_offsets.size());
+    bench.failures++;
+  }
   for (int kind = 1; kind < 16; kind++) {
     if (((bench.config.required_edits >> kind) & 1) && bench.edits_sent[kind] == 0) {
       printf("no packet with directed edit %d reached the egress\n", kind);

@@ -1,6 +1,7 @@
 #include "tb_glue.h"
 
 #include <algorithm>
+#include <cctype>
 #include <cstdio>
 
 #include "../../sw/ppu_regs.h"
@@ -90,8 +91,7 @@ bool scapy_packets(Config &config, std::vector<Packet> &packets, std::string &re
     packet.name = i < kinds.size() ? kinds[i] : "scapy";
     packet.dissection = static_cast<int>(first + i);
     packet.port = static_cast<uint8_t>(i * 37);
-    packet.checksums_good = checked && packet.name.find("_e") == std::string::npos &&
-                            packet.name.find("badsum") == std::string::npos;
+    packet.checksums_good = checked && kind_error(packet.name) == 0 && packet.name.find("badsum") == std::string::npos;
     packets.push_back(packet);
   }
   return true;
@@ -101,7 +101,7 @@ bool scapy_packets(Config &config, std::vector<Packet> &packets, std::string &re
 void vxlan_edits(std::vector<Packet> &packets, Rng &rng) {
   int turn = 0;
   for (Packet &packet : packets) {
-    if (packet.name.find("vxlan_eth") == std::string::npos || packet.name.find("_e") != std::string::npos) continue;
+    if (packet.name.find("vxlan_eth") == std::string::npos || kind_error(packet.name) != 0) continue;
     bool inner_ipv4 = packet.name.find("vxlan_eth_ipv4") != std::string::npos;
     const int kinds[4] = {kEditVni, kEditInnerMac, inner_ipv4 ? kEditInnerAddr : kEditVni, kEditDecap};
     packet.edit_kind = kinds[turn++ % 4];
@@ -257,6 +257,34 @@ void ingress_packets(Config &config, std::vector<Packet> &packets, Rng &rng) {
   for (Packet &packet : packets) packet.port = static_cast<uint8_t>(rng.below(256));
 }
 
+constexpr uint8_t kAltMarker = 0xA5;   // constant byte that tells graph 1's PHVs apart
+
+// TABLE COMMIT UNDER TRAFFIC
+// Graph 1 differs from graph 0 in the stage 0 entry for IPv4 in two parts:
+// its short action accepts after Ethernet and its wide action adds a constant
+// byte. A packet that saw one part of the commit matches neither graph.
+bool commit_variant(Config &config, std::string &reason) {
+  const ppu::Tables &base = config.tables[0];
+  config.graphs = 2;
+  config.graph[1] = config.graph[0];
+  config.tables[1] = base;
+  for (int i = 0; i < ppu::kEntries; i++) {
+    const ppu::Entry &e = base.entry[0][i];
+    if (!e.valid || e.state != base.start_state || e.key_mask != 0xFFFF || e.key_value != 0x0800) continue;
+    ppu::Entry &n = config.tables[1].entry[0][i];
+    n.action.accept = true;
+    n.action.next_state = 0;
+    n.action.const_mask = 1;
+    n.action.const_pos = 0;
+    n.action.const_val[0] = kAltMarker;
+    n.next_kctl = ppu::KeyControl();
+    config.lists[kListAlternate] = to_list(ppu::entry_writes(config.tables[1], 0, i));
+    return true;
+  }
+  reason = "stage 0 has no IPv4 entry to change";
+  return false;
+}
+
 // REGISTER TEST ENTRIES
 // A random entry for a state no path reaches, so committing it never changes
 // a parse. Moves and constants stay within the 16-byte extraction limit.
@@ -336,7 +364,6 @@ void make_spares(Config &config, Rng &rng) {
 // the state of one start entry and the key control of the other then matches
 // neither graph.
 constexpr int kAltState = 0xA0;
-constexpr uint8_t kAltMarker = 0xA5;
 
 bool alternate_start(Config &config, std::string &reason) {
   const ppu::Tables &base = config.tables[0];
@@ -389,6 +416,13 @@ bool alternate_start(Config &config, std::string &reason) {
 }
 
 }  // namespace
+
+// Error code a generator kind expects, from its _e<N> suffix
+int kind_error(const std::string &name) {
+  size_t at = name.rfind("_e");
+  if (at == std::string::npos || at + 3 != name.size() || !isdigit(static_cast<unsigned char>(name[at + 2]))) return 0;
+  return name[at + 2] - '0';
+}
 
 // SCENARIOS
 bool make_config(const std::string &test, int seed, int count, Config &config, std::vector<Packet> &packets,
@@ -457,6 +491,25 @@ bool make_config(const std::string &test, int seed, int count, Config &config, s
     line64_packets(packets, count > 0 ? count : 3000, rng);
     config.phase_end.push_back(packets.size());
     return true;
+  }
+  if (test == "corner") {
+    // The corner set and a random tunnel set, minimum frames four to a beat,
+    // then line rate with a table commit.
+    if (!scapy_packets(config, packets, reason, "corner_", true)) return false;
+    if (!scapy_packets(config, packets, reason, "tunnel_", true)) return false;
+    for (Packet &packet : packets)
+      if (packet.name.find("tail1") != std::string::npos) packet.edit_kind = kEditDecap;
+    config.required_edits = 1u << kEditDecap;
+    config.kind_errors = true;
+    config.payload_offsets = {{"eth_ipv4_vxlan_eth_ipv6_ext3_across_e2", 14 + 20 + 8 + 8 + 14 + 40},
+                              {"eth_ipv6_ext4_across_e2", 14 + 40},
+                              {"eth_ipv6_ext3_inside", 14 + 40}};
+    config.phase_end.push_back(packets.size());
+    for (int i = 0; i < 16; i++) packets.push_back(build_udp(60, 1000 + i, 0, i % 3 == 0));
+    config.phase_end.push_back(packets.size());
+    for (int i = 0; i < (count > 0 ? count : 1500); i++) packets.push_back(build_udp(60, 2000 + i, 0, i % 3 == 0));
+    config.phase_end.push_back(packets.size());
+    return commit_variant(config, reason);
   }
   if (test == "ingress") {
     ingress_packets(config, packets, rng);

@@ -46,6 +46,8 @@ struct Config {
   std::vector<ppu::Words> spare;        // staging images for the register tests
   std::vector<size_t> phase_end;        // packets sent by the end of each traffic phase
   uint32_t required_edits = 0;          // directed edit kinds that must reach the egress, bit per kind
+  bool kind_errors = false;             // a generator kind ending in _e<N> must parse with error code N
+  std::vector<std::pair<std::string, uint32_t>> payload_offsets;   // kind and the payload offset it must get
 };
 
 // SPARE IMAGES
@@ -70,6 +72,7 @@ int spare_parity(const Config &config, int which);
 void model_parse(const Config &config, int graph, const Packet &packet, Phv &out);
 bool model_deparse(const Config &config, int graph, const Packet &packet, const Phv &rtn, Packet &result);
 std::string dissection_check(const Config &config, int graph, const Packet &packet, const Phv &phv);
+int kind_error(const std::string &name);
 void choose_edit(const Config &config, Rng &rng, Packet &packet, const Phv &phv);
 
 }  // namespace tb

@@ -59,6 +59,7 @@ module tb_rx
   bit          seen_sop;                       // faults only count after the first SOP
   int          faults[3];
   int          paced_idle;                     // idle beats inside an open packet
+  int          full_start_beats;               // beats with a SOP in every segment
 
   function automatic bit fetch_next();
     int len;
@@ -204,6 +205,7 @@ module tb_rx
       end
     end
 
+    if (&keep_sop) full_start_beats++;
     rx_valid <= valid;
     rx_sop   <= sop;
     rx_eop   <= eop;
@@ -227,6 +229,7 @@ module tb_rx
     seen_sop    = 1'b0;
     faults      = '{0, 0, 0};
     paced_idle  = 0;
+    full_start_beats = 0;
   end
 
   function automatic bit busy();

@@ -949,6 +949,42 @@ module tb_top;
     finish_test(1'b0);
   endtask
 
+  // The corner packets, four minimum frames starting in one beat, and a
+  // table commit under traffic that every PHV sees wholly or not at all
+  task automatic test_corner();
+    u_mau.delay_min = 2;
+    u_mau.delay_max = 30;
+    configure();
+
+    // CORNER PACKETS
+    u_rx.pace_mode     = 2;
+    u_rx.idle_percent  = 20;
+    u_rx.start_percent = 50;
+    wait_phase(0);
+
+    // FOUR STARTS IN ONE BEAT
+    u_rx.idle_percent  = 0;
+    u_rx.start_percent = 100;
+    wait_phase(1);
+    $display("beats with four packet starts: %0d", u_rx.full_start_beats);
+    if (u_rx.full_start_beats == 0) fail("no beat carried four packet starts");
+
+    // TABLE COMMIT UNDER TRAFFIC
+    u_rx.pace_mode     = 0;
+    u_pbuf.full_beats  = 1'b1;
+    u_mau.pair_percent = 100;
+    u_mau.delay_max    = 12;
+    tb_send_limit(-1);
+    repeat (300) @(posedge clk);
+    if (!u_rx.busy()) fail("traffic ended before the table commit");
+    load_list(3);
+    wait_done();
+    $display("table commit under traffic: %0d packets parsed by the old entry, %0d by the new, first new at sequence %0d",
+             tb_graph_count(0), tb_graph_count(1), tb_graph_switch());
+    if (tb_graph_count(1) == 0 || tb_graph_switch() < 0) fail("the table commit did not change the parse");
+    finish_test(1'b0);
+  endtask
+
   task automatic test_errors();
     u_rx.pace_mode      = 2;
     u_rx.idle_percent   = 20;
@@ -985,6 +1021,7 @@ module tb_top;
       "cfg":    test_cfg();
       "errors": test_errors();
       "ingress": test_ingress();
+      "corner": test_corner();
       default:  $fatal(1, "no test named %s", test_name);
     endcase
   end
