@@ -257,6 +257,140 @@ void ingress_packets(Config &config, std::vector<Packet> &packets, Rng &rng) {
   for (Packet &packet : packets) packet.port = static_cast<uint8_t>(rng.below(256));
 }
 
+// LOOPING GRAPH
+// Ethernet with ethertype 0x88B5 leads to a header that repeats itself. Its
+// byte 0 is the key (0xFF ends the parse) and its length is byte 1 plus 2,
+// so a packet can place every header end, key byte and length field where a
+// window bound test needs it, or never accept.
+constexpr int kLoopEthertype = 0x88B5;
+
+ppu::Graph loop_graph() {
+  enum { kEth = 0, kLoop = 1 };
+  ppu::Graph g;
+  g.name = "loop";
+  g.start_state = kEth;
+
+  ppu::Action eth;
+  eth.len_const = 14;
+  eth.slice = 0;
+  for (int i = 0; i < 14; i++) eth.moves.push_back({i, 16 + i});
+  eth.hv_en = true;
+  eth.hv_idx = ppu::kHvEthernet;
+  ppu::State start;
+  start.name = "eth";
+  start.id = kEth;
+  start.kctl.bytes = {{13, 0xFF}, {12, 0xFF}};
+  ppu::Transition to_loop;
+  to_loop.value = kLoopEthertype;
+  to_loop.mask = 0xFFFF;
+  to_loop.action = eth;
+  to_loop.action.next_state = kLoop;
+  ppu::Transition other;
+  other.action = eth;
+  other.action.accept = true;
+  start.transitions = {to_loop, other};
+
+  ppu::Action loop;
+  loop.len_mode = 1;
+  loop.len_const = 2;
+  loop.slice = 15;
+  loop.moves = {{0, 0}, {1, 1}};
+  loop.hv_en = true;
+  loop.hv_idx = 20;
+  ppu::State repeat;
+  repeat.name = "loop";
+  repeat.id = kLoop;
+  repeat.kctl.bytes = {{0, 0xFF}};
+  repeat.kctl.len_byte = 1;
+  repeat.kctl.len_width = 8;
+  ppu::Transition last;
+  last.value = 0xFF;
+  last.mask = 0xFF;
+  last.action = loop;
+  last.action.accept = true;
+  ppu::Transition again;
+  again.action = loop;
+  again.action.next_state = kLoop;
+  repeat.transitions = {last, again};
+  g.states = {start, repeat};
+
+  ppu::DeparseSlot slot;
+  slot.en = true;
+  slot.hv_idx = ppu::kHvEthernet;
+  slot.pos = 0;
+  slot.cap = 14;
+  slot.len_const = 14;
+  g.deparse.slots = {slot};
+  g.deparse.template_source.assign(ppu::kTemplateBytes, -1);
+  for (int i = 0; i < 14; i++) g.deparse.template_source[i] = 16 + i;
+
+  ppu::HeaderInfo header;
+  header.name = "eth";
+  header.layer = "Ether";
+  header.hv_idx = ppu::kHvEthernet;
+  header.phv_byte.resize(14);
+  for (int i = 0; i < 14; i++) header.phv_byte[i] = 16 + i;
+  g.headers = {header};
+  return g;
+}
+
+// A packet of length bytes whose loop headers are given as {key, length - 2}
+Packet loop_packet(const std::string &name, uint32_t length, const std::vector<std::pair<int, int>> &headers,
+                   uint32_t serial) {
+  Packet packet = build_udp(length, serial, 0, false);
+  std::vector<uint8_t> &b = packet.bytes;
+  b.resize(length);
+  b[12] = kLoopEthertype >> 8;
+  b[13] = kLoopEthertype & 0xFF;
+  size_t at = 14;
+  for (const auto &h : headers) {
+    if (at < b.size()) b[at] = static_cast<uint8_t>(h.first);
+    if (at + 1 < b.size()) b[at + 1] = static_cast<uint8_t>(h.second);
+    at += static_cast<size_t>(h.second) + 2;
+  }
+  packet.name = name;
+  packet.checksums_good = false;
+  return packet;
+}
+
+// Window bound and depth cases with the payload offset each must get
+void bound_packets(Config &config, std::vector<Packet> &packets, Rng &rng) {
+  struct Case {
+    const char *name;
+    uint32_t length;
+    std::vector<std::pair<int, int>> headers;
+    uint32_t pay_off;
+  };
+  std::vector<std::pair<int, int>> short_loop(11, {0x00, 2});
+  std::vector<std::pair<int, int>> long_loop(11, {0x00, 20});
+  const std::vector<Case> cases = {
+      {"loop_depth_e3", 60, short_loop, 58},
+      {"loop_depth_w256_e3", 400, long_loop, 256},
+      {"loop_w256_end", 256, {{0x00, 238}, {0xFF, 0}}, 256},
+      {"loop_w256_trunc_end", 300, {{0x00, 238}, {0xFF, 0}}, 256},
+      {"loop_w256_over_e2", 300, {{0x00, 238}, {0xFF, 1}}, 254},
+      {"loop_w256_key_e2", 256, {{0x00, 240}}, 256},
+      {"loop_w255_end", 255, {{0x00, 237}, {0xFF, 0}}, 255},
+      {"loop_w255_over_e2", 255, {{0x00, 237}, {0xFF, 1}}, 253},
+      {"loop_w255_key_e2", 255, {{0x00, 239}}, 255},
+      {"loop_w255_field_e2", 255, {{0x00, 238}, {0xFF, 0}}, 254},
+  };
+  std::vector<Packet> directed;
+  uint32_t serial = 100;
+  for (int copy = 0; copy < 3; copy++) {
+    for (const Case &c : cases) {
+      directed.push_back(loop_packet(c.name, c.length, c.headers, serial++));
+      if (copy == 0) config.payload_offsets.push_back({c.name, c.pay_off});
+    }
+  }
+  for (int i = 0; i < 100; i++) packets.push_back(build_udp(60 + rng.below(400), serial++, 0, rng.chance(30)));
+  for (Packet &packet : directed) {
+    size_t at = rng.below(static_cast<uint32_t>(packets.size() + 1));
+    packets.insert(packets.begin() + static_cast<long>(at), packet);
+  }
+  for (Packet &packet : packets) packet.port = static_cast<uint8_t>(rng.below(256));
+}
+
 constexpr uint8_t kAltMarker = 0xA5;   // constant byte that tells graph 1's PHVs apart
 
 // TABLE COMMIT UNDER TRAFFIC
@@ -429,7 +563,14 @@ bool make_config(const std::string &test, int seed, int count, Config &config, s
                  std::string &reason) {
   Rng rng(static_cast<uint64_t>(seed) * 1000003 + test.size());
   bool tunnels = test == "edit_tunnel" || test == "corner";
-  if (!load_graph(config, 0, tunnels ? ppu::tunnel_graph() : ppu::fixed_graph(), reason)) return false;
+  ppu::Graph graph = test == "bounds" ? loop_graph() : tunnels ? ppu::tunnel_graph() : ppu::fixed_graph();
+  if (!load_graph(config, 0, graph, reason)) return false;
+
+  if (test == "bounds") {
+    config.kind_errors = true;
+    bound_packets(config, packets, rng);
+    return true;
+  }
 
   if (test == "edit_tunnel") {
     config.port_percent = 30;

@@ -1020,6 +1020,7 @@ module tb_top;
       "reset":  test_reset();
       "cfg":    test_cfg();
       "errors": test_errors();
+      "bounds": test_errors();
       "ingress": test_ingress();
       "corner": test_corner();
       default:  $fatal(1, "no test named %s", test_name);
