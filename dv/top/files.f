@@ -12,3 +12,4 @@ dv/top/tb_mau.sv
 dv/top/tb_tx.sv
 dv/top/tb_axi.sv
 dv/top/tb_top.sv
+dv/top/tb_ingress_bind.sv
