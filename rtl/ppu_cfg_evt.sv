@@ -23,12 +23,13 @@ module ppu_cfg_evt
   localparam int IRQ_BUS_FAULT    = 3;
   localparam int IRQ_HQ_OVERFLOW  = 4;
   localparam int IRQ_RDBK_DONE    = 5;
+  localparam int INC_W            = evt.TBL_PARITY_W;  // widest increment
 
   // INPUT REGISTERS
   // Events arrive from across the block and are registered first. Clears
   // are delayed by the same cycle, so an event and a clear written in one
   // cycle still meet in one cycle.
-  logic [COUNTERS-1:0][CNT_INC_W-1:0] inc_q;
+  logic [COUNTERS-1:0][INC_W-1:0]     inc_q;
   logic [COUNTERS-1:0]                cnt_clear_q;
   logic [IRQ_BITS-1:0]                irq_event_q;
   logic [IRQ_BITS-1:0]                irq_clear_q;
@@ -45,19 +46,19 @@ module ppu_cfg_evt
       irq_clear_q <= '0;
       par_seen_q  <= 1'b0;
     end else begin
-      inc_q[CNT_PKTS_IN]       <= evt.pkts_in;
-      inc_q[CNT_PHVS_OUT]      <= CNT_INC_W'(evt.phvs_out);
-      inc_q[CNT_PKTS_OUT]      <= evt.pkts_out;
-      inc_q[CNT_HQ_OVERFLOW]   <= evt.hq_overflow;
-      inc_q[CNT_BUS_IDLE_DATA] <= evt.bus_idle_data;
-      inc_q[CNT_BUS_SOP_OPEN]  <= evt.bus_sop_open;
-      inc_q[CNT_BUS_EOP_IDLE]  <= evt.bus_eop_idle;
+      inc_q[CNT_PKTS_IN]       <= INC_W'(evt.pkts_in);
+      inc_q[CNT_PHVS_OUT]      <= INC_W'(evt.phvs_out);
+      inc_q[CNT_PKTS_OUT]      <= INC_W'(evt.pkts_out);
+      inc_q[CNT_HQ_OVERFLOW]   <= INC_W'(evt.hq_overflow);
+      inc_q[CNT_BUS_IDLE_DATA] <= INC_W'(evt.bus_idle_data);
+      inc_q[CNT_BUS_SOP_OPEN]  <= INC_W'(evt.bus_sop_open);
+      inc_q[CNT_BUS_EOP_IDLE]  <= INC_W'(evt.bus_eop_idle);
       for (int c = 0; c < ERR_CLASSES; c++) begin
-        inc_q[int'(CNT_ERR_NO_MATCH) + c] <= CNT_INC_W'(evt.err_class[c]);
+        inc_q[int'(CNT_ERR_NO_MATCH) + c] <= INC_W'(evt.err_class[c]);
       end
-      inc_q[CNT_DP_ERR]        <= CNT_INC_W'(evt.dp_err);
-      inc_q[CNT_MAU_MISMATCH]  <= CNT_INC_W'(evt.mau_mismatch);
-      inc_q[CNT_DROPS]         <= CNT_INC_W'(evt.drops);
+      inc_q[CNT_DP_ERR]        <= INC_W'(evt.dp_err);
+      inc_q[CNT_MAU_MISMATCH]  <= INC_W'(evt.mau_mismatch);
+      inc_q[CNT_DROPS]         <= INC_W'(evt.drops);
       inc_q[CNT_TBL_PARITY]    <= evt.tbl_parity;
       cnt_clear_q              <= cnt_clear;
 

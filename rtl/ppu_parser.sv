@@ -238,7 +238,7 @@ module ppu_parser
           evt.par_index <= stage_evt[s].index;
         end
       end
-      evt.tbl_parity <= (total > 6'd7) ? 3'd7 : total[2:0];
+      evt.tbl_parity <= total;
     end
   end
 

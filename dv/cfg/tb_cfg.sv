@@ -256,6 +256,16 @@ module tb_cfg;
     return (r < 6) ? 2'd0 : 2'($urandom_range(1, 3));
   endfunction
 
+  // Twelve stages of both lanes give up to 36 table parity detections a cycle
+  localparam int PARITY_MAX = 3 * STAGES;
+
+  int parity_wide_cycles = 0;
+
+  function automatic int draw_parity();
+    int r = $urandom_range(0, 9);
+    return (r < 6) ? 0 : (r < 8) ? $urandom_range(1, 7) : (r < 9) ? $urandom_range(8, PARITY_MAX) : PARITY_MAX;
+  endfunction
+
   initial begin
     evt_bus.pkts_in = '0; evt_bus.bus_idle_data = '0; evt_bus.bus_sop_open = '0; evt_bus.bus_eop_idle = '0;
     evt_bus.hq_overflow = '0; evt_bus.tbl_parity = '0; evt_bus.par_stage = '0; evt_bus.par_table = PT_TCAM;
@@ -268,7 +278,7 @@ module tb_cfg;
       evt_bus.bus_sop_open  <= traffic ? draw3() : burst ? 3'd3 : '0;
       evt_bus.bus_eop_idle  <= traffic ? draw3() : burst ? 3'd3 : '0;
       evt_bus.hq_overflow   <= traffic ? draw3() : burst ? 3'd3 : '0;
-      evt_bus.tbl_parity    <= traffic ? draw3() : burst ? 3'd3 : '0;
+      evt_bus.tbl_parity    <= traffic ? draw_parity() : burst ? PARITY_MAX : '0;
       evt_bus.pkts_out      <= traffic ? draw3() : burst ? 3'd3 : '0;
       evt_bus.phvs_out      <= traffic ? draw2() : burst ? 2'd1 : '0;
       evt_bus.dp_err        <= traffic ? draw2() : burst ? 2'd1 : '0;
@@ -391,7 +401,7 @@ module tb_cfg;
       logic [5:0]  irq_event;
       logic [5:0]  irq_clear;
       logic [15:0] cnt_clear;
-      logic [2:0]  inc [COUNTERS];
+      int          inc [COUNTERS];
       bit          changed;
       irq_clear = '0;
       cnt_clear = '0;
@@ -484,18 +494,19 @@ module tb_cfg;
       end
 
       // events of this cycle
-      inc[CNT_PKTS_IN]       = evt_bus.pkts_in;
-      inc[CNT_PHVS_OUT]      = 3'(evt_bus.phvs_out);
-      inc[CNT_PKTS_OUT]      = evt_bus.pkts_out;
-      inc[CNT_HQ_OVERFLOW]   = evt_bus.hq_overflow;
-      inc[CNT_BUS_IDLE_DATA] = evt_bus.bus_idle_data;
-      inc[CNT_BUS_SOP_OPEN]  = evt_bus.bus_sop_open;
-      inc[CNT_BUS_EOP_IDLE]  = evt_bus.bus_eop_idle;
-      for (int c = 0; c < ERR_CLASSES; c++) inc[7 + c] = 3'(evt_bus.err_class[c]);
-      inc[CNT_DP_ERR]        = 3'(evt_bus.dp_err);
-      inc[CNT_MAU_MISMATCH]  = 3'(evt_bus.mau_mismatch);
-      inc[CNT_DROPS]         = 3'(evt_bus.drops);
-      inc[CNT_TBL_PARITY]    = evt_bus.tbl_parity;
+      inc[CNT_PKTS_IN]       = int'(evt_bus.pkts_in);
+      inc[CNT_PHVS_OUT]      = int'(evt_bus.phvs_out);
+      inc[CNT_PKTS_OUT]      = int'(evt_bus.pkts_out);
+      inc[CNT_HQ_OVERFLOW]   = int'(evt_bus.hq_overflow);
+      inc[CNT_BUS_IDLE_DATA] = int'(evt_bus.bus_idle_data);
+      inc[CNT_BUS_SOP_OPEN]  = int'(evt_bus.bus_sop_open);
+      inc[CNT_BUS_EOP_IDLE]  = int'(evt_bus.bus_eop_idle);
+      for (int c = 0; c < ERR_CLASSES; c++) inc[7 + c] = int'(evt_bus.err_class[c]);
+      inc[CNT_DP_ERR]        = int'(evt_bus.dp_err);
+      inc[CNT_MAU_MISMATCH]  = int'(evt_bus.mau_mismatch);
+      inc[CNT_DROPS]         = int'(evt_bus.drops);
+      inc[CNT_TBL_PARITY]    = int'(evt_bus.tbl_parity);
+      if (inc[CNT_TBL_PARITY] > 7) parity_wide_cycles++;
       for (int c = 0; c < COUNTERS; c++) begin
         if (cnt_clear[c] || inc[c] != 0) changed = 1'b1;
         m_count[c] = cnt_clear[c] ? 32'(inc[c]) : m_count[c] + 32'(inc[c]);
@@ -1078,8 +1089,10 @@ module tb_cfg;
     if (exp_slots.size() != 0) fail($sformatf("%0d good CMDs never issued", exp_slots.size()));
     if (reads_checked < 500 || writes_checked < 500 || issues < 40 || quiet_reads < 10)
       fail($sformatf("too little checked: reads %0d writes %0d slots %0d quiet %0d", reads_checked, writes_checked, issues, quiet_reads));
+    if (parity_wide_cycles == 0) fail("no cycle had more than 7 table parity detections");
     $display("cfg: %0d reads checked, %0d left unchecked in traffic, %0d writes, %0d slots, closest slots %0d cycles",
              reads_checked, reads_skipped, writes_checked, issues, min_gap);
+    $display("cfg: %0d cycles with more than 7 parity detections", parity_wide_cycles);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
