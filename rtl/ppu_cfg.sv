@@ -18,6 +18,7 @@ module ppu_cfg
   localparam int          IRQ_BITS    = 6;
   localparam int          WORD_SEL_W  = $clog2(STAGE_WORDS);
   localparam int          CNT_SEL_W   = $clog2(COUNTERS);
+  localparam int          OPEN_W      = 3;  // four readbacks in the lanes and one waiting
 
   // Staging layout, in words
   localparam int SACT_WORD   = 3;
@@ -389,17 +390,45 @@ module ppu_cfg
     end
   end
 
-  // The valid flag follows the data by a cycle, in step with IRQ_STATUS.
+  // READBACKS IN FLIGHT
+  // Readbacks return in order, so the one that empties the count belongs to
+  // the latest command. Older returns refill the buffer but set no status.
+  logic [OPEN_W-1:0] rdbk_open_q;
+  logic [OPEN_W-1:0] rdbk_open_next;
+  logic              rdbk_last;
+
+  always_comb begin
+    rdbk_open_next = rdbk_open_q;
+    if (readback_started) begin
+      rdbk_open_next = rdbk_open_next + 1'b1;
+    end
+    if (rdbk.valid) begin
+      rdbk_open_next = rdbk_open_next - 1'b1;
+    end
+  end
+
+  assign rdbk_last = rdbk.valid & (rdbk_open_next == '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rdbk_open_q <= '0;
+    end else begin
+      rdbk_open_q <= rdbk_open_next;
+    end
+  end
+
+  // The valid flag follows the data by a cycle, in step with IRQ_STATUS. A
+  // new command clears it even when the previous one has just landed.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rdbk_arrived_q <= 1'b0;
       rdbk_valid_q   <= 1'b0;
     end else begin
-      rdbk_arrived_q <= rdbk.valid;
-      if (rdbk_arrived_q) begin
-        rdbk_valid_q <= 1'b1;
-      end else if (readback_started) begin
+      rdbk_arrived_q <= rdbk_last;
+      if (readback_started) begin
         rdbk_valid_q <= 1'b0;
+      end else if (rdbk_arrived_q) begin
+        rdbk_valid_q <= 1'b1;
       end
     end
   end
@@ -417,7 +446,7 @@ module ppu_cfg
     .clk         (clk),
     .rst_n       (rst_n),
     .evt         (evt),
-    .rdbk_done   (rdbk.valid),
+    .rdbk_done   (rdbk_last),
     .cnt_clear   (cnt_clear),
     .irq_clear   (irq_clear),
     .irq_enable  (irq_enable_q),

@@ -1,5 +1,7 @@
 // Binds the register port checker into every ppu_cfg.
-bind ppu_cfg ppu_cfg_chk u_chk (
+bind ppu_cfg ppu_cfg_chk #(
+  .OPEN_W (OPEN_W)
+) u_chk (
   .clk        (clk),
   .rst_n      (rst_n),
   .awvalid    (axi.awvalid),
@@ -22,5 +24,9 @@ bind ppu_cfg ppu_cfg_chk u_chk (
   .slot_req   (slot.req),
   .slot_issue (slot.issue),
   .slot_data  (slot.slot),
+  .rdbk_start (readback_started),
+  .rdbk_valid (rdbk.valid),
+  .rdbk_open  (rdbk_open_q),
+  .irq_level  (|(irq_status & irq_enable_q)),
   .irq        (irq)
 );

@@ -1,7 +1,9 @@
 // Protocol checks on the register port and its maintenance slots.
 module ppu_cfg_chk
   import ppu_pkg::*;
-(
+#(
+  parameter int OPEN_W = 3
+) (
   input  logic                   clk,
   input  logic                   rst_n,
   input  logic                   awvalid,
@@ -24,6 +26,10 @@ module ppu_cfg_chk
   input  logic                   slot_req,
   input  logic                   slot_issue,
   input  slot_t                  slot_data,
+  input  logic                   rdbk_start,    // readback command accepted
+  input  logic                   rdbk_valid,
+  input  logic [OPEN_W-1:0]      rdbk_open,
+  input  logic                   irq_level,     // |(IRQ_STATUS & IRQ_ENABLE)
   input  logic                   irq
 );
 
@@ -112,5 +118,12 @@ module ppu_cfg_chk
   // A good CMD answers in the cycle after its slot issues, and never before.
   a_cmd_resp_issue: assert property (slot_req && slot_issue |=> bvalid && bresp == 2'd0);
   a_cmd_okay_late:  assert property (bvalid && cmd_open_q && bresp == 2'd0 |-> cmd_issued_q);
+
+  // READBACKS
+  a_rdbk_expected: assert property (rdbk_valid |-> rdbk_open != '0);
+  a_rdbk_room:     assert property (rdbk_start |-> rdbk_open != '1);
+
+  // INTERRUPT
+  a_irq_registered: assert property (1'b1 |=> irq == $past(irq_level));
 
 endmodule

@@ -30,6 +30,7 @@ module tb_cfg;
   localparam logic [1:0]  OKAY          = 2'd0;
   localparam logic [1:0]  SLVERR        = 2'd2;
   localparam int          WATCHDOG      = 200000;
+  localparam int          LANE_LATENCY  = 55;  // slot issue to readback return
 
   typedef enum int {
     K_ID, K_STATUS, K_IRQ_STATUS, K_IRQ_ENABLE, K_PARITY_INFO, K_DP_CTRL, K_CNT_CLEAR, K_CMD,
@@ -137,6 +138,7 @@ module tb_cfg;
   int          issues = 0;
   int          rdbk_delay_min = 1;
   int          rdbk_delay_max = 30;
+  int          rdbk_returned = 0;
 
   assign slot_bus.issue = slot_bus.req & grant;
 
@@ -238,6 +240,7 @@ module tb_cfg;
         rdbk_bus.slot  <= back;
         rdbk_bus.valid <= 1'b1;
         rdbk_sent      <= img;
+        rdbk_returned++;
       end
     end
   end
@@ -298,11 +301,17 @@ module tb_cfg;
   logic [31:0]               m_dp [2][DP_BANK_WORDS];
   logic [31:0]               m_count [COUNTERS];
   logic [5:0]                m_irq_status;
+  logic [5:0]                m_irq_status_reg;  // IRQ_STATUS as read, a cycle behind the events
   logic [5:0]                m_irq_enable;
+  logic                      m_irq_line;
+  int                        irq_changes = 0;
   logic                      m_rdbk_valid;
+  int                        m_rdbk_open;
+  bit                        m_rdbk_cmd_next;
   logic [31:0]               m_parity_info;
   int                        m_switches;
   int unsigned               m_last_change;
+  int unsigned               m_enable_change;
   bit                        m_aw;
   bit                        m_w;
   bit                        m_exec_next;
@@ -378,8 +387,12 @@ module tb_cfg;
   task automatic model_reset();
     for (int c = 0; c < COUNTERS; c++) m_count[c] = '0;
     m_irq_status  = '0;
+    m_irq_status_reg = '0;
     m_irq_enable  = '0;
+    m_irq_line    = 1'b0;
     m_rdbk_valid  = 1'b0;
+    m_rdbk_open   = 0;
+    m_rdbk_cmd_next = 1'b0;
     m_parity_info = '0;
     m_aw          = 1'b0;
     m_w           = 1'b0;
@@ -407,6 +420,22 @@ module tb_cfg;
       cnt_clear = '0;
       changed   = 1'b0;
 
+      // interrupt line, registered from IRQ_STATUS and IRQ_ENABLE as they
+      // stood in the previous cycle
+      if (irq !== m_irq_line) fail($sformatf("irq %0d, expected %0d one cycle after status %h enable %h",
+                                             irq, m_irq_line, m_irq_status_reg, m_irq_enable));
+      if (|(m_irq_status_reg & m_irq_enable) != m_irq_line) irq_changes++;
+      m_irq_line       = |(m_irq_status_reg & m_irq_enable);
+      m_irq_status_reg = m_irq_status;
+
+      // a readback command counts from the cycle after its write executes
+      if (m_rdbk_cmd_next) begin
+        m_rdbk_cmd_next = 1'b0;
+        m_rdbk_open++;
+        m_rdbk_valid = 1'b0;
+        changed      = 1'b1;
+      end
+
       // write executed in this cycle
       if (m_exec_next) begin
         automatic kind_e       kind = classify(m_aw_addr);
@@ -421,8 +450,9 @@ module tb_cfg;
             m_exp_bresp = OKAY;
           end
           K_IRQ_ENABLE: begin
-            m_irq_enable = (m_irq_enable & ~strobe_mask(m_wstrb)) | data;
-            m_exp_bresp  = OKAY;
+            m_irq_enable    = (m_irq_enable & ~strobe_mask(m_wstrb)) | data;
+            m_exp_bresp     = OKAY;
+            m_enable_change = cycle;
           end
           K_IRQ_STATUS: begin
             irq_clear   = data[5:0];
@@ -455,10 +485,7 @@ module tb_cfg;
             if (m_exp_bresp == OKAY) begin
               exp_slots.push_back(want);
               m_cmd_okay = 1'b1;
-              if (data[1:0] == 2'd2) begin
-                m_rdbk_valid = 1'b0;
-                changed      = 1'b1;
-              end
+              if (data[1:0] == 2'd2) m_rdbk_cmd_next = 1'b1;
             end
           end
           default: m_exp_bresp = SLVERR;
@@ -516,17 +543,26 @@ module tb_cfg;
       irq_event[2] = |evt_bus.dp_err;
       irq_event[3] = |{evt_bus.bus_idle_data, evt_bus.bus_sop_open, evt_bus.bus_eop_idle};
       irq_event[4] = |evt_bus.hq_overflow;
-      irq_event[5] = rdbk_bus.valid;
+      irq_event[5] = 1'b0;
+
+      // Every return fills the buffer, and only the return of the latest
+      // command sets the status bits.
+      if (rdbk_bus.valid) begin
+        m_rdbk       = rdbk_sent;
+        m_rdbk_known = 1'b1;
+        changed      = 1'b1;
+        if (m_rdbk_open == 0) fail("readback returned with no readback command open");
+        else m_rdbk_open--;
+        if (m_rdbk_open == 0) begin
+          m_rdbk_valid = 1'b1;
+          irq_event[5] = 1'b1;
+        end
+      end
+
       if (irq_event != 0 || irq_clear != 0) changed = 1'b1;
       m_irq_status = (m_irq_status & ~irq_clear) | irq_event;
       if (|evt_bus.tbl_parity) begin
         m_parity_info = {1'b1, 18'd0, evt_bus.par_index, 2'd0, evt_bus.par_table, evt_bus.par_stage};
-      end
-      if (rdbk_bus.valid) begin
-        m_rdbk       = rdbk_sent;
-        m_rdbk_known = 1'b1;
-        m_rdbk_valid = 1'b1;
-        changed      = 1'b1;
       end
       if (changed) m_last_change = cycle;
 
@@ -544,10 +580,7 @@ module tb_cfg;
             m_exp_rdata = {27'd0, dcfg_bus.loaded[1], dcfg_bus.loaded[0], dcfg_bus.pending, dcfg_bus.active, m_rdbk_valid};
             m_exact     = (cycle - m_last_change > 3);
           end
-          K_IRQ_STATUS: begin
-            m_exp_rdata = {26'd0, m_irq_status};
-            m_exact     = (cycle - m_last_change > 3);
-          end
+          K_IRQ_STATUS:  m_exp_rdata = {26'd0, m_irq_status_reg};
           K_IRQ_ENABLE:  m_exp_rdata = {26'd0, m_irq_enable};
           K_PARITY_INFO: begin
             m_exp_rdata = m_parity_info;
@@ -590,7 +623,7 @@ module tb_cfg;
       end
 
       // interrupt line, once the pipeline has settled
-      if (cycle - m_last_change > 4 && !m_exec_next && !(m_aw && m_w)) begin
+      if (cycle - m_last_change > 4 && cycle - m_enable_change > 1 && !m_exec_next && !(m_aw && m_w)) begin
         if (irq !== |(m_irq_status & m_irq_enable)) fail($sformatf("irq %0d with status %h enable %h", irq, m_irq_status, m_irq_enable));
       end
     end
@@ -887,6 +920,32 @@ module tb_cfg;
     quiet_check();
   endtask
 
+  // The interrupt line after an event, an enable, a disable and a W1C clear
+  task automatic irq_timing();
+    traffic = 1'b0;
+    axi_write(A_IRQ_ENABLE, 32'h0);
+    axi_write(A_IRQ_STATUS, 32'h3F);
+    for (int b = 0; b < 5; b++) begin
+      @(posedge clk);
+      burst = 1'b1;
+      @(posedge clk);
+      burst = 1'b0;
+      idle(4);
+      axi_write(A_IRQ_ENABLE, 32'(1 << b));
+      idle(3);
+      if (irq !== 1'b1) fail($sformatf("irq low with status bit %0d enabled", b));
+      axi_write(A_IRQ_ENABLE, 32'h0);
+      idle(3);
+      if (irq !== 1'b0) fail("irq high with nothing enabled");
+      axi_write(A_IRQ_ENABLE, 32'(1 << b));
+      axi_write(A_IRQ_STATUS, 32'h3F);
+      idle(3);
+      if (irq !== 1'b0) fail("irq high after the status was cleared");
+    end
+    axi_write(A_IRQ_ENABLE, 32'h0);
+    quiet_check();
+  endtask
+
   task automatic test_events(int rounds);
     for (int r = 0; r < rounds; r++) begin
       traffic = 1'b1;
@@ -1003,6 +1062,40 @@ module tb_cfg;
     rdbk_delay_max = 30;
   endtask
 
+  // Readbacks at the slot rate with the lane latency, so that several are in
+  // flight, and the status read between every two arrivals
+  task automatic readbacks_in_flight(int count);
+    int          saved_delay = delay_max;
+    int          saved_grant = grant_pct;
+    int          first;
+    logic [31:0] status;
+    logic [31:0] irq_bits;
+    delay_max      = 0;
+    grant_pct      = 100;
+    rdbk_delay_min = LANE_LATENCY;
+    rdbk_delay_max = LANE_LATENCY;
+    axi_write(A_IRQ_STATUS, 32'h20);
+    first = rdbk_returned;
+    for (int n = 0; n < count; n++) command(2, n % 3, 7, 0, n, 3 * n);
+    if (rdbk_returned != first) fail("a readback returned before the last one was issued");
+    for (int n = 1; n <= count; n++) begin
+      wait (rdbk_returned >= first + n);
+      idle(3);
+      axi_read(A_STATUS, status);
+      axi_read(A_IRQ_STATUS, irq_bits);
+      if (rdbk_returned != first + n) fail("status reads did not fit between two readback arrivals");
+      if (status[0] !== (n == count))
+        fail($sformatf("readback valid %0d after %0d of %0d readbacks returned", status[0], n, count));
+      if (irq_bits[5] !== (n == count))
+        fail($sformatf("readback done interrupt %0d after %0d of %0d readbacks returned", irq_bits[5], n, count));
+    end
+    for (int w = 0; w < STAGE_WORDS; w++) read_check(A_RDBK + 16'(4 * w));
+    delay_max      = saved_delay;
+    grant_pct      = saved_grant;
+    rdbk_delay_min = 1;
+    rdbk_delay_max = 30;
+  endtask
+
   // Reset with a CMD waiting, a read in flight and events running
   task automatic reset_mid_traffic();
     grant_pct = 0;
@@ -1049,6 +1142,7 @@ module tb_cfg;
     m_rdbk_known = 1'b0;
     m_switches = 0;
     m_last_change = 0;
+    m_enable_change = 0;
 
     regs_errors = cfg_regs_check();
     if (regs_errors != 0) fail($sformatf("register header disagrees with the specification in %0d places", regs_errors));
@@ -1067,6 +1161,7 @@ module tb_cfg;
     same_cycle(A_IRQ_ENABLE, $urandom);
     phase("events");
     test_events(6);
+    irq_timing();
     for (int offset = -1; offset <= 1; offset++) begin
       collide(A_IRQ_STATUS, 32'h3F, offset);
       collide(A_CNT_CLEAR, 32'hFFFF, offset);
@@ -1081,6 +1176,8 @@ module tb_cfg;
     phase("readback");
     grant_pct = 50;
     test_readback(4);
+    readbacks_in_flight(2);
+    readbacks_in_flight(4);
     phase("reset in traffic");
     reset_mid_traffic();
     idle(40);
@@ -1090,9 +1187,11 @@ module tb_cfg;
     if (reads_checked < 500 || writes_checked < 500 || issues < 40 || quiet_reads < 10)
       fail($sformatf("too little checked: reads %0d writes %0d slots %0d quiet %0d", reads_checked, writes_checked, issues, quiet_reads));
     if (parity_wide_cycles == 0) fail("no cycle had more than 7 table parity detections");
+    if (irq_changes < 20) fail($sformatf("irq changed only %0d times", irq_changes));
     $display("cfg: %0d reads checked, %0d left unchecked in traffic, %0d writes, %0d slots, closest slots %0d cycles",
              reads_checked, reads_skipped, writes_checked, issues, min_gap);
-    $display("cfg: %0d cycles with more than 7 parity detections", parity_wide_cycles);
+    $display("cfg: %0d irq changes checked, %0d cycles with more than 7 parity detections", irq_changes,
+             parity_wide_cycles);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
