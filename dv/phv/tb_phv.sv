@@ -36,6 +36,7 @@ module tb_phv;
   int stats_zero_udp;
   int stats_all_ones;
   int stats_beyond_h;
+  int stats_split_h;
 
   function automatic void set_byte(inout lane_out_t lane, input int p, input int unsigned value);
     if (p >= 0 && p < WIN_BYTES) lane.data[8*p +: 8] = value[7:0];
@@ -115,6 +116,7 @@ module tb_phv;
         if (((int'(lane.pay_off) - int'(lane.csum.l4start[v])) & 1) != 0) stats_odd_span++;
         else stats_even_span++;
         if (int'(lane.csum.l4start[v]) + ((lane.csum.l4kind[v] == L4_UDP) ? 8 : 18) > int'(lane.pay_off)) stats_beyond_h++;
+        if (int'(lane.csum.l4start[v]) + ((lane.csum.l4kind[v] == L4_UDP) ? 7 : 17) == int'(lane.pay_off)) stats_split_h++;
       end
     end
   endtask
@@ -243,6 +245,7 @@ module tb_phv;
     stats_zero_udp = 0;
     stats_all_ones = 0;
     stats_beyond_h = 0;
+    stats_split_h = 0;
     for (int i = 0; i < PHV_LAT; i++) out_pipe[i] = none;
     for (int i = 0; i < RDBK_LAT; i++) rdbk_pipe[i] = '{valid: 1'b0, slot: '0};
 
@@ -282,10 +285,10 @@ module tb_phv;
       end
     join_any
     $display("phv: %0d cycles, %0d PHVs and %0d readbacks checked, %0d mismatches", checks, phvs_seen, rdbk_seen, errors);
-    $display("phv: L4 roles with odd span %0d, even span %0d, checksum word not below H %0d",
-             stats_odd_span, stats_even_span, stats_beyond_h);
+    $display("phv: L4 roles with odd span %0d, even span %0d, checksum word not below H %0d, split by H %0d",
+             stats_odd_span, stats_even_span, stats_beyond_h, stats_split_h);
     $display("phv: zero UDP checksums %0d, all-ones checksum and sum %0d", stats_zero_udp, stats_all_ones);
-    if (errors == 0 && phvs_seen > CYCLES && rdbk_seen > 10) $display("TEST PASSED");
+    if (errors == 0 && phvs_seen > CYCLES && rdbk_seen > 10 && stats_split_h > 0) $display("TEST PASSED");
     $finish;
   end
 
