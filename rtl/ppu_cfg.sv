@@ -254,8 +254,12 @@ module ppu_cfg
   end
 
   // STORAGE REGISTERS
+  // The staging buffer is reset, so a commit of words never written carries
+  // zeros with good parity and gets a known response.
   always_ff @(posedge clk) begin
-    if (wr_exec && wr_target == REG_STAGE) begin
+    if (!rst_n) begin
+      stage_q <= '0;
+    end else if (wr_exec && wr_target == REG_STAGE) begin
       stage_q[wr_word] <= (stage_q[wr_word] & ~byte_mask) | cmd_data;
     end
   end

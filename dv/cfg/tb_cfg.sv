@@ -139,6 +139,7 @@ module tb_cfg;
   int          rdbk_delay_min = 1;
   int          rdbk_delay_max = 30;
   int          rdbk_returned = 0;
+  slot_t       last_issued;
 
   assign slot_bus.issue = slot_bus.req & grant;
 
@@ -187,6 +188,7 @@ module tb_cfg;
       end
       issued_once = 1'b1;
       last_issue  = cycle;
+      last_issued = slot_bus.slot;
       issues++;
       if (exp_slots.size() == 0) begin
         fail("slot issued with no good CMD waiting");
@@ -386,6 +388,7 @@ module tb_cfg;
 
   task automatic model_reset();
     for (int c = 0; c < COUNTERS; c++) m_count[c] = '0;
+    for (int w = 0; w < STAGE_WORDS; w++) m_stage[w] = '0;
     m_irq_status  = '0;
     m_irq_status_reg = '0;
     m_irq_enable  = '0;
@@ -1096,6 +1099,16 @@ module tb_cfg;
     rdbk_delay_max = 30;
   endtask
 
+  // A commit with the staging buffer as reset left it
+  task automatic commit_after_reset(int stage, int index);
+    staged_entry.named = 1'b0;
+    command(1, 0, 7, 0, stage, index);
+    if (last_bresp !== OKAY) fail($sformatf("commit after reset answered %0d", last_bresp));
+    if (last_issued.op !== SLOT_COMMIT || last_issued.tcam !== '0 || last_issued.sact !== '0 ||
+        last_issued.wact !== '0 || last_issued.start !== '0 || last_issued.limits !== '0)
+      fail("commit after reset did not carry all-zero parts with good parity");
+  endtask
+
   // Reset with a CMD waiting, a read in flight and events running
   task automatic reset_mid_traffic();
     grant_pct = 0;
@@ -1124,6 +1137,7 @@ module tb_cfg;
     idle(4);
     first_cycle_access($urandom);
     check_reset_values();
+    commit_after_reset(11, 31);
     draw_entry(0, 16);
     load_staging(0, 27);
     command(1, 0, 7, 0, 0, 0);
@@ -1152,6 +1166,8 @@ module tb_cfg;
     phase("reset values");
     first_cycle_access($urandom);
     check_reset_values();
+    phase("commit after reset");
+    commit_after_reset(4, 9);
     for (int w = 0; w < STAGE_WORDS; w++) axi_write(A_STAGE + 16'(4 * w), $urandom);
     phase("address map");
     test_map(150);
