@@ -752,8 +752,8 @@ While ``rst_n`` is low every valid output, ``rtn_ready``, ``pbr_ready``, every
 AXI ready and valid, and ``irq`` are low, and the receive bus is ignored. In
 the first cycle after reset the block accepts an AXI request and a receive
 SOP. Reset clears the packet IDs (the next packet gets 0), the header queue,
-both lanes, the deparser, every counter and status bit, the start entry, the
-stack limits, and every TCAM word and short action to zero with good parity,
+both lanes, the deparser, every counter and status bit, the entry staging
+buffer, the start entry, the stack limits, and every TCAM word and short action to zero with good parity,
 so every lookup misses until entries are committed. Wide action contents are
 not cleared. The deparse banks are marked not loaded and bank 0 is active.
 Software must reload the parse graph, the start entry, the limits and the

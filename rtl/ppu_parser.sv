@@ -216,8 +216,8 @@ module ppu_parser
   end
 
   // PARITY EVENTS
-  // Detections of all stages are summed, saturating at 7, and the lowest
-  // stage among them is reported.
+  // Detections of all stages are summed, and the lowest stage among them
+  // is reported.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       evt.tbl_parity <= '0;

@@ -50,7 +50,6 @@ module lane_bench
   int checked_pkts = 0, checked_slots = 0;
   int   latency_seen = -1;
   int   events_seen = 0;
-  logic events_saturated = 1'b0;
   int   last_slot = -100;
   int   next_id = 0;
 
@@ -273,7 +272,6 @@ module lane_bench
       end
     end
     events_seen += evt.tbl_parity;
-    if (evt.tbl_parity == 3'd7) events_saturated = 1'b1;
   endtask
 
   task automatic check_packet(input int lane, input lane_out_t o, input expect_t e);
@@ -411,7 +409,6 @@ module lane_bench
     model.reset();
     model.new_bad = 0;
     events_seen = 0;
-    events_saturated = 1'b0;
     slots.delete();
     rst_n = 1'b1;
   endtask
@@ -440,7 +437,7 @@ module lane_bench
       $error("lane latency %0d, expected %0d", latency_seen, LATENCY);
       errors++;
     end
-    if (!events_saturated && events_seen != model.new_bad) begin
+    if (events_seen != model.new_bad) begin
       $error("parity detections %0d, expected %0d", events_seen, model.new_bad);
       errors++;
     end
