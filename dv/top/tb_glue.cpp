@@ -762,6 +762,20 @@ void write_field(const ppu::HeaderInfo *header, const Phv &phv, Edit &edit, int 
 
 bool has(const Phv &phv, int hv) { return (phv.meta.hv >> hv) & 1; }
 
+// The outer tag goes, and the Ethernet type takes the type it carried, so the
+// frame stays well formed.
+void pop_vlan(const ppu::Graph &graph, const Phv &phv, Edit &edit) {
+  const ppu::HeaderInfo *eth = find_header(graph, "eth");
+  const ppu::HeaderInfo *vlan = find_header(graph, "vlan");
+  edit.hv_clear |= 1ull << ppu::kHvVlan;
+  if (!eth || !vlan) return;
+  for (int i = 0; i < 2; i++) {
+    int from = vlan->phv_byte[2 + i];
+    int to = eth->phv_byte[12 + i];
+    if (from >= 0 && to >= 0) edit.bytes.push_back({to, phv.data[from]});
+  }
+}
+
 // A directed edit. Returns false when the packet's PHV has no header for it.
 bool directed_edit(const Config &config, Packet &packet, const Phv &phv) {
   const ppu::Graph &graph = config.graph[packet.graph];
@@ -772,7 +786,7 @@ bool directed_edit(const Config &config, Packet &packet, const Phv &phv) {
       return true;
     case kEditVlanPop:
       if (!has(phv, ppu::kHvVlan)) return false;
-      edit.hv_clear |= 1ull << ppu::kHvVlan;
+      pop_vlan(graph, phv, edit);
       return true;
     case kEditVlanPush: {
       const ppu::HeaderInfo *vlan = find_header(graph, "vlan");
@@ -835,7 +849,7 @@ void choose_edit(const Config &config, Rng &rng, Packet &packet, const Phv &phv)
   if (config.drop_percent && rng.chance(config.drop_percent)) edit.drop = true;
   if (phv.meta.err_code != 0) return;
   if (config.vlan_pop_percent && (phv.meta.hv & (1ull << ppu::kHvVlan)) && rng.chance(config.vlan_pop_percent))
-    edit.hv_clear |= 1ull << ppu::kHvVlan;
+    pop_vlan(config.graph[packet.graph], phv, edit);
   const ppu::HeaderInfo *ipv4 = find_header(config.graph[packet.graph], "ipv4");
   if (ipv4 && config.ttl_percent && (phv.meta.hv & (1ull << ipv4->hv_idx)) && rng.chance(config.ttl_percent)) {
     int at = ipv4->phv_byte[8];

@@ -207,7 +207,11 @@ struct Verdict {
 
 static bool tshark_verdicts(const std::string &path, std::vector<Verdict> &verdicts) {
   std::string out = path + ".fields";
+  // Dissection stops at the tunnel and transport headers, so payload bytes
+  // are never taken for an application protocol and reported malformed.
   std::string command = "tshark -r " + path +
+                        " --disable-all-protocols --enable-protocol frame,eth,ethertype,vlan,ieee8021ad,mpls,ip,ipv6,"
+                        "ipv6.hopopts,ipv6.dstopts,udp,tcp,vxlan,geneve,gre"
                         " -o ip.check_checksum:TRUE -o udp.check_checksum:TRUE"
                         " -o tcp.check_checksum:TRUE -T fields -E separator=/t"
                         " -e frame.number -e ip.checksum.status -e udp.checksum.status"
@@ -235,8 +239,8 @@ static bool tshark_verdicts(const std::string &path, std::vector<Verdict> &verdi
 
 // tshark reads the egress capture and the model's capture of the same
 // packets. A frame fails when tshark judges the two differently, or when it
-// finds a bad checksum in a packet whose checksums must be good. Returns the
-// number of failing frames, or -1 when tshark can't run.
+// finds a bad checksum or a malformed header in a packet that must be good.
+// Returns the number of failing frames, or -1 when tshark can't run.
 int tshark_check(const std::string &path, const std::string &model_path, const std::vector<bool> &expect_good,
                  int frames) {
   if (system("command -v tshark >/dev/null 2>&1") != 0) {
@@ -257,7 +261,7 @@ int tshark_check(const std::string &path, const std::string &model_path, const s
     malformed += seen[i].malformed;
     bool good_expected = i < expect_good.size() && expect_good[i];
     bool differs = seen[i].bad != model[i].bad || seen[i].malformed != model[i].malformed;
-    if (differs || (good_expected && seen[i].bad)) {
+    if (differs || (good_expected && (seen[i].bad || seen[i].malformed))) {
       if (wrong < 10)
         printf("tshark: frame %zu checksum %s%s, model frame %s%s\n", i + 1, seen[i].bad ? "bad" : "good",
                seen[i].malformed ? " malformed" : "", model[i].bad ? "bad" : "good",
