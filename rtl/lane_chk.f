@@ -1,1 +1,2 @@
 rtl/ppu_lane_chk.sv
+rtl/ppu_lane_bind.sv

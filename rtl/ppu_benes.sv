@@ -1,52 +1,52 @@
 // Pipelined byte Benes network, a butterfly and an inverse butterfly back to back.
 module ppu_benes #(
-  parameter int N              = 64,
-  parameter int W              = 8,
-  parameter int COLS_PER_STAGE = 4
+    parameter int N              = 64,
+    parameter int W              = 8,
+    parameter int COLS_PER_STAGE = 4
 ) (
-  input  logic                                   clk,
-  input  logic [N*W-1:0]                         din,
-  input  logic [(2*$clog2(N)-1)*(N/2)-1:0]       ctl,
-  output logic [N*W-1:0]                         dout
+    input  logic                             clk,
+    input  logic [                  N*W-1:0] din,
+    input  logic [(2*$clog2(N)-1)*(N/2)-1:0] ctl,
+    output logic [                  N*W-1:0] dout
 );
 
-  localparam int LOG_N   = $clog2(N);
-  localparam int COLS    = 2 * LOG_N - 1;
-  localparam int HALF    = N / 2;
-  localparam int PIPES   = (COLS + COLS_PER_STAGE - 1) / COLS_PER_STAGE;
-  localparam int CTL_W   = COLS * HALF;
+  localparam int LOG_N = $clog2(N);
+  localparam int COLS = 2 * LOG_N - 1;
+  localparam int HALF = N / 2;
+  localparam int PIPES = (COLS + COLS_PER_STAGE - 1) / COLS_PER_STAGE;
+  localparam int CTL_W = COLS * HALF;
 
-  // Dimension of column c: log2(N)-1 down to 0, then back up
+  // Column dimensions, down to 0 and back up
   function automatic int col_dim(int c);
     return (c < LOG_N) ? (LOG_N - 1 - c) : (c - LOG_N + 1);
   endfunction
 
   // PIPELINE STAGES
-  // stage_din[s] and stage_ctl[s] feed pipeline stage s. The control of
-  // columns already passed is not carried further, so its low bits are zero.
-  logic [N*W-1:0]   stage_din [PIPES+1];
-  logic [CTL_W-1:0] stage_ctl [PIPES];
+  // The control of columns already passed is not carried further, and its
+  // bits in stage_ctl read as zero.
+  logic [  N*W-1:0] stage_din[PIPES+1];
+  logic [CTL_W-1:0] stage_ctl[  PIPES];
 
   assign stage_din[0] = din;
   assign stage_ctl[0] = ctl;
 
   for (genvar s = 0; s < PIPES; s++) begin : g_stage
     localparam int FIRST = s * COLS_PER_STAGE;
-    localparam int LAST  = ((FIRST + COLS_PER_STAGE) < COLS) ? (FIRST + COLS_PER_STAGE) : COLS;
+    localparam int LAST = ((FIRST + COLS_PER_STAGE) < COLS) ? (FIRST + COLS_PER_STAGE) : COLS;
 
-    logic [N*W-1:0] col_data [LAST-FIRST+1];
+    logic [N*W-1:0] col_data[LAST-FIRST+1];
 
     assign col_data[0] = stage_din[s];
 
     for (genvar c = FIRST; c < LAST; c++) begin : g_col
       ppu_benes_col #(
-        .N   (N),
-        .W   (W),
-        .DIM (col_dim(c))
+          .N  (N),
+          .W  (W),
+          .DIM(col_dim(c))
       ) u_col (
-        .din  (col_data[c-FIRST]),
-        .ctl  (stage_ctl[s][c*HALF +: HALF]),
-        .dout (col_data[c-FIRST+1])
+          .din (col_data[c-FIRST]),
+          .ctl (stage_ctl[s][c*HALF+:HALF]),
+          .dout(col_data[c-FIRST+1])
       );
     end
 
@@ -54,7 +54,7 @@ module ppu_benes #(
       stage_din[s+1] <= col_data[LAST-FIRST];
     end
 
-    // control of the later columns travels with the data
+    // Control for the later columns
     if (s + 1 < PIPES) begin : g_ctl
       localparam int REST = CTL_W - LAST * HALF;
 
@@ -64,7 +64,7 @@ module ppu_benes #(
         ctl_q <= stage_ctl[s][CTL_W-1:LAST*HALF];
       end
 
-      assign stage_ctl[s+1] = {ctl_q, {(LAST*HALF){1'b0}}};
+      assign stage_ctl[s+1] = {ctl_q, {(LAST * HALF) {1'b0}}};
     end
   end
 

@@ -15,6 +15,8 @@ module ppu_hq
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int COUNT_W = $clog2(DEPTH + 1);
   localparam int WR_W = $clog2(SEGS + 1);
+  localparam int LANES = 2;  // fed in lockstep
+  localparam int SEND_W = $clog2(LANES + 1);
 
   // QUEUE STATE
   win_t               entry_q [DEPTH];
@@ -62,9 +64,9 @@ module ppu_hq
   end
 
   // DISPATCH
-  logic             take_slot;
-  logic [      1:0] sends;
-  logic [PTR_W-1:0] second;
+  logic              take_slot;
+  logic [SEND_W-1:0] sends;
+  logic [ PTR_W-1:0] second;
 
   assign take_slot  = slot.req & rst_n;
   assign slot.issue = take_slot;
@@ -72,11 +74,11 @@ module ppu_hq
 
   always_comb begin
     if (take_slot) begin
-      sends = 2'd0;
-    end else if (count_q >= COUNT_W'(2)) begin
-      sends = 2'd2;
+      sends = '0;
+    end else if (count_q >= COUNT_W'(LANES)) begin
+      sends = SEND_W'(LANES);
     end else begin
-      sends = 2'(count_q);
+      sends = SEND_W'(count_q);
     end
   end
 
@@ -94,23 +96,23 @@ module ppu_hq
   end
 
   // LANE ENTRY
-  lane_in_t [1:0] lane_q;
-  lane_in_t [1:0] lane_next;
+  lane_in_t [LANES-1:0] lane_q;
+  lane_in_t [LANES-1:0] lane_next;
 
   always_comb begin
     lane_next = '0;
     if (take_slot) begin
-      for (int k = 0; k < 2; k++) begin
+      for (int k = 0; k < LANES; k++) begin
         lane_next[k].data[SLOT_W-1:0] = slot.slot;
         lane_next[k].slot             = 1'b1;
       end
     end else begin
-      if (sends != 2'd0) begin
+      if (sends != '0) begin
         lane_next[0].data = entry_q[head_q].data;
         lane_next[0].meta = entry_q[head_q].meta;
         lane_next[0].pkt  = 1'b1;
       end
-      if (sends == 2'd2) begin
+      if (sends == SEND_W'(LANES)) begin
         lane_next[1].data = entry_q[second].data;
         lane_next[1].meta = entry_q[second].meta;
         lane_next[1].pkt  = 1'b1;
@@ -119,7 +121,7 @@ module ppu_hq
   end
 
   always_ff @(posedge clk) begin
-    for (int k = 0; k < 2; k++) begin
+    for (int k = 0; k < LANES; k++) begin
       if (!rst_n) begin
         lane_q[k].pkt  <= 1'b0;
         lane_q[k].slot <= 1'b0;
@@ -135,7 +137,7 @@ module ppu_hq
   assign lanes.lane = lane_q;
 
   // OVERFLOW EVENTS
-  logic [2:0] refused_q;
+  logic [CNT_INC_W-1:0] refused_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -3,20 +3,24 @@ module ppu_hq_chk
   import ppu_pkg::*;
 #(
     parameter int DEPTH   = HQ_DEPTH,
-    parameter int COUNT_W = $clog2(DEPTH + 1)
+    parameter int COUNT_W = $clog2(DEPTH + 1),
+    parameter int ROOM_W  = $clog2(SEGS + 1)
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic     [   SEGS-1:0] win_valid,
-    input win_t     [   SEGS-1:0] win_win,
-    input logic     [        2:0] win_room,
-    input logic                   slot_req,
-    input slot_t                  slot_slot,
-    input logic                   slot_issue,
-    input lane_in_t [        1:0] lane,
-    input logic     [        2:0] hq_overflow,
-    input logic     [COUNT_W-1:0] count_q
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic     [     SEGS-1:0] win_valid,
+    input win_t     [     SEGS-1:0] win_win,
+    input logic     [   ROOM_W-1:0] win_room,
+    input logic                     slot_req,
+    input slot_t                    slot_slot,
+    input logic                     slot_issue,
+    input lane_in_t [          1:0] lane,
+    input logic     [CNT_INC_W-1:0] hq_overflow,
+    input logic     [  COUNT_W-1:0] count_q
 );
+
+  localparam int LANES = 2;
+  localparam int SENT_W = $clog2(LANES + 1);
 
   // Shadow of the IDs in the queue, deep enough for a full queue and one
   // cycle of writes.
@@ -29,24 +33,24 @@ module ppu_hq_chk
   logic [  SH_PTR_W:0] held_q;
 
   // ACCEPTED AND SENT
-  logic [         2:0] offered;
-  logic [         2:0] accepted;
-  logic [         1:0] sent;
+  logic [  ROOM_W-1:0] offered;
+  logic [  ROOM_W-1:0] accepted;
+  logic [  SENT_W-1:0] sent;
   logic                order_ok;
 
   always_comb begin
-    offered  = 3'($countones(win_valid));
+    offered  = ROOM_W'($countones(win_valid));
     accepted = (offered < win_room) ? offered : win_room;
-    sent     = 2'(lane[0].pkt) + 2'(lane[1].pkt);
+    sent     = SENT_W'(lane[0].pkt) + SENT_W'(lane[1].pkt);
     order_ok = 1'b1;
     if (lane[0].pkt && lane[0].meta.id != shadow_q[rd_q]) order_ok = 1'b0;
     if (lane[1].pkt && lane[1].meta.id != shadow_q[rd_q+1'b1]) order_ok = 1'b0;
   end
 
   // LAST CYCLE
-  logic  [2:0] refused_q;
-  logic        issued_q;
-  slot_t       slot_q;
+  logic  [CNT_INC_W-1:0] refused_q;
+  logic                  issued_q;
+  slot_t                 slot_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -87,7 +91,7 @@ module ppu_hq_chk
 
   a_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    int'(win_room) <= DEPTH - int'(count_q) && win_room <= 3'(SEGS));
+    int'(win_room) <= DEPTH - int'(count_q) && win_room <= ROOM_W'(SEGS));
 
   a_room_in_reset :
   assert property (@(posedge clk) !rst_n |-> win_room == '0);
@@ -113,7 +117,7 @@ module ppu_hq_chk
 
   a_progress_two :
   assert property (@(posedge clk) disable iff (!rst_n)
-    count_q >= COUNT_W'(2) && !slot_req |=> lane[1].pkt);
+    count_q >= COUNT_W'(LANES) && !slot_req |=> lane[1].pkt);
 
   // MAINTENANCE SLOTS
   a_issue_at_once :

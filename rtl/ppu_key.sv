@@ -10,7 +10,7 @@ module ppu_key
     output logic                 overrun
 );
 
-  localparam int COLUMNS = 6;
+  localparam int COLUMNS = $clog2(IBFLY_N);
   localparam int HALF = IBFLY_N / 2;
 
   logic [KBYTES*8-1:0]              picked;

@@ -1,22 +1,26 @@
 // Assertions on the parse lanes, bound into ppu_parser.
 module ppu_lane_chk
   import ppu_pkg::*;
+  import ppu_lane_pkg::*;
 #(
     parameter int STAGES = 12
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input lane_in_t  [1:0] lane_in,
-    input lane_out_t [1:0] lane_out
+    input logic                  clk,
+    input logic                  rst_n,
+    input lane_in_t  [LANES-1:0] lane_in,
+    input lane_out_t [LANES-1:0] lane_out
 );
 
-  localparam int LATENCY = 4 * STAGES + 4;
+  localparam int STAGE_CYCLES = 4;  // one pass of the stage loop
+  localparam int EDGE_CYCLES = 4;  // lane entry and lane end registers
+  localparam int LATENCY = STAGE_CYCLES * STAGES + EDGE_CYCLES;
 
   slot_t slot;
   int    since_reset;
 
   assign slot = slot_t'(lane_in[0].data[SLOT_W-1:0]);
 
+  // Cycles since reset
   // The lanes hold nothing from before reset until LATENCY cycles after it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -26,8 +30,8 @@ module ppu_lane_chk
     end
   end
 
-  // LANE ENTRY
-  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+  // LANE ENTRY AND END
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     a_slot_no_pkt :
     assert property (@(posedge clk) disable iff (!rst_n) lane_in[lane].slot |-> !lane_in[lane].pkt);
 
@@ -35,7 +39,7 @@ module ppu_lane_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       lane_out[lane].slot |-> !lane_out[lane].pkt);
 
-    // Fixed latency, which also keeps every packet in lane entry order
+    // Fixed latency, which also keeps lane entry order
     a_latency_pkt :
     assert property (@(posedge clk) disable iff (!rst_n)
       since_reset >= LATENCY |-> lane_out[lane].pkt == $past(
@@ -81,12 +85,3 @@ module ppu_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n) lane_in[1].slot |-> lane_in[0].slot);
 
 endmodule
-
-bind ppu_parser ppu_lane_chk #(
-    .STAGES(STAGES)
-) u_lane_chk (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .lane_in (lanes.lane),
-    .lane_out(lane_out.lane)
-);

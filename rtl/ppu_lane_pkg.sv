@@ -2,12 +2,18 @@
 package ppu_lane_pkg;
   import ppu_pkg::*;
 
+  // WIDTHS
+  localparam int LANES = 2;
   localparam int MARK_W = OFF_W + 1;  // offset plus mark_const, up to 511
   localparam int LEN_W = 12;  // offset plus field x 8, up to 2,296
+  localparam int FIELD_W = 8;  // length field, at most one byte
+  localparam int LEN_SHIFT_W = $clog2(FIELD_W);
+  localparam int LEN_WIDTH_W = $clog2(FIELD_W + 1);
+  localparam int PARTS = PART_WACT + 1;  // entry parts named by a slot
+  localparam int PAR_CNT_W = 2;  // up to three detections a stage
 
   // PARSE STATE
-  // Travels with a packet from stage to stage. A stopped or accepted packet
-  // keeps it unchanged to the lane end.
+  // A stopped or accepted packet carries its state unchanged to the lane end.
   typedef struct packed {
     logic [STAGE_W-1:0]     stop_stage;
     logic [ERR_CLASSES-1:0] flags;
@@ -21,8 +27,8 @@ package ppu_lane_pkg;
     logic                   done;
   } parse_t;
 
-  // Outcome of a stage whose wide action turns out to have bad parity.
-  // It is built in c3 and taken one cycle later, when the data arrives.
+  // Outcome of a stage whose wide action has bad parity. It is built in c3
+  // and taken one cycle later, when the wide action data arrives.
   typedef struct packed {
     logic [STAGE_W-1:0]     stop_stage;
     logic [ERR_CLASSES-1:0] flags;
@@ -37,27 +43,26 @@ package ppu_lane_pkg;
     parse_t parse;
   } rec_t;
 
-  // Wide action read back at a stage, placed in the slot by the next stage
+  // MAINTENANCE SLOTS
   typedef struct packed {
-    wact_t wact;
+    wact_t wact;   // read back by the stage before
     logic  valid;
   } fill_t;
 
-  // Command fields of a maintenance slot
   typedef struct packed {
     logic               bad_parity;
     logic [IDX_W-1:0]   index;
     logic [STAGE_W-1:0] stage;
-    logic [2:0]         parts;
+    logic [PARTS-1:0]   parts;
     table_e             tbl;
     slot_op_e           op;
   } slot_cmd_t;
 
-  // Table parity detections of one stage in one cycle
+  // PARITY DETECTIONS
   typedef struct packed {
-    logic [IDX_W-1:0] index;
-    par_table_e       table_id;
-    logic [1:0]       count;
+    logic [IDX_W-1:0]     index;
+    par_table_e           table_id;
+    logic [PAR_CNT_W-1:0] count;
   } par_evt_t;
 
 endpackage

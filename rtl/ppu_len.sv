@@ -1,4 +1,4 @@
-// Next-offset arithmetic, stack counters and stop decision of one stage in one lane.
+// Next offset and stop decision of one stage in one lane.
 module ppu_len
   import ppu_pkg::*;
   import ppu_lane_pkg::*;
@@ -9,12 +9,12 @@ module ppu_len
     input logic rst_n,
 
     // c1
-    input logic   [    LA_W-1:0] la,
-    input logic   [LA_BYTES-1:0] la_valid,
-    input logic   [  KSEL_W-1:0] len_byte,
-    input logic   [         2:0] len_shift,
-    input logic   [         3:0] len_width,
-    input parse_t                parse_c1,
+    input logic   [       LA_W-1:0] la,
+    input logic   [   LA_BYTES-1:0] la_valid,
+    input logic   [     KSEL_W-1:0] len_byte,
+    input logic   [LEN_SHIFT_W-1:0] len_shift,
+    input logic   [LEN_WIDTH_W-1:0] len_width,
+    input parse_t                   parse_c1,
 
     // c2
     input logic    [WLEN_W-1:0] wlen,
@@ -39,39 +39,51 @@ module ppu_len
 );
 
   localparam int MODES = 4;
+  localparam int ROUND_W = 2;  // round-up to a multiple of 4
 
   // c1 to c2
-  logic [7:0] field_d;
-  logic [7:0] field;
-  logic field_overrun_d, field_overrun;
-  parse_t parse_c2;
+  logic        [FIELD_W-1:0]            field_d;
+  logic        [FIELD_W-1:0]            field;
+  logic                                 field_overrun_d;
+  logic                                 field_overrun;
+  parse_t                               parse_c2;
 
   // c2 to c3
-  logic [MODES-1:0][LEN_W-1:0] base_d, base;  // offset plus field term
-  logic signed [MODES-1:0][LEN_W:0] room_d, room;  // window left past the base
-  logic [1:0] field_low;
-  logic [CNT_W-1:0] vlan_inc, mpls_inc;
-  logic vlan_over, mpls_over;
-  logic key_overrun_c3, field_overrun_c3;
-  parse_t parse_c3;
+  logic        [  MODES-1:0][LEN_W-1:0] base_d;  // offset plus field term
+  logic        [  MODES-1:0][LEN_W-1:0] base;
+  logic signed [  MODES-1:0][  LEN_W:0] room_d;  // window left past the base
+  logic signed [  MODES-1:0][  LEN_W:0] room;
+  logic        [ROUND_W-1:0]            field_low;
+  logic        [  CNT_W-1:0]            vlan_inc;
+  logic        [  CNT_W-1:0]            mpls_inc;
+  logic                                 vlan_over;
+  logic                                 mpls_over;
+  logic                                 key_overrun_c3;
+  logic                                 field_overrun_c3;
+  parse_t                               parse_c3;
 
   // c3
-  logic   live;
-  logic [1:0] term_low, round_up;
-  logic        [LEN_W-1:0] base_sel;
-  logic signed [  LEN_W:0] room_sel;
-  logic        [LEN_W-1:0] length_add;
-  logic signed [  LEN_W:0] length_signed;
-  logic        [OFF_W-1:0] next_off;
-  logic overrun, no_match, depth, stop, accept;
-  err_code_e err;
-  parse_t    parse_d;
-  undo_t     undo_d;
+  logic                                 live;
+  logic        [ROUND_W-1:0]            term_low;
+  logic        [ROUND_W-1:0]            round_up;
+  logic        [  LEN_W-1:0]            base_sel;
+  logic signed [    LEN_W:0]            room_sel;
+  logic        [  LEN_W-1:0]            length_add;
+  logic signed [    LEN_W:0]            length_signed;
+  logic        [  OFF_W-1:0]            next_off;
+  logic                                 overrun;
+  logic                                 no_match;
+  logic                                 depth;
+  logic                                 stop;
+  logic                                 accept;
+  err_code_e                            err;
+  parse_t                               parse_d;
+  undo_t                                undo_d;
 
   // LENGTH FIELD (c1)
   always_comb begin
-    logic [7:0] mask;
-    mask = (len_width >= 4'd8) ? 8'hFF : 8'((9'd1 << len_width) - 9'd1);
+    logic [FIELD_W-1:0] mask;
+    mask = ~({FIELD_W{1'b1}} << len_width);
     field_d = (la[8*len_byte+:8] >> len_shift) & mask;
     field_overrun_d = !la_valid[len_byte];
   end
@@ -96,7 +108,7 @@ module ppu_len
   always_ff @(posedge clk) begin
     base             <= base_d;
     room             <= room_d;
-    field_low        <= field[1:0];
+    field_low        <= field[ROUND_W-1:0];
     vlan_inc         <= parse_c2.vlan + 1'b1;
     mpls_inc         <= parse_c2.mpls + 1'b1;
     vlan_over        <= ({1'b0, parse_c2.vlan} + 1'b1) > {1'b0, limits.vlan};
@@ -111,13 +123,14 @@ module ppu_len
   end
 
   // NEXT OFFSET (c3)
-  // Only the low two bits of the field term decide the round-up, and only in
-  // mode x1, so the increment is a two-bit add on the constant.
+  // The round-up depends only on the low two bits of the field term, which
+  // are zero except in mode x1. It is a two-bit add on the constant, to keep
+  // the loop through c3 short.
   assign live = pkt && !parse_c3.done;
   assign base_sel = base[sact.len_mode];
   assign room_sel = room[sact.len_mode];
-  assign term_low = (sact.len_mode == LEN_X1) ? field_low : 2'b00;
-  assign round_up = sact.round4 ? -(term_low + sact.len_const[1:0]) : 2'b00;
+  assign term_low = (sact.len_mode == LEN_X1) ? field_low : '0;
+  assign round_up = sact.round4 ? -(term_low + sact.len_const[ROUND_W-1:0]) : '0;
 
   assign length_add = LEN_W'(sact.len_const) + LEN_W'(round_up);
   assign next_off = OFF_W'(base_sel + length_add);
@@ -169,6 +182,7 @@ module ppu_len
     end
   end
 
+  // Parity undo
   // A bad wide action stops the parse here as if the stage had never run.
   always_comb begin
     undo_d.stop_stage = STAGE_W'(STAGE_ID);

@@ -13,25 +13,29 @@ module ppu_ram_1r1w #(
     output logic [ WIDTH-1:0] rdata   // holds until the next read
 );
 
+  localparam int FLOP_BITS = 4096;  // largest array kept in flops
   localparam int MACRO_W = 64;
   localparam int TILES = (WIDTH + MACRO_W - 1) / MACRO_W;
 
-  // Arrays over 4,096 bits go to fakeregfile tiles of 64 or 128 words
-  // unless the simulation defines PPU_RAM_BEHAVIORAL. A read of the address
-  // written in the same cycle returns the old word on every path.
+  // MACRO SELECTION
+  // Larger arrays go to fakeregfile tiles of 64 or 128 words unless the
+  // simulation defines PPU_RAM_BEHAVIORAL. A read of the address written in
+  // the same cycle returns the old word on every path.
 `ifdef PPU_RAM_BEHAVIORAL
   localparam int MACRO_DEPTH = 0;
 `else
-  localparam int MACRO_DEPTH = (DEPTH * WIDTH <= 4096) ? 0 :
+  localparam int MACRO_DEPTH = (DEPTH * WIDTH <= FLOP_BITS) ? 0 :
                                (DEPTH <= 64)  ? 64 :
                                (DEPTH <= 128) ? 128 : 0;
 `endif
 
   if (MACRO_DEPTH != 0) begin : g_macro
-    logic [TILES*MACRO_W-1:0] wide_wdata, wide_rdata;
     localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
 
-    logic [MACRO_ADDR_W-1:0] macro_waddr, macro_raddr;
+    logic [TILES*MACRO_W-1:0] wide_wdata;
+    logic [TILES*MACRO_W-1:0] wide_rdata;
+    logic [ MACRO_ADDR_W-1:0] macro_waddr;
+    logic [ MACRO_ADDR_W-1:0] macro_raddr;
 
     always_comb begin
       macro_waddr = '0;

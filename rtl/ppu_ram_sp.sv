@@ -12,21 +12,25 @@ module ppu_ram_sp #(
     output logic [ WIDTH-1:0] rdata   // holds until the next read
 );
 
+  localparam int FLOP_BITS = 4096;  // largest array kept in flops
   localparam int MACRO_W = 256;
   localparam int MACRO_DEPTH = 64;
+  localparam int MACRO_ADDR_W = $clog2(MACRO_DEPTH);
   localparam int TILES = (WIDTH + MACRO_W - 1) / MACRO_W;
 
-  // Arrays over 4,096 bits go to fakeram7_64x256 tiles unless the
-  // simulation defines PPU_RAM_BEHAVIORAL. Smaller ones stay in flops.
+  // MACRO SELECTION
+  // Larger arrays go to fakeram7_64x256 tiles unless the simulation defines
+  // PPU_RAM_BEHAVIORAL.
 `ifdef PPU_RAM_BEHAVIORAL
   localparam bit USE_MACRO = 1'b0;
 `else
-  localparam bit USE_MACRO = (DEPTH * WIDTH > 4096) && (DEPTH <= MACRO_DEPTH);
+  localparam bit USE_MACRO = (DEPTH * WIDTH > FLOP_BITS) && (DEPTH <= MACRO_DEPTH);
 `endif
 
   if (USE_MACRO) begin : g_macro
-    logic [TILES*MACRO_W-1:0] wide_wdata, wide_rdata;
-    logic [5:0] macro_addr;
+    logic [TILES*MACRO_W-1:0] wide_wdata;
+    logic [TILES*MACRO_W-1:0] wide_rdata;
+    logic [ MACRO_ADDR_W-1:0] macro_addr;
 
     always_comb begin
       macro_addr = '0;

@@ -12,6 +12,8 @@ module ppu_seg
 );
 
   localparam int SEG_IDX_W = $clog2(SEGS);
+  localparam int COUNT_W = SEG_IDX_W + 1;  // 0 to SEGS windows
+  localparam int TAIL_W = $clog2(SEG_BYTES);  // byte count bits read at EOP
   localparam int CANDS = SEGS + 1;  // the pending window, then one per start segment
   localparam int POSITIONS = 2 * SEGS;  // held SOP beat, then the current beat
   localparam int POS_W = $clog2(POSITIONS);
@@ -93,12 +95,14 @@ module ppu_seg
     end
   end
 
-  // A byte count of 0 reads as 64, so the low six bits carry the whole range.
+  // EOP BYTE COUNTS
+  // Only the low bits of a count are read, and zero there stands for a full
+  // segment.
   logic [SEGS-1:0][SEG_CNT_W-1:0] tail_bytes;
 
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
-      tail_bytes[s] = {in_q.bytes[s][5:0] == 6'd0, in_q.bytes[s][5:0]};
+      tail_bytes[s] = {in_q.bytes[s][TAIL_W-1:0] == '0, in_q.bytes[s][TAIL_W-1:0]};
     end
   end
 
@@ -173,10 +177,10 @@ module ppu_seg
   end
 
   // SLOT ASSIGNMENT
-  // Candidates are already in packet order, so each takes the count of valid
+  // Candidates are already in packet order. Each takes the count of valid
   // candidates before it as its slot.
-  logic      [  CANDS-1:0][SEG_IDX_W:0]                cand_slot;
-  logic      [SEG_IDX_W:0]                             count;
+  logic      [  CANDS-1:0][COUNT_W-1:0]                cand_slot;
+  logic      [COUNT_W-1:0]                             count;
   logic      [   SEGS-1:0]                             slot_valid;
   win_meta_t [   SEGS-1:0]                             slot_meta;
   logic      [   SEGS-1:0][   SEGS-1:0][POSITIONS-1:0] slot_sel;  // slot, window segment, source
@@ -185,7 +189,7 @@ module ppu_seg
     count = '0;
     for (int c = 0; c < CANDS; c++) begin
       cand_slot[c] = count;
-      count        = count + (SEG_IDX_W + 1)'(cand_valid[c]);
+      count        = count + COUNT_W'(cand_valid[c]);
     end
 
     slot_valid = '0;
@@ -193,7 +197,7 @@ module ppu_seg
     slot_sel   = '0;
     for (int k = 0; k < SEGS; k++) begin
       for (int c = 0; c < CANDS; c++) begin
-        if (cand_valid[c] && cand_slot[c] == (SEG_IDX_W + 1)'(k)) begin
+        if (cand_valid[c] && cand_slot[c] == COUNT_W'(k)) begin
           slot_valid[k] = 1'b1;
           slot_meta[k]  = slot_meta[k] | cand_meta[c];
           for (int j = 0; j < SEGS; j++) begin
@@ -281,10 +285,10 @@ module ppu_seg
   end
 
   // EVENTS
-  logic [2:0] pkts_in_q;
-  logic [2:0] idle_data_q;
-  logic [2:0] sop_open_q;
-  logic [2:0] eop_idle_q;
+  logic [CNT_INC_W-1:0] pkts_in_q;
+  logic [CNT_INC_W-1:0] idle_data_q;
+  logic [CNT_INC_W-1:0] sop_open_q;
+  logic [CNT_INC_W-1:0] eop_idle_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -293,10 +297,10 @@ module ppu_seg
       sop_open_q  <= '0;
       eop_idle_q  <= '0;
     end else begin
-      pkts_in_q   <= 3'($countones(start));
-      idle_data_q <= 3'($countones(idle_data));
-      sop_open_q  <= 3'($countones(merge));
-      eop_idle_q  <= 3'($countones(eop_idle));
+      pkts_in_q   <= CNT_INC_W'($countones(start));
+      idle_data_q <= CNT_INC_W'($countones(idle_data));
+      sop_open_q  <= CNT_INC_W'($countones(merge));
+      eop_idle_q  <= CNT_INC_W'($countones(eop_idle));
     end
   end
 
@@ -406,7 +410,7 @@ module ppu_seg
   always_comb begin
     for (int s = 0; s < SEGS; s++) begin
       if (out_mark_q.win_now[s]) begin
-        discard[s] = out_mark_q.close[s] & ((SEG_IDX_W + 1)'(out_mark_q.win_slot[s]) >= win.room);
+        discard[s] = out_mark_q.close[s] & (COUNT_W'(out_mark_q.win_slot[s]) >= win.room);
       end else begin
         discard[s] = out_mark_q.close[s] & carry_discard_q;
       end

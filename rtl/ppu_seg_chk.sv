@@ -1,39 +1,42 @@
 // Assertions on the receiver, bound into ppu_seg.
 module ppu_seg_chk
   import ppu_pkg::*;
-(
-    input logic                            clk,
-    input logic                            rst_n,
-    input logic [ SEGS-1:0]                rx_valid,
-    input logic [ SEGS-1:0]                rx_sop,
-    input logic [ SEGS-1:0]                rx_eop,
-    input logic [ SEGS-1:0][SEG_CNT_W-1:0] rx_bytes,
-    input logic [ SEGS-1:0]                rx_err,
-    input logic [BUS_W-1:0]                rx_data,
-    input logic                            rx_ready,
-    input logic [ SEGS-1:0]                win_valid,
-    input win_t [ SEGS-1:0]                win_win,
-    input logic [      2:0]                win_room,
-    input logic [ SEGS-1:0]                pbw_valid,
-    input logic [ SEGS-1:0]                pbw_sop,
-    input logic [ SEGS-1:0]                pbw_eop,
-    input logic [ SEGS-1:0][SEG_CNT_W-1:0] pbw_bytes,
-    input logic [ SEGS-1:0]                pbw_err,
-    input logic [ SEGS-1:0][     ID_W-1:0] pbw_tag,
-    input logic [ SEGS-1:0]                pbw_discard,
-    input logic [BUS_W-1:0]                pbw_data
+#(
+    parameter int ROOM_W = $clog2(SEGS + 1)
+) (
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [  SEGS-1:0]                rx_valid,
+    input logic [  SEGS-1:0]                rx_sop,
+    input logic [  SEGS-1:0]                rx_eop,
+    input logic [  SEGS-1:0][SEG_CNT_W-1:0] rx_bytes,
+    input logic [  SEGS-1:0]                rx_err,
+    input logic [ BUS_W-1:0]                rx_data,
+    input logic                             rx_ready,
+    input logic [  SEGS-1:0]                win_valid,
+    input win_t [  SEGS-1:0]                win_win,
+    input logic [ROOM_W-1:0]                win_room,
+    input logic [  SEGS-1:0]                pbw_valid,
+    input logic [  SEGS-1:0]                pbw_sop,
+    input logic [  SEGS-1:0]                pbw_eop,
+    input logic [  SEGS-1:0][SEG_CNT_W-1:0] pbw_bytes,
+    input logic [  SEGS-1:0]                pbw_err,
+    input logic [  SEGS-1:0][     ID_W-1:0] pbw_tag,
+    input logic [  SEGS-1:0]                pbw_discard,
+    input logic [ BUS_W-1:0]                pbw_data
 );
 
   localparam int PBW_DELAY = 4;
+  localparam int SETTLED_W = $clog2(PBW_DELAY + 1);
 
   // CYCLES SINCE RESET
-  logic [2:0] settled_q;
+  logic [SETTLED_W-1:0] settled_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settled_q <= '0;
-    end else if (settled_q != 3'(PBW_DELAY)) begin
-      settled_q <= settled_q + 3'd1;
+    end else if (settled_q != SETTLED_W'(PBW_DELAY)) begin
+      settled_q <= settled_q + 1'b1;
     end
   end
 
@@ -95,7 +98,7 @@ module ppu_seg_chk
   assert property (@(posedge clk) disable iff (!rst_n) win_ids_ok);
 
   a_room_range :
-  assert property (@(posedge clk) win_room <= 3'(SEGS));
+  assert property (@(posedge clk) win_room <= ROOM_W'(SEGS));
 
   a_rx_ready :
   assert property (@(posedge clk) rx_ready);
@@ -103,7 +106,7 @@ module ppu_seg_chk
   // PACKET BUFFER COPY
   logic pbw_live;
 
-  assign pbw_live = rst_n && settled_q == 3'(PBW_DELAY);
+  assign pbw_live = rst_n && settled_q == SETTLED_W'(PBW_DELAY);
 
   a_pbw_data :
   assert property (@(posedge clk) pbw_live |-> pbw_data == $past(rx_data, PBW_DELAY));

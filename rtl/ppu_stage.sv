@@ -1,4 +1,4 @@
-// One parse stage of both lanes: shifter, key, match, length, wide action, extraction and checksum.
+// One parse stage of both lanes.
 module ppu_stage
   import ppu_pkg::*;
   import ppu_lane_pkg::*;
@@ -9,72 +9,89 @@ module ppu_stage
     input logic rst_n,
 
     // FROM THE STAGE BEFORE
-    input lane_in_t  [1:0] win_in,    // c0
-    input rec_t      [1:0] rec_in,    // c0
-    input logic      [1:0] fix_in,    // c0, its wide action was bad
-    input fill_t           fill_in,   // c0, lane 0
-    input kctl_t     [1:0] kctl_in,   // c1
-    input csum_run_t [1:0] csum_in,   // c2
-    input logic      [1:0] v4_bad_in, // c2
+    input lane_in_t  [LANES-1:0] win_in,    // c0
+    input rec_t      [LANES-1:0] rec_in,    // c0
+    input logic      [LANES-1:0] fix_in,    // c0, its wide action was bad
+    input fill_t                 fill_in,   // c0, lane 0
+    input kctl_t     [LANES-1:0] kctl_in,   // c1
+    input csum_run_t [LANES-1:0] csum_in,   // c2
+    input logic      [LANES-1:0] v4_bad_in, // c2
 
     // TO THE STAGE AFTER
-    output lane_in_t  [1:0] win_out,    // c4
-    output rec_t      [1:0] rec_out,    // c4
-    output logic      [1:0] fix_out,    // c4
-    output fill_t           fill_out,   // c4
-    output kctl_t     [1:0] kctl_out,   // c5
-    output csum_run_t [1:0] csum_out,   // c6
-    output logic      [1:0] v4_bad_out, // c6
+    output lane_in_t  [LANES-1:0] win_out,    // c4
+    output rec_t      [LANES-1:0] rec_out,    // c4
+    output logic      [LANES-1:0] fix_out,    // c4
+    output fill_t                 fill_out,   // c4
+    output kctl_t     [LANES-1:0] kctl_out,   // c5
+    output csum_run_t [LANES-1:0] csum_out,   // c6
+    output logic      [LANES-1:0] v4_bad_out, // c6
 
     // RESULTS
-    output xres_t    [1:0] res,  // c7
-    output par_evt_t       evt
+    output xres_t    [LANES-1:0] res,  // c7
+    output par_evt_t             evt
 );
 
   localparam logic [STAGE_W-1:0] ME = STAGE_W'(STAGE_ID);
 
   // WINDOW PIPELINE
-  lane_in_t [1:0] win_c1, win_c2, win_c3;
-  lane_in_t [1:0] win_c1_d, win_c3_d, win_c4_d;
-  slot_t slot_c2, slot_c3;
-  slot_cmd_t cmd_c2, cmd_c3;
-  logic slot_c2_valid, slot_c3_valid;
+  lane_in_t   [LANES-1:0]               win_c1;
+  lane_in_t   [LANES-1:0]               win_c2;
+  lane_in_t   [LANES-1:0]               win_c3;
+  lane_in_t   [LANES-1:0]               win_c1_d;
+  lane_in_t   [LANES-1:0]               win_c3_d;
+  lane_in_t   [LANES-1:0]               win_c4_d;
+  slot_t                                slot_c2;
+  slot_t                                slot_c3;
+  slot_cmd_t                            cmd_c2;
+  slot_cmd_t                            cmd_c3;
+  logic                                 slot_c2_valid;
+  logic                                 slot_c3_valid;
 
   // TABLES
-  limits_t                   limits_q;
-  tcam_t                     rb_tcam;
-  sact_t                     rb_sact;
-  logic    [1:0][TKEY_W-1:0] tkey;
-  logic [1:0] hit, par;
-  logic       [      1:0][  IDX_W-1:0] index;
-  sact_body_t [      1:0]              sact;
-  logic                                tcam_ev_valid;
-  par_table_e                          tcam_ev_table;
-  logic       [IDX_W-1:0]              tcam_ev_index;
+  limits_t                              limits_q;
+  tcam_t                                rb_tcam;
+  sact_t                                rb_sact;
+  logic       [LANES-1:0][  TKEY_W-1:0] tkey;
+  logic       [LANES-1:0]               hit;
+  logic       [LANES-1:0]               par;
+  logic       [LANES-1:0][   IDX_W-1:0] index;
+  sact_body_t [LANES-1:0]               sact;
+  logic                                 tcam_ev_valid;
+  par_table_e                           tcam_ev_table;
+  logic       [IDX_W-1:0]               tcam_ev_index;
 
   // PER LANE
-  parse_t     [      1:0]              parse_c1;
-  logic       [      1:0][STATE_W-1:0] state_c2;
-  logic [1:0][LA_W-1:0] la_c1, la_c2, la_c3, la_c4;
-  logic [1:0][LA_BYTES-1:0] la_valid_c1;
-  logic [1:0][   KEY_W-1:0] key_c2;
-  logic [1:0]               key_overrun_c2;
-  logic [1:0]               read_wact;
-  logic [1:0] undo_armed, writes;
-  logic [1:0][OFF_W-1:0] off_c4;
-  logic [1:0][CNT_W-1:0] vlan_c4, mpls_c4;
-  csum_run_t [1:0] csum_c3, csum_c4;
+  parse_t     [LANES-1:0]               parse_c1;
+  logic       [LANES-1:0][ STATE_W-1:0] state_c2;
+  logic       [LANES-1:0][    LA_W-1:0] la_c1;
+  logic       [LANES-1:0][    LA_W-1:0] la_c2;
+  logic       [LANES-1:0][    LA_W-1:0] la_c3;
+  logic       [LANES-1:0][    LA_W-1:0] la_c4;
+  logic       [LANES-1:0][LA_BYTES-1:0] la_valid_c1;
+  logic       [LANES-1:0][   KEY_W-1:0] key_c2;
+  logic       [LANES-1:0]               key_overrun_c2;
+  logic       [LANES-1:0]               read_wact;
+  logic       [LANES-1:0]               undo_armed;
+  logic       [LANES-1:0]               writes;
+  logic       [LANES-1:0][   OFF_W-1:0] off_c4;
+  logic       [LANES-1:0][   CNT_W-1:0] vlan_c4;
+  logic       [LANES-1:0][   CNT_W-1:0] mpls_c4;
+  csum_run_t  [LANES-1:0]               csum_c3;
+  csum_run_t  [LANES-1:0]               csum_c4;
 
   // WIDE ACTION
-  logic wact_we, wact_readback;
-  wact_t       wact_wdata;
-  logic  [1:0] ram_ce;
-  logic [1:0][IDX_W-1:0] ram_addr, ram_addr_q;
-  logic  [1:0] ram_read_q;
-  wact_t [1:0] wact;
-  logic [1:0] wact_bad, wact_bad_read;
-  logic [1:0] extract;
-  logic       fill_valid_q;
+  logic                                 wact_we;
+  logic                                 wact_readback;
+  wact_t                                wact_wdata;
+  logic       [LANES-1:0]               ram_ce;
+  logic       [LANES-1:0][   IDX_W-1:0] ram_addr;
+  logic       [LANES-1:0][   IDX_W-1:0] ram_addr_q;
+  logic       [LANES-1:0]               ram_read_q;
+  wact_t      [LANES-1:0]               wact;
+  logic       [LANES-1:0]               wact_bad;
+  logic       [LANES-1:0]               wact_bad_read;
+  logic       [LANES-1:0]               extract;
+  logic                                 fill_valid_q;
 
   // SLOT DECODE (lane 0)
   assign slot_c2       = slot_t'(win_c2[0].data[SLOT_W-1:0]);
@@ -97,9 +114,9 @@ module ppu_stage
     cmd_c3.bad_parity = slot_c3.bad_parity;
   end
 
-  // WINDOW AND SLOT FILLS
-  // The wide action read back by the stage before arrives here, one cycle
-  // after its slot has left that stage.
+  // READBACK FILLS
+  // A wide action read back by the stage before reaches this stage one cycle
+  // behind its slot, and is put into the slot here.
   always_comb begin
     slot_t fill_slot;
     win_c1_d = win_in;
@@ -130,24 +147,29 @@ module ppu_stage
     if (slot_c3_valid) win_c4_d[0].data[SLOT_W-1:0] = fill_slot;
   end
 
-  // Only the slot and packet flags are reset.
+  // Window delay line
   always_ff @(posedge clk) begin
     win_c1  <= win_c1_d;
     win_c2  <= win_c1;
     win_c3  <= win_c3_d;
     win_out <= win_c4_d;
     if (!rst_n) begin
-      for (int lane = 0; lane < 2; lane++) begin
-        {win_c1[lane].slot, win_c1[lane].pkt}   <= 2'b00;
-        {win_c2[lane].slot, win_c2[lane].pkt}   <= 2'b00;
-        {win_c3[lane].slot, win_c3[lane].pkt}   <= 2'b00;
-        {win_out[lane].slot, win_out[lane].pkt} <= 2'b00;
+      for (int lane = 0; lane < LANES; lane++) begin
+        win_c1[lane].slot  <= 1'b0;
+        win_c1[lane].pkt   <= 1'b0;
+        win_c2[lane].slot  <= 1'b0;
+        win_c2[lane].pkt   <= 1'b0;
+        win_c3[lane].slot  <= 1'b0;
+        win_c3[lane].pkt   <= 1'b0;
+        win_out[lane].slot <= 1'b0;
+        win_out[lane].pkt  <= 1'b0;
       end
     end
   end
 
   // STACK LIMITS
-  // Every stage keeps its own copy, written as the slot passes c2.
+  // A limits commit ignores the stage field and writes the copy of every
+  // stage, so a packet never sees the limits change between stages.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       limits_q <= '0;
@@ -157,7 +179,7 @@ module ppu_stage
   end
 
   // MATCH
-  for (genvar lane = 0; lane < 2; lane++) begin : g_tkey
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_tkey
     assign tkey[lane] = {state_c2[lane], key_c2[lane]};
   end
 
@@ -185,7 +207,8 @@ module ppu_stage
   );
 
   // WIDE ACTION WRITE AND READBACK (c3)
-  // The slot cycle carries no packet, so the port is free for it.
+  // A slot cycle carries no packet, which leaves the single port of each
+  // copy free for the write or the readback.
   assign wact_we = slot_c3_valid && cmd_c3.op == SLOT_COMMIT && cmd_c3.tbl == TBL_ENTRY &&
                    cmd_c3.parts[PART_WACT] && cmd_c3.stage == ME;
   assign wact_readback = slot_c3_valid && cmd_c3.op == SLOT_READBACK &&
@@ -206,7 +229,7 @@ module ppu_stage
       ram_read_q   <= '0;
       fill_valid_q <= 1'b0;
     end else begin
-      ram_read_q   <= ram_ce & ~{2{wact_we}};
+      ram_read_q   <= ram_ce & ~{LANES{wact_we}};
       fill_valid_q <= wact_readback;
     end
   end
@@ -219,9 +242,9 @@ module ppu_stage
   assign fill_out.wact  = wact[0];
 
   // LANES
-  for (genvar lane = 0; lane < 2; lane++) begin : g_lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
 
-    // c0: offset fix-up and shift
+    // c0 offset fix-up and shift
     always_ff @(posedge clk) begin
       parse_c1[lane] <= rec_in[lane].parse;
       if (fix_in[lane]) begin
@@ -244,7 +267,7 @@ module ppu_stage
         .la_valid(la_valid_c1[lane])
     );
 
-    // c1: key and length field
+    // c1 key and length field
     ppu_key u_key (
         .clk     (clk),
         .la      (la_c1[lane]),
@@ -263,7 +286,7 @@ module ppu_stage
       csum_c4[lane]  <= csum_c3[lane];
     end
 
-    // c1 to c3: length, stack and stop decision
+    // c1 to c3 length, stack and stop
     ppu_len #(
         .STAGE_ID(STAGE_ID)
     ) u_len (
@@ -292,7 +315,7 @@ module ppu_stage
         .mpls_c4    (mpls_c4[lane])
     );
 
-    // c3: wide action read, one copy per lane
+    // c3 wide action read
     ppu_ram_sp #(
         .DEPTH(ENTRIES),
         .WIDTH(WACT_W)
@@ -305,7 +328,7 @@ module ppu_stage
         .rdata(wact[lane])
     );
 
-    // c4: wide action parity, next key control, extraction and checksum
+    // c4 parity, extraction and checksum
     assign wact_bad[lane]      = ^wact[lane];
     assign wact_bad_read[lane] = ram_read_q[lane] && wact_bad[lane];
     assign extract[lane]       = writes[lane] && !wact_bad[lane];
@@ -347,7 +370,8 @@ module ppu_stage
     if (!rst_n) begin
       evt <= '0;
     end else begin
-      evt.count <= 2'(tcam_ev_valid) + 2'(wact_bad_read[0]) + 2'(wact_bad_read[1]);
+      evt.count <= PAR_CNT_W'(tcam_ev_valid) + PAR_CNT_W'(wact_bad_read[0]) +
+                   PAR_CNT_W'(wact_bad_read[1]);
       if (tcam_ev_valid) begin
         evt.table_id <= tcam_ev_table;
         evt.index    <= tcam_ev_index;

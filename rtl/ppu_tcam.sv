@@ -1,4 +1,4 @@
-// Parse-graph match of one stage, one table shared by the comparators of both lanes.
+// Parse-graph match of one stage, shared by both lanes.
 module ppu_tcam
   import ppu_pkg::*;
   import ppu_lane_pkg::*;
@@ -19,11 +19,11 @@ module ppu_tcam
     output sact_t      rb_sact,        // c3
 
     // LOOKUP
-    input  logic       [1:0][TKEY_W-1:0] tkey,   // c2
-    output logic       [1:0]             hit,    // c3
-    output logic       [1:0][ IDX_W-1:0] index,  // c3
-    output sact_body_t [1:0]             sact,   // c3
-    output logic       [1:0]             par,    // c3
+    input  logic       [LANES-1:0][TKEY_W-1:0] tkey,   // c2
+    output logic       [LANES-1:0]             hit,    // c3
+    output logic       [LANES-1:0][ IDX_W-1:0] index,  // c3
+    output sact_body_t [LANES-1:0]             sact,   // c3
+    output logic       [LANES-1:0]             par,    // c3
 
     // PARITY DETECTIONS
     output logic                   ev_valid,
@@ -31,24 +31,34 @@ module ppu_tcam
     output logic       [IDX_W-1:0] ev_index
 );
 
-  tcam_t tcam_q[ENTRIES];
-  sact_t sact_q[ENTRIES];
-  logic [ENTRIES-1:0] tcam_bad_d, tcam_bad_q;
-  logic [ENTRIES-1:0] sact_bad_d, sact_bad_q;
-  logic [ENTRIES-1:0] tcam_new_q, sact_new_q;
-  logic tcam_we, sact_we;
-  tcam_t tcam_wdata;
-  sact_t sact_wdata;
-  tcam_t tcam_d     [ENTRIES];
-  sact_t sact_d     [ENTRIES];
+  // STORAGE
+  tcam_t                            tcam_q     [ENTRIES];
+  sact_t                            sact_q     [ENTRIES];
+  tcam_t                            tcam_d     [ENTRIES];
+  sact_t                            sact_d     [ENTRIES];
+  logic                             tcam_we;
+  logic                             sact_we;
+  tcam_t                            tcam_wdata;
+  sact_t                            sact_wdata;
+  logic  [ENTRIES-1:0]              tcam_bad_d;
+  logic  [ENTRIES-1:0]              tcam_bad_q;
+  logic  [ENTRIES-1:0]              sact_bad_d;
+  logic  [ENTRIES-1:0]              sact_bad_q;
+  logic  [ENTRIES-1:0]              tcam_new_q;
+  logic  [ENTRIES-1:0]              sact_new_q;
 
-  logic [1:0][ENTRIES-1:0] match, covered, onehot;
-  logic [1:0][ENTRIES-1:0] onehot_q, covered_q;
-  logic [1:0] hit_q, par_tcam_q;
+  // LOOKUP
+  logic  [  LANES-1:0][ENTRIES-1:0] match;
+  logic  [  LANES-1:0][ENTRIES-1:0] covered;
+  logic  [  LANES-1:0][ENTRIES-1:0] onehot;
+  logic  [  LANES-1:0][ENTRIES-1:0] onehot_q;
+  logic  [  LANES-1:0][ENTRIES-1:0] covered_q;
+  logic  [  LANES-1:0]              hit_q;
+  logic  [  LANES-1:0]              par_tcam_q;
 
   // COMMIT
-  // Parity is computed here and inverted on request, so a test can plant a
-  // bad entry.
+  // Parity is computed here, and inverted when the command asks for it, to
+  // plant a bad entry.
   assign tcam_we = slot_c2_valid && slot_c2.op == SLOT_COMMIT && slot_c2.tbl == TBL_ENTRY &&
                    slot_c2.parts[PART_TCAM] && slot_c2.stage == STAGE_W'(STAGE_ID);
   assign sact_we = slot_c3_valid && slot_c3.op == SLOT_COMMIT && slot_c3.tbl == TBL_ENTRY &&
@@ -59,9 +69,9 @@ module ppu_tcam
   assign sact_wdata.body = slot_sact;
   assign sact_wdata.parity = ^slot_sact ^ slot_c3.bad_parity;
 
-  // STORAGE
-  // The bad vectors are taken from the next contents, so they always match
-  // what the comparators see in the same cycle.
+  // Next contents and parity
+  // The bad vectors come from the next contents, which keeps them in step
+  // with what the comparators see.
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       tcam_d[i]     = (tcam_we && slot_c2.index == IDX_W'(i)) ? tcam_wdata : tcam_q[i];
@@ -98,10 +108,10 @@ module ppu_tcam
   assign rb_sact = sact_q[slot_c3.index];
 
   // MATCH (c2)
-  // An entry counts for parity when no entry covered it matched, which is
+  // An entry counts for parity when no entry before it matched. That is
   // every entry up to the first match, or all of them on a miss.
   always_comb begin
-    for (int lane = 0; lane < 2; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       for (int i = 0; i < ENTRIES; i++) begin
         match[lane][i] = tcam_q[i].word.valid &&
                          ((tcam_q[i].word.value ^ tkey[lane]) & tcam_q[i].word.mask) == '0;
@@ -115,7 +125,7 @@ module ppu_tcam
   end
 
   always_ff @(posedge clk) begin
-    for (int lane = 0; lane < 2; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       onehot_q[lane]   <= onehot[lane];
       covered_q[lane]  <= covered[lane];
       hit_q[lane]      <= |match[lane];
@@ -125,7 +135,7 @@ module ppu_tcam
 
   // ACTION READ (c3)
   always_comb begin
-    for (int lane = 0; lane < 2; lane++) begin
+    for (int lane = 0; lane < LANES; lane++) begin
       sact[lane]  = '0;
       index[lane] = '0;
       for (int i = 0; i < ENTRIES; i++) begin
