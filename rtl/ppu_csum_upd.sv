@@ -39,6 +39,21 @@ module ppu_csum_upd
     return y[15:0] + 16'(y[16]);
   endfunction
 
+  // Sum of three words in one carry-save step. A carry out of bit 15 wraps
+  // to bit 0 because 2**16 is 1 modulo 65535, and the last carry selects an
+  // incremented copy instead of rippling again. It equals fold(a + b + c).
+  function automatic logic [15:0] fold3(logic [15:0] a, logic [15:0] b, logic [15:0] c);
+    logic [15:0] sum_bits;
+    logic [15:0] carry_bits;
+    logic [16:0] partial;
+    logic [15:0] bumped;
+    sum_bits   = a ^ b ^ c;
+    carry_bits = (a & b) | (a & c) | (b & c);
+    partial    = {1'b0, sum_bits} + {1'b0, carry_bits[14:0], carry_bits[15]};
+    bumped     = partial[15:0] + 16'd1;
+    return partial[16] ? bumped : partial[15:0];
+  endfunction
+
   function automatic logic [15:0] swap(logic [15:0] x);
     return {x[7:0], x[15:8]};
   endfunction
@@ -216,47 +231,50 @@ module ppu_csum_upd
   end
 
   // IPV4 RESULTS AND L4 BASES
-  logic [1:0][15:0] v4_new_q;
-  sum_t [1:0]       l4_base_q;
+  // The L4 bases are folded here already, and each new IPv4 checksum is
+  // turned to the byte order of every L4 range that covers it, which leaves
+  // the next cycle one sum of three words. An early fold gives the same sum.
+  logic [1:0][15:0]      v4_new_q;
+  logic [1:0][15:0]      l4_base_q;
+  logic [1:0][1:0][15:0] v4_term_q;     // [L4 level][IPv4 level]
 
   always_ff @(posedge clk) begin
+    logic [1:0][15:0] v4_new;
     for (int v = 0; v < 2; v++) begin
-      v4_new_q[v]  <= ~fold(total_q[v]
-                            + SUM_W'(info_q[3].v4_update[v] ? info_q[3].v4_residue[v] : 16'h0000));
-      l4_base_q[v] <= total_q[2+v] + SUM_W'(info_q[3].l4_extra[v]);
+      v4_new[v]    = ~fold(total_q[v]
+                           + SUM_W'(info_q[3].v4_update[v] ? info_q[3].v4_residue[v] : 16'h0000));
+      v4_new_q[v]  <= v4_new[v];
+      l4_base_q[v] <= fold(total_q[2+v] + SUM_W'(info_q[3].l4_extra[v]));
+    end
+    for (int l = 0; l < 2; l++) begin
+      for (int w = 0; w < 2; w++) begin
+        if (!info_q[3].v4_in_l4[l][w]) begin
+          v4_term_q[l][w] <= 16'h0000;
+        end else if (info_q[3].v4_odd[w] ^ info_q[3].l4_odd[l]) begin
+          v4_term_q[l][w] <= swap(v4_new[w]);
+        end else begin
+          v4_term_q[l][w] <= v4_new[w];
+        end
+      end
     end
   end
 
   // INNER L4, THEN OUTER L4
-  function automatic logic [15:0] l4_result(sum_t x, logic udp);
+  function automatic logic [15:0] l4_result(logic [15:0] sum, logic udp);
     logic [15:0] result;
-    result = ~fold(x);
+    result = ~sum;
     // zero means no checksum in UDP
     return (udp && result == 16'h0000) ? 16'hFFFF : result;
   endfunction
 
-  function automatic sum_t v4_terms(logic [1:0] covered, logic [1:0] odd, logic l4_odd,
-                                    logic [1:0][15:0] value);
-    sum_t terms;
-    terms = '0;
-    for (int w = 0; w < 2; w++) begin
-      if (covered[w]) begin
-        terms = terms + SUM_W'((odd[w] ^ l4_odd) ? swap(value[w]) : value[w]);
-      end
-    end
-    return terms;
-  endfunction
-
   logic [15:0]      inner_new_q;
-  sum_t             outer_part_q;
+  logic [15:0]      outer_part_q;
   logic [1:0][15:0] v4_new_q2;
 
   always_ff @(posedge clk) begin
-    inner_new_q  <= l4_result(l4_base_q[1] + v4_terms(info_q[4].v4_in_l4[1], info_q[4].v4_odd,
-                                                      info_q[4].l4_odd[1], v4_new_q),
+    inner_new_q  <= l4_result(fold3(l4_base_q[1], v4_term_q[1][0], v4_term_q[1][1]),
                               info_q[4].l4_udp[1]);
-    outer_part_q <= l4_base_q[0] + v4_terms(info_q[4].v4_in_l4[0], info_q[4].v4_odd,
-                                            info_q[4].l4_odd[0], v4_new_q);
+    outer_part_q <= fold3(l4_base_q[0], v4_term_q[0][0], v4_term_q[0][1]);
     v4_new_q2    <= v4_new_q;
   end
 
@@ -267,8 +285,8 @@ module ppu_csum_upd
   always_ff @(posedge clk) begin
     logic [15:0] inner_term;
     inner_term   = (info_q[5].l4_odd[1] ^ info_q[5].l4_odd[0]) ? swap(inner_new_q) : inner_new_q;
-    outer_new_q  <= l4_result(outer_part_q
-                              + SUM_W'(info_q[5].inner_in_outer ? inner_term : 16'h0000),
+    outer_new_q  <= l4_result(fold(SUM_W'(outer_part_q)
+                                   + SUM_W'(info_q[5].inner_in_outer ? inner_term : 16'h0000)),
                               info_q[5].l4_udp[0]);
     inner_new_q2 <= inner_new_q;
     v4_new_q3    <= v4_new_q2;

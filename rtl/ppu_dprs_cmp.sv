@@ -12,100 +12,22 @@ module ppu_dprs_cmp
   localparam int GROUP    = 8;
   localparam int GROUPS   = BYTES / GROUP;
   localparam int SHIFT_W  = $clog2(BYTES);
+  localparam int LOCAL_W  = $clog2(GROUP);
   localparam int LOG_GRP  = $clog2(GROUPS);
-  localparam int EARLY    = 5;            // shift bits resolved in the first cycle
+  localparam int SPLIT    = 3;            // group prefix levels in the first cycle
+  localparam int EARLY    = 5;            // shift bits resolved in the first network cycle
 
   typedef logic [SHIFT_W-1:0] count_t;
 
-  // KEEP MASK AND LOCAL COUNTS
-  // A byte is kept between a slot start and its end marker. Markers of
-  // adjacent slots cancel, so the run carries on through them.
-  logic [BYTES-1:0]       keep_comb;
-  logic [BYTES-1:0]       keep_q;
-  logic [BYTES-1:0][2:0]  local_q;       // skipped bytes before this one in its group
-  logic [GROUPS-1:0][3:0] group_q;       // skipped bytes in the group
-
-  always_comb begin
-    keep_comb = mark;
-    for (int l = 0; l < SHIFT_W; l++) begin
-      keep_comb = keep_comb ^ (keep_comb << (1 << l));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int g = 0; g < GROUPS; g++) begin
-      logic [3:0] skipped;
-      skipped = '0;
-      for (int i = 0; i < GROUP; i++) begin
-        local_q[g*GROUP+i] <= skipped[2:0];
-        skipped = skipped + 4'(!keep_comb[g*GROUP+i]);
-      end
-      group_q[g] <= skipped;
-    end
-    keep_q <= keep_comb;
-  end
-
-  // GROUP PREFIX
-  // Exclusive prefix over the groups, three levels a cycle.
-  count_t [GROUPS-1:0] level_first;
-  count_t [GROUPS-1:0] prefix_q;
-  count_t [GROUPS-1:0] level_second;
-  logic [BYTES-1:0]       keep_q2;
-  logic [BYTES-1:0][2:0]  local_q2;
-
-  always_comb begin
-    count_t [GROUPS-1:0] acc;
-    for (int g = 0; g < GROUPS; g++) begin
-      acc[g] = (g == 0) ? '0 : count_t'(group_q[g-1]);
-    end
-    for (int l = 0; l < 3; l++) begin
-      for (int g = GROUPS - 1; g >= (1 << l); g--) begin
-        acc[g] = acc[g] + acc[g-(1<<l)];
-      end
-    end
-    level_first = acc;
-  end
-
-  always_ff @(posedge clk) begin
-    prefix_q <= level_first;
-    keep_q2  <= keep_q;
-    local_q2 <= local_q;
-  end
-
-  always_comb begin
-    count_t [GROUPS-1:0] acc;
-    acc = prefix_q;
-    for (int l = 3; l < LOG_GRP; l++) begin
-      for (int g = GROUPS - 1; g >= (1 << l); g--) begin
-        acc[g] = acc[g] + acc[g-(1<<l)];
-      end
-    end
-    level_second = acc;
-  end
-
-  // SHIFT AMOUNTS
-  count_t [BYTES-1:0] shift_q;
-  logic [BYTES-1:0]   keep_q3;
-  logic [PHV_W-1:0]   tmpl_q;
-
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < BYTES; t++) begin
-      shift_q[t] <= level_second[t/GROUP] + count_t'(local_q2[t]);
-    end
-    keep_q3 <= keep_q2;
-    tmpl_q  <= tmpl;
-  end
-
-  // COMPACTION NETWORK
-  // Each kept byte moves down by its own count of skipped bytes, one shift
-  // bit per column from the least significant. Two kept bytes never meet in
-  // a column because both the counts and the positions are in order.
   typedef struct packed {
     logic [7:0]   data;
     count_t       shift;
     logic         valid;
   } elem_t;
 
+  // One column of the network. Each valid element moves down by 2**bit_index
+  // when that bit of its shift is set. Two valid elements never meet in a
+  // column because both the shifts and the positions are in order.
   function automatic elem_t [BYTES-1:0] shift_column(elem_t [BYTES-1:0] din, int bit_index);
     elem_t [BYTES-1:0] dout;
     for (int p = 0; p < BYTES; p++) begin
@@ -122,18 +44,93 @@ module ppu_dprs_cmp
     return dout;
   endfunction
 
-  elem_t [BYTES-1:0] first_in;
+  // KEEP MASK
+  // A byte is kept between a slot start and its end marker. Markers of
+  // adjacent slots cancel, so the run carries on through them.
+  logic [BYTES-1:0] keep_comb;
+  logic [BYTES-1:0] keep_q;
+
+  always_comb begin
+    keep_comb = mark;
+    for (int l = 0; l < SHIFT_W; l++) begin
+      keep_comb = keep_comb ^ (keep_comb << (1 << l));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    keep_q <= keep_comb;
+  end
+
+  // LOCAL COUNTS AND GROUP PREFIX
+  logic [BYTES-1:0][LOCAL_W-1:0] local_q;    // skipped bytes below this one in its group
+  count_t [GROUPS-1:0]           prefix_q;   // first levels of the exclusive group prefix
+  logic [BYTES-1:0]              keep_q2;
+
+  always_ff @(posedge clk) begin
+    count_t [GROUPS-1:0] skipped;
+    count_t [GROUPS-1:0] acc;
+    for (int g = 0; g < GROUPS; g++) begin
+      skipped[g] = '0;
+      for (int i = 0; i < GROUP; i++) begin
+        local_q[g*GROUP+i] <= LOCAL_W'(skipped[g]);
+        skipped[g] = skipped[g] + count_t'(!keep_q[g*GROUP+i]);
+      end
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      acc[g] = (g == 0) ? '0 : skipped[g-1];
+    end
+    for (int l = 0; l < SPLIT; l++) begin
+      for (int g = GROUPS - 1; g >= (1 << l); g--) begin
+        acc[g] = acc[g] + acc[g-(1<<l)];
+      end
+    end
+    prefix_q <= acc;
+    keep_q2  <= keep_q;
+  end
+
+  // GROUP SHIFTS AND PACKED GROUPS
+  // Each group is packed down to its low bytes by the local counts, so the
+  // network below moves a whole group by one shift and no byte needs an add.
+  count_t [GROUPS-1:0] shift_q;
+  logic [PHV_W-1:0]    packed_data_q;
+  logic [BYTES-1:0]    packed_valid_q;
+
+  always_ff @(posedge clk) begin
+    count_t [GROUPS-1:0] acc;
+    elem_t [BYTES-1:0]   group_elem;
+    acc = prefix_q;
+    for (int l = SPLIT; l < LOG_GRP; l++) begin
+      for (int g = GROUPS - 1; g >= (1 << l); g--) begin
+        acc[g] = acc[g] + acc[g-(1<<l)];
+      end
+    end
+    shift_q <= acc;
+
+    for (int t = 0; t < BYTES; t++) begin
+      group_elem[t].data  = tmpl[8*t +: 8];
+      group_elem[t].shift = count_t'(local_q[t]);
+      group_elem[t].valid = keep_q2[t];
+    end
+    for (int i = 0; i < LOCAL_W; i++) begin
+      group_elem = shift_column(group_elem, i);
+    end
+    for (int t = 0; t < BYTES; t++) begin
+      packed_data_q[8*t +: 8] <= group_elem[t].data;
+      packed_valid_q[t]       <= group_elem[t].valid;
+    end
+  end
+
+  // COMPACTION NETWORK
   elem_t [BYTES-1:0] first_out;
   elem_t [BYTES-1:0] middle_q;
   elem_t [BYTES-1:0] second_out;
 
   always_comb begin
     for (int t = 0; t < BYTES; t++) begin
-      first_in[t].data  = tmpl_q[8*t +: 8];
-      first_in[t].shift = shift_q[t];
-      first_in[t].valid = keep_q3[t];
+      first_out[t].data  = packed_data_q[8*t +: 8];
+      first_out[t].shift = shift_q[t/GROUP];
+      first_out[t].valid = packed_valid_q[t];
     end
-    first_out = first_in;
     for (int i = 0; i < EARLY; i++) begin
       first_out = shift_column(first_out, i);
     end

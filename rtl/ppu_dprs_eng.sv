@@ -245,22 +245,41 @@ module ppu_dprs_eng
   end
 
   // SLOT BOUNDARIES
+  // Every slot toggles the marker at its first byte and one past its last.
+  // Each byte XORs its own hits over all slots from split decodes, which
+  // keeps the logic flat instead of a chain of 64 toggles on the vector.
+  localparam int ROW_W  = 4;
+  localparam int ROWS   = PHV_BYTES >> ROW_W;
+  localparam int COLS   = 1 << ROW_W;
+
   logic [PHV_BYTES-1:0] mark_q3;
 
   always_ff @(posedge clk) begin
-    logic [PHV_BYTES-1:0] mark;
-    mark = '0;
+    logic [DP_SLOTS-1:0][ROWS-1:0] start_row;
+    logic [DP_SLOTS-1:0][COLS-1:0] start_col;
+    logic [DP_SLOTS-1:0][ROWS-1:0] end_row;
+    logic [DP_SLOTS-1:0][COLS-1:0] end_col;
     for (int k = 0; k < DP_SLOTS; k++) begin
       logic [9:0] last;
       last = 10'(slot[2][k].pos) + 10'(len_q2[k]);
-      if (len_q2[k] != 9'd0) begin
-        mark[slot[2][k].pos] = !mark[slot[2][k].pos];
-        if (!last[9]) begin
-          mark[last[8:0]] = !mark[last[8:0]];
-        end
-      end
+      start_row[k] = '0;
+      start_col[k] = '0;
+      end_row[k]   = '0;
+      end_col[k]   = '0;
+      start_row[k][slot[2][k].pos[8:ROW_W]] = len_q2[k] != 9'd0;
+      start_col[k][slot[2][k].pos[ROW_W-1:0]] = 1'b1;
+      end_row[k][last[8:ROW_W]] = len_q2[k] != 9'd0 && !last[9];
+      end_col[k][last[ROW_W-1:0]] = 1'b1;
     end
-    mark_q3 <= mark;
+    for (int b = 0; b < PHV_BYTES; b++) begin
+      logic toggle;
+      toggle = 1'b0;
+      for (int k = 0; k < DP_SLOTS; k++) begin
+        toggle = toggle ^ (start_row[k][b/COLS] && start_col[k][b%COLS])
+                 ^ (end_row[k][b/COLS] && end_col[k][b%COLS]);
+      end
+      mark_q3[b] <= toggle;
+    end
   end
 
   // CHECKSUM SLOTS
