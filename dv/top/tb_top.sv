@@ -645,6 +645,7 @@ module tb_top;
     reg_expect(regs.reg_cnt_clear, 32'h0);
     reg_expect(regs.reg_cmd, 32'h0);
     for (int i = 0; i < 16; i++) reg_expect(regs.reg_count_base + 16'(4 * i), 32'h0);
+    for (int w = 0; w < 64; w++) reg_expect(regs.reg_stage_base + 16'(4 * w), 32'h0);
     if (irq !== 1'b0) fail("irq set after reset");
 
     // READ AND WRITE, STROBES
@@ -833,9 +834,12 @@ module tb_top;
     spacing_min = -1;
     last_response = -1;
     for (int i = 0; i < 30; i++) begin
-      if (i == 29)     data = cmd_word(OP_READBACK, TABLE_ENTRY, 7, 11, 31);
-      else if (i % 3 == 2) data = cmd_word(OP_READBACK, TABLE_ENTRY, 7, real_stage, real_index);
-      else             data = cmd_word(OP_COMMIT, TABLE_ENTRY, 7, real_stage, real_index);
+      if (i == 29)
+        data = cmd_word(OP_READBACK, TABLE_ENTRY, 7, 11, 31);
+      else if (i % 3 == 2 || i == 28)
+        data = cmd_word(OP_READBACK, TABLE_ENTRY, 7, real_stage, real_index);
+      else
+        data = cmd_word(OP_COMMIT, TABLE_ENTRY, 7, real_stage, real_index);
       reg_write(regs.reg_cmd, data);
       if (last_response >= 0) begin
         spacing = u_axi.write_response - last_response;
@@ -847,6 +851,11 @@ module tb_top;
     end
     $display("back-to-back commands: %0d, closest responses %0d cycles apart", commands, spacing_min);
 
+    // The last two commands are readbacks one slot apart. The status bit
+    // waits for the data of the later one, with the earlier still in flight.
+    wait_readback("the last of two readbacks in flight");
+    expect_entry("stage 11 entry 31 after two readbacks in flight", 7, source);
+
     // COUNTER CLEAR UNDER TRAFFIC
     reg_write(regs.reg_cnt_clear, 32'h7);
     for (int i = 0; i < 3; i++) tb_counter_clear(i, u_axi.write_taken, u_axi.write_response);
@@ -855,13 +864,6 @@ module tb_top;
     if (!u_rx.busy()) fail("traffic ended before the start entry change");
     load_list(2);
 
-    // Readback data comes from the end of the lanes, so a readback issued
-    // shortly before the last one can still set the status bit after the
-    // last command cleared it. The buffer is judged once both are surely back.
-    repeat (300) @(posedge clk);
-    reg_read(regs.reg_status, status);
-    if (!status[0]) fail("no readback data valid after the last readback");
-    expect_entry("stage 11 entry 31 after two readbacks in flight", 7, source);
     readback(cmd_word(OP_READBACK, TABLE_ENTRY, 7, real_stage, real_index), "a live entry");
     for (int w = 0; w < ENTRY_WORDS; w++)
       reg_expect(regs.reg_rdbk_base + 16'(4 * w), tb_entry_word(real_stage, real_index, w));
