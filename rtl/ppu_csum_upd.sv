@@ -1,4 +1,4 @@
-// Checksum rewrite in the new header region, IPv4 first, then inner and outer L4.
+// Checksum words for the new header region, IPv4 first, then inner and outer L4.
 module ppu_csum_upd
   import ppu_pkg::*;
 (
@@ -21,7 +21,11 @@ module ppu_csum_upd
   input  logic [1:0]                ps_v6,
 
   input  logic [PHV_W-1:0]          region,
-  output logic [PHV_W-1:0]          region_out     // six cycles after region
+
+  // CHECKSUM WORDS, five cycles after the region, in write order
+  output logic [ROLES-1:0]          patch_act,
+  output logic [ROLES-1:0][HLEN_W-1:0] patch_pos,    // high byte, the low byte follows
+  output logic [ROLES-1:0][15:0]    patch_value
 );
 
   localparam int BYTES  = PHV_BYTES;
@@ -111,7 +115,7 @@ module ppu_csum_upd
   // SCALARS
   // Position parities, the length and body terms, and which rewritten words
   // fall inside each L4 range, all settled before the region arrives. They
-  // travel with the region to the write back.
+  // travel along with the sums.
   typedef struct packed {
     logic [1:0]              v4_act;
     logic [1:0]              v4_update;
@@ -123,7 +127,8 @@ module ppu_csum_upd
     logic [1:0]              l4_odd;
     logic [1:0]              ps_odd;
     logic [1:0][HLEN_W-1:0]  l4_word;
-    logic [1:0][15:0]        l4_extra;       // protocol, len' and B'
+    logic [1:0][15:0]        l4_len_new;     // len'
+    logic [1:0][15:0]        l4_body_turned; // B'
     logic [1:0][1:0]         v4_in_l4;       // [L4 level][IPv4 level]
     logic                    inner_in_outer;
   } info_t;
@@ -134,14 +139,9 @@ module ppu_csum_upd
   always_comb begin
     for (int v = 0; v < 2; v++) begin
       logic [HLEN_W-1:0] span;
-      logic [15:0]       new_len;
-      logic [15:0]       body;
-      logic [17:0]       extra;
-      span    = hlen - l4_start[v];
-      new_len = l4_len[v] + 16'(span);
-      body    = span[0] ? swap(l4_body[v]) : l4_body[v];
-      extra   = 18'(l4_udp[v] ? 16'd17 : 16'd6) + 18'(new_len) + 18'(body);
-      info.l4_extra[v] = fold(SUM_W'(extra));
+      span = hlen - l4_start[v];
+      info.l4_len_new[v]     = l4_len[v] + 16'(span);
+      info.l4_body_turned[v] = span[0] ? swap(l4_body[v]) : l4_body[v];
 
       info.v4_act[v]     = v4_act[v];
       info.v4_update[v]  = v4_update[v];
@@ -168,6 +168,18 @@ module ppu_csum_upd
     v4_mask_q <= v4_mask;
     l4_mask_q <= l4_mask;
     ps_mask_q <= ps_mask;
+  end
+
+  // Protocol, len' and B' of each L4 unit, a cycle after the positions
+  logic [1:0][15:0] l4_extra_q;
+  logic [1:0][15:0] l4_extra_q2;
+
+  always_ff @(posedge clk) begin
+    for (int v = 0; v < 2; v++) begin
+      l4_extra_q[v] <= fold3(info_q[1].l4_udp[v] ? 16'd17 : 16'd6, info_q[1].l4_len_new[v],
+                             info_q[1].l4_body_turned[v]);
+    end
+    l4_extra_q2 <= l4_extra_q;
   end
 
   // WORD SUMS
@@ -211,15 +223,10 @@ module ppu_csum_upd
     end
   end
 
-  logic [5:1][PHV_W-1:0] region_q;
-  sum_t [UNITS-1:0]      total_q;
+  sum_t [UNITS-1:0] total_q;
 
   always_ff @(posedge clk) begin
-    group_q     <= group_sum;
-    region_q[1] <= region;
-    for (int s = 2; s <= 5; s++) begin
-      region_q[s] <= region_q[s-1];
-    end
+    group_q <= group_sum;
     for (int u = 0; u < UNITS; u++) begin
       sum_t total;
       total = '0;
@@ -244,7 +251,7 @@ module ppu_csum_upd
       v4_new[v]    = ~fold(total_q[v]
                            + SUM_W'(info_q[3].v4_update[v] ? info_q[3].v4_residue[v] : 16'h0000));
       v4_new_q[v]  <= v4_new[v];
-      l4_base_q[v] <= fold(total_q[2+v] + SUM_W'(info_q[3].l4_extra[v]));
+      l4_base_q[v] <= fold(total_q[2+v] + SUM_W'(l4_extra_q2[v]));
     end
     for (int l = 0; l < 2; l++) begin
       for (int w = 0; w < 2; w++) begin
@@ -292,24 +299,21 @@ module ppu_csum_upd
     v4_new_q3    <= v4_new_q2;
   end
 
-  // WRITE BACK
-  // Writes land in the sequential order, so a later rewrite wins a shared byte.
-  always_ff @(posedge clk) begin
-    for (int t = 0; t < BYTES; t++) begin
-      logic [HLEN_W-1:0] pos;
-      logic [7:0]        value;
-      pos   = HLEN_W'(t);
-      value = region_q[5][8*t +: 8];
-      for (int v = 0; v < 2; v++) begin
-        if (info_q[6].v4_act[v] && pos == info_q[6].v4_word[v]) value = v4_new_q3[v][15:8];
-        if (info_q[6].v4_act[v] && pos == info_q[6].v4_word[v] + 1'b1) value = v4_new_q3[v][7:0];
-      end
-      if (info_q[6].l4_act[1] && pos == info_q[6].l4_word[1]) value = inner_new_q2[15:8];
-      if (info_q[6].l4_act[1] && pos == info_q[6].l4_word[1] + 1'b1) value = inner_new_q2[7:0];
-      if (info_q[6].l4_act[0] && pos == info_q[6].l4_word[0]) value = outer_new_q[15:8];
-      if (info_q[6].l4_act[0] && pos == info_q[6].l4_word[0] + 1'b1) value = outer_new_q[7:0];
-      region_out[8*t +: 8] <= value;
+  // CHECKSUM WORDS
+  // The caller writes them into the region in this order, so a later word
+  // wins a shared byte as in the sequential rewrite.
+  always_comb begin
+    for (int v = 0; v < 2; v++) begin
+      patch_act[v]   = info_q[6].v4_act[v];
+      patch_pos[v]   = info_q[6].v4_word[v];
+      patch_value[v] = v4_new_q3[v];
     end
+    patch_act[2]   = info_q[6].l4_act[1];
+    patch_pos[2]   = info_q[6].l4_word[1];
+    patch_value[2] = inner_new_q2;
+    patch_act[3]   = info_q[6].l4_act[0];
+    patch_pos[3]   = info_q[6].l4_word[0];
+    patch_value[3] = outer_new_q;
   end
 
 endmodule

@@ -17,5 +17,6 @@ bind ppu_dprs_hdr ppu_dprs_chk #(
   .active    (active),
   .take      (take),
   .in_use    (in_use),
-  .count     (count)
+  .count     (count),
+  .in_flight (in_flight)
 );

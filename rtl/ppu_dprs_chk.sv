@@ -19,7 +19,8 @@ module ppu_dprs_chk
   input logic                   active,
   input logic [1:0]             take,
   input logic [1:0][USE_W-1:0]  in_use,
-  input logic [OCC_W-1:0]       count
+  input logic [OCC_W-1:0]       count,
+  input logic [OCC_W-1:0]       in_flight
 );
 
   // RETURN PORT
@@ -30,6 +31,8 @@ module ppu_dprs_chk
     rtn_valid[0] && !rtn_ready |=>
       $stable(rtn_valid) && $stable(rtn_data) && $stable(rtn_meta));
 
+  // Ready is a plain reset flop, so it drops one cycle into reset. The top
+  // level gates the port with rst_n for the first cycle.
   a_rtn_reset: assert property (@(posedge clk)
     !rst_n |=> !rtn_ready);
 
@@ -42,6 +45,11 @@ module ppu_dprs_chk
 
   a_queue_bound: assert property (@(posedge clk) disable iff (!rst_n)
     count <= OCC_W'(DEPTH));
+
+  // The record RAMs are written before the push, so a ring slot is free
+  // only while every accepted pair fits the queue.
+  a_credit: assert property (@(posedge clk) disable iff (!rst_n)
+    (OCC_W + 1)'(count) + (OCC_W + 1)'(in_flight) <= (OCC_W + 1)'(DEPTH));
 
   // BANK USE
   for (genvar b = 0; b < 2; b++) begin : g_bank

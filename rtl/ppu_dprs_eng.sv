@@ -22,12 +22,25 @@ module ppu_dprs_eng
   input  logic [1:0][DP_BENES_CTL_W-1:0]     benes,
   input  dp_slot_t [1:0][DP_SLOTS-1:0]       slots,
 
+  // REGION, five cycles ahead of its checksum words
+  output logic                               region_valid,
+  output logic [PHV_W-1:0]                   region,
+
   // RECORD
   output logic                               out_valid,
-  output hdr_rec_t                           out_rec
+  output logic [ID_W-1:0]                    out_id,
+  output logic [PORT_W-1:0]                  out_egr_port,
+  output logic                               out_drop,
+  output logic                               out_bank,
+  output dp_err_e                            out_err,
+  output logic [OFF_W-1:0]                   out_hlen_old,
+  output logic [HLEN_W-1:0]                  out_hlen_new,
+  output logic [ROLES-1:0]                   out_patch_act,
+  output logic [ROLES-1:0][HLEN_W-1:0]       out_patch_pos,
+  output logic [ROLES-1:0][15:0]             out_patch_value
 );
 
-  localparam int LAT      = 14;             // stages after the input register
+  localparam int LAT      = 13;             // stages after the input register
   localparam int HALF     = DP_BENES_N / 2;
   localparam int LOG_N    = $clog2(DP_BENES_N);
   localparam int SUM_W    = 14;             // sums of up to 32 slot lengths
@@ -416,40 +429,42 @@ module ppu_dprs_eng
     .region (region_q8)
   );
 
-  // CHECKSUM REWRITE
-  logic [PHV_W-1:0] region_q14;
+  assign region_valid = carry[8].valid;
+  assign region       = region_q8;
 
+  // CHECKSUM WORDS
   ppu_csum_upd u_csum (
-    .clk        (clk),
-    .hlen       (hlen_q[7]),
-    .v4_act     (v4_act_q[7]),
-    .v4_start   (v4_start_q[7]),
-    .v4_len     (v4_len_q[7]),
-    .v4_update  (v4_update_q[7]),
-    .v4_residue (v4_residue_q[7]),
-    .l4_act     (l4_act_q[7]),
-    .l4_start   (l4_start_q[7]),
-    .l4_udp     (l4_udp_q[7]),
-    .l4_len     (l4_len_q[7]),
-    .l4_body    (l4_body_q[7]),
-    .ps_act     (ps_act_q[7]),
-    .ps_start   (ps_start_q[7]),
-    .ps_v6      (ps_v6_q[7]),
-    .region     (region_q8),
-    .region_out (region_q14)
+    .clk         (clk),
+    .hlen        (hlen_q[7]),
+    .v4_act      (v4_act_q[7]),
+    .v4_start    (v4_start_q[7]),
+    .v4_len      (v4_len_q[7]),
+    .v4_update   (v4_update_q[7]),
+    .v4_residue  (v4_residue_q[7]),
+    .l4_act      (l4_act_q[7]),
+    .l4_start    (l4_start_q[7]),
+    .l4_udp      (l4_udp_q[7]),
+    .l4_len      (l4_len_q[7]),
+    .l4_body     (l4_body_q[7]),
+    .ps_act      (ps_act_q[7]),
+    .ps_start    (ps_start_q[7]),
+    .ps_v6       (ps_v6_q[7]),
+    .region      (region_q8),
+    .patch_act   (out_patch_act),
+    .patch_pos   (out_patch_pos),
+    .patch_value (out_patch_value)
   );
 
   // RECORD
   always_comb begin
-    out_valid         = carry[LAT].valid;
-    out_rec.hdr       = region_q14;
-    out_rec.hlen_new  = (err_q[LAT] == DPE_NONE) ? hlen_late[LAT] : '0;
-    out_rec.hlen_old  = carry[LAT].pay_off;
-    out_rec.bank      = carry[LAT].bank;
-    out_rec.err       = err_q[LAT];
-    out_rec.drop      = carry[LAT].drop;
-    out_rec.egr_port  = carry[LAT].egr_port;
-    out_rec.id        = carry[LAT].id;
+    out_valid    = carry[LAT].valid;
+    out_id       = carry[LAT].id;
+    out_egr_port = carry[LAT].egr_port;
+    out_drop     = carry[LAT].drop;
+    out_bank     = carry[LAT].bank;
+    out_err      = err_q[LAT];
+    out_hlen_old = carry[LAT].pay_off;
+    out_hlen_new = (err_q[LAT] == DPE_NONE) ? hlen_late[LAT] : '0;
   end
 
 endmodule

@@ -19,11 +19,29 @@ module ppu_dprs_hdr
   output logic [1:0]                         drops
 );
 
-  localparam int ENG_LAT = 15;              // input register to record
-  localparam int DEPTH   = ENG_LAT + 3;     // record pairs
+  localparam int ENG_LAT = 14;              // accepted return to its push
+  localparam int DEPTH   = ENG_LAT + 4;     // record pairs
   localparam int PTR_W   = $clog2(DEPTH);
   localparam int OCC_W   = $clog2(2 * DEPTH + 1);
   localparam int USE_W   = 10;
+  localparam int PATCHES = ROLES;          // checksum words a record
+
+  // Record fields that arrive after the region, one engine
+  typedef struct packed {
+    logic [PATCHES-1:0][15:0]       patch_value;
+    logic [PATCHES-1:0][HLEN_W-1:0] patch_pos;
+    logic [PATCHES-1:0]             patch_act;
+    logic [HLEN_W-1:0]              hlen_new;
+    logic [OFF_W-1:0]               hlen_old;
+    logic                           bank;
+    dp_err_e                        err;
+    logic                           drop;
+    logic [PORT_W-1:0]              egr_port;
+    logic [ID_W-1:0]                id;
+  } tail_t;
+
+  localparam int REGION_W = 2 * PHV_W + 1;
+  localparam int TAIL_W   = 2 * $bits(tail_t);
 
   // RETURN HANDSHAKE
   logic       accept;
@@ -33,90 +51,159 @@ module ppu_dprs_hdr
   assign take   = accept ? {rtn.valid[1], 1'b1} : 2'b00;
 
   // HEADER ENGINES
-  logic [1:0]     eng_valid;
-  hdr_rec_t [1:0] eng_rec;
+  logic [1:0]              region_valid;
+  logic [1:0][PHV_W-1:0]   region;
+  logic [1:0]              eng_valid;
+  tail_t [1:0]             eng_tail;
 
   for (genvar e = 0; e < 2; e++) begin : g_eng
     ppu_dprs_eng u_eng (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (take[e]),
-      .in_data    (rtn.data[e]),
-      .in_id       (rtn.meta[e].id),
-      .in_hv       (rtn.meta[e].hv),
-      .in_hv_parse (rtn.meta[e].hv_parse),
-      .in_pay_off  (rtn.meta[e].pay_off),
-      .in_csum     (rtn.meta[e].csum),
-      .in_egr_port (rtn.meta[e].egr_port),
-      .in_drop     (rtn.meta[e].drop),
-      .in_bank    (active),
-      .in_no_prog (!loaded[active]),
-      .benes      (benes),
-      .slots      (slots),
-      .out_valid  (eng_valid[e]),
-      .out_rec    (eng_rec[e])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (take[e]),
+      .in_data         (rtn.data[e]),
+      .in_id           (rtn.meta[e].id),
+      .in_hv           (rtn.meta[e].hv),
+      .in_hv_parse     (rtn.meta[e].hv_parse),
+      .in_pay_off      (rtn.meta[e].pay_off),
+      .in_csum         (rtn.meta[e].csum),
+      .in_egr_port     (rtn.meta[e].egr_port),
+      .in_drop         (rtn.meta[e].drop),
+      .in_bank         (active),
+      .in_no_prog      (!loaded[active]),
+      .benes           (benes),
+      .slots           (slots),
+      .region_valid    (region_valid[e]),
+      .region          (region[e]),
+      .out_valid       (eng_valid[e]),
+      .out_id          (eng_tail[e].id),
+      .out_egr_port    (eng_tail[e].egr_port),
+      .out_drop        (eng_tail[e].drop),
+      .out_bank        (eng_tail[e].bank),
+      .out_err         (eng_tail[e].err),
+      .out_hlen_old    (eng_tail[e].hlen_old),
+      .out_hlen_new    (eng_tail[e].hlen_new),
+      .out_patch_act   (eng_tail[e].patch_act),
+      .out_patch_pos   (eng_tail[e].patch_pos),
+      .out_patch_value (eng_tail[e].patch_value)
     );
   end
 
   // RECORD QUEUE
   // Slot 1 of the engines is valid only with slot 0, so each entry holds
-  // one accepted pair.
-  logic [DEPTH-1:0][1:0] queue_valid;
-  hdr_rec_t [DEPTH-1:0][1:0] queue_rec;
-  logic [PTR_W-1:0]      wr_ptr;
-  logic [PTR_W-1:0]      rd_ptr;
-  logic [OCC_W-1:0]      count;
-  logic [OCC_W-1:0]      in_flight;
-  logic                  push;
-  logic                  pop;
+  // one accepted pair. The regions and the pair flag are written into the
+  // region RAM when compaction ends, and the rest of the pair follows into
+  // the tail RAM five cycles later, which counts as the push. Both RAMs
+  // share the read pointer, and their read ports hold the head while it waits.
+  logic [PTR_W-1:0] region_ptr;
+  logic [PTR_W-1:0] wr_ptr;
+  logic [PTR_W-1:0] rd_ptr;
+  logic [OCC_W-1:0] count;             // pushed and not yet popped
+  logic [OCC_W-1:0] in_flight;         // accepted and not yet pushed
+  logic             head_valid;
+  logic             push;
+  logic             pop;
+  logic             read;
 
   assign push = eng_valid[0];
-  assign pop  = hdr.ready && hdr.valid[0];
+  assign pop  = hdr.ready && head_valid;
+  assign read = (count != OCC_W'(head_valid)) && (!head_valid || pop);
 
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < DEPTH; i++) begin
-      if (push && wr_ptr == PTR_W'(i)) begin
-        queue_rec[i]   <= eng_rec;
-        queue_valid[i] <= eng_valid;
-      end
-    end
-  end
+  function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr    <= '0;
-      rd_ptr    <= '0;
-      count     <= '0;
-      in_flight <= '0;
+      region_ptr <= '0;
+      wr_ptr     <= '0;
+      rd_ptr     <= '0;
+      count      <= '0;
+      in_flight  <= '0;
+      head_valid <= 1'b0;
     end else begin
-      if (push) begin
-        wr_ptr <= (wr_ptr == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr + 1'b1;
+      if (region_valid[0]) begin
+        region_ptr <= next_ptr(region_ptr);
       end
-      if (pop) begin
-        rd_ptr <= (rd_ptr == PTR_W'(DEPTH - 1)) ? '0 : rd_ptr + 1'b1;
+      if (push) begin
+        wr_ptr <= next_ptr(wr_ptr);
+      end
+      if (read) begin
+        rd_ptr     <= next_ptr(rd_ptr);
+        head_valid <= 1'b1;
+      end else if (pop) begin
+        head_valid <= 1'b0;
       end
       count     <= count + OCC_W'(push) - OCC_W'(pop);
       in_flight <= in_flight + OCC_W'(accept) - OCC_W'(push);
     end
   end
 
-  // Head select as an AND-OR over the entries, because DEPTH is not a power
-  // of two and an indexed read would leave the unused codes undefined.
-  logic [1:0]     head_valid;
+  logic [REGION_W-1:0] region_word;
+  logic [TAIL_W-1:0]   tail_word;
+
+  ppu_ram_1r1w #(
+    .DEPTH (DEPTH),
+    .WIDTH (REGION_W)
+  ) u_region_ram (
+    .clk   (clk),
+    .we    (region_valid[0]),
+    .waddr (region_ptr),
+    .wdata ({region_valid[1], region}),
+    .re    (read),
+    .raddr (rd_ptr),
+    .rdata (region_word)
+  );
+
+  ppu_ram_1r1w #(
+    .DEPTH (DEPTH),
+    .WIDTH (TAIL_W)
+  ) u_tail_ram (
+    .clk   (clk),
+    .we    (push),
+    .waddr (wr_ptr),
+    .wdata (eng_tail),
+    .re    (read),
+    .raddr (rd_ptr),
+    .rdata (tail_word)
+  );
+
+  // CHECKSUM WRITE BACK
+  // The checksum words go into the head region on its way out, in their
+  // write order.
+  logic           head_pair;
+  tail_t [1:0]    head_tail;
   hdr_rec_t [1:0] head_rec;
 
+  assign head_pair = region_word[REGION_W-1];
+  assign head_tail = tail_word;
+
   always_comb begin
-    head_valid = '0;
-    head_rec   = '0;
-    for (int i = 0; i < DEPTH; i++) begin
-      if (rd_ptr == PTR_W'(i)) begin
-        head_valid = head_valid | queue_valid[i];
-        head_rec   = head_rec | queue_rec[i];
+    for (int e = 0; e < 2; e++) begin
+      for (int t = 0; t < PHV_BYTES; t++) begin
+        logic [7:0] value;
+        value = region_word[e*PHV_W+8*t +: 8];
+        for (int i = 0; i < PATCHES; i++) begin
+          if (head_tail[e].patch_act[i] && HLEN_W'(t) == head_tail[e].patch_pos[i]) begin
+            value = head_tail[e].patch_value[i][15:8];
+          end
+          if (head_tail[e].patch_act[i] && HLEN_W'(t) == head_tail[e].patch_pos[i] + HLEN_W'(1)) begin
+            value = head_tail[e].patch_value[i][7:0];
+          end
+        end
+        head_rec[e].hdr[8*t +: 8] = value;
       end
+      head_rec[e].hlen_new = head_tail[e].hlen_new;
+      head_rec[e].hlen_old = head_tail[e].hlen_old;
+      head_rec[e].bank     = head_tail[e].bank;
+      head_rec[e].err      = head_tail[e].err;
+      head_rec[e].drop     = head_tail[e].drop;
+      head_rec[e].egr_port = head_tail[e].egr_port;
+      head_rec[e].id       = head_tail[e].id;
     end
   end
 
-  assign hdr.valid = (count != '0) ? head_valid : 2'b00;
+  assign hdr.valid = {head_valid && head_pair, head_valid};
   assign hdr.rec   = head_rec;
 
   // Ready promises a queue entry to every pair in the engines, so the
@@ -160,8 +247,8 @@ module ppu_dprs_hdr
       dp_err <= '0;
     end else begin
       drops  <= 2'(take[0] && rtn.meta[0].drop) + 2'(take[1] && rtn.meta[1].drop);
-      dp_err <= 2'(eng_valid[0] && eng_rec[0].err != DPE_NONE && !eng_rec[0].drop)
-                + 2'(eng_valid[1] && eng_rec[1].err != DPE_NONE && !eng_rec[1].drop);
+      dp_err <= 2'(eng_valid[0] && eng_tail[0].err != DPE_NONE && !eng_tail[0].drop)
+                + 2'(eng_valid[1] && eng_tail[1].err != DPE_NONE && !eng_tail[1].drop);
     end
   end
 
