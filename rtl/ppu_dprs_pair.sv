@@ -52,7 +52,6 @@ module ppu_dprs_pair
   // JOB ALLOCATION
   output logic [JW:0]                 job_tail,
   output logic [PAIRS-1:0]            alloc_valid,
-  output logic [PAIRS-1:0][ID_W-1:0]  alloc_id,
   output logic [PAIRS-1:0][PORT_W-1:0] alloc_port,
   output logic [PAIRS-1:0]            alloc_bank,
   output logic [PAIRS-1:0][NW-1:0]    alloc_hlen_new,
@@ -360,7 +359,6 @@ module ppu_dprs_pair
   always_comb begin
     for (int i = 0; i < PAIRS; i++) begin
       alloc_valid[i]    = (GW'(i) < alloc_n);
-      alloc_id[i]       = '0;
       alloc_port[i]     = '0;
       alloc_bank[i]     = 1'b0;
       alloc_hlen_new[i] = '0;
@@ -368,7 +366,6 @@ module ppu_dprs_pair
       alloc_hdr[i]      = '0;
       for (int g = 1; g <= PAIRS; g++) begin
         if (group_keep[g] && kept_upto[g] == GW'(i + 1)) begin
-          alloc_id[i]       = rq_id[rec_at[g]];
           alloc_port[i]     = rq_port[rec_at[g]];
           alloc_bank[i]     = rq_bank[rec_at[g]];
           alloc_hlen_new[i] = rq_hlen_new[rec_at[g]];

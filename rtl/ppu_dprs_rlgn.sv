@@ -36,10 +36,6 @@ module ppu_dprs_rlgn
 
   // CORE
   logic [tx.N-1:0][PORT_W-1:0] tx_port;
-  // The packet ID on the egress bus is read only by the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [tx.N-1:0][ID_W-1:0]   tx_id;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                        mismatch_one;
 
   ppu_dprs_rlgn_core #(
@@ -76,7 +72,6 @@ module ppu_dprs_rlgn
     .tx_bytes     (tx.bytes),
     .tx_err       (tx.err),
     .tx_port      (tx_port),
-    .tx_id        (tx_id),
     .tx_data      (tx.data),
     .tx_ready     (tx.ready),
     .pkts_out     (pkts_out),

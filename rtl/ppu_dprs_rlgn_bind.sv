@@ -24,6 +24,5 @@ bind ppu_dprs_rlgn ppu_dprs_rlgn_chk #(
   .tx_tag     (tx.tag),
   .tx_discard (tx.discard),
   .tx_data    (tx.data),
-  .tx_id      (tx_id),
   .tx_ready   (tx.ready)
 );

@@ -26,7 +26,6 @@ module ppu_dprs_rlgn_chk
   input logic [EG-1:0][ID_W-1:0]     tx_tag,
   input logic [EG-1:0]               tx_discard,
   input logic [EG*SEG_W-1:0]         tx_data,
-  input logic [EG-1:0][ID_W-1:0]     tx_id,
   input logic                        tx_ready
 );
 
@@ -77,36 +76,24 @@ module ppu_dprs_rlgn_chk
   a_tx_no_discard: assert property (@(posedge clk) disable iff (!rst_n)
     (tx_valid & tx_discard) == '0);
 
-  // EGRESS FRAMING AND ORDER
+  // EGRESS FRAMING
   // Walks the segments of a taken beat in order. Every SOP must come outside
-  // a packet, every other segment inside one, and IDs must move forward.
-  logic            open_q;
-  logic            have_id_q;
-  logic [ID_W-1:0] last_id_q;
-  logic            open_next;
-  logic            have_id_next;
-  logic [ID_W-1:0] last_id_next;
-  logic            framing_ok;
-  logic            order_ok;
-  logic            bytes_ok;
+  // a packet and every other segment inside one.
+  logic open_q;
+  logic open_next;
+  logic framing_ok;
+  logic bytes_ok;
 
   always_comb begin
-    open_next    = open_q;
-    have_id_next = have_id_q;
-    last_id_next = last_id_q;
-    framing_ok   = 1'b1;
-    order_ok     = 1'b1;
-    bytes_ok     = 1'b1;
+    open_next  = open_q;
+    framing_ok = 1'b1;
+    bytes_ok   = 1'b1;
     for (int s = 0; s < EG; s++) begin
       if (tx_valid[s]) begin
         if (tx_sop[s]) begin
-          automatic logic [ID_W-1:0] step = tx_id[s] - last_id_next;
           if (open_next) framing_ok = 1'b0;
-          if (have_id_next && (step == '0 || step[ID_W-1])) order_ok = 1'b0;
           if (tx_tag[s][ID_W-1:PORT_W] != '0) framing_ok = 1'b0;
-          have_id_next = 1'b1;
-          last_id_next = tx_id[s];
-          open_next    = 1'b1;
+          open_next = 1'b1;
         end else if (!open_next) begin
           framing_ok = 1'b0;
         end
@@ -120,50 +107,70 @@ module ppu_dprs_rlgn_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_q    <= 1'b0;
-      have_id_q <= 1'b0;
-      last_id_q <= '0;
+      open_q <= 1'b0;
     end else if (tx_fire) begin
-      open_q    <= open_next;
-      have_id_q <= have_id_next;
-      last_id_q <= last_id_next;
+      open_q <= open_next;
     end
   end
 
   a_tx_framing: assert property (@(posedge clk) disable iff (!rst_n) tx_fire |-> framing_ok);
-  a_tx_order: assert property (@(posedge clk) disable iff (!rst_n) tx_fire |-> order_ok);
   a_tx_bytes: assert property (@(posedge clk) disable iff (!rst_n) tx_fire |-> bytes_ok);
 
-  // BYTE CONSERVATION
-  // Every packet sent holds max(60, H' + L - H) bytes, from its record and the
-  // length of its buffer packet, both looked up by ID.
-  int unsigned rec_hold [int unsigned];
-  int unsigned rec_hnew [int unsigned];
-  int unsigned buf_len [int unsigned];
-  int unsigned rd_id;
-  int unsigned rd_len;
-  int unsigned tx_open_id;
+  // PAIRING MODEL, ORDER AND BYTE CONSERVATION
+  // Records and buffer packets are paired by ID with the resynchronisation
+  // rule, and the kept pairs are the packets the egress must send, in order.
+  class buf_pkt;
+    int unsigned id;
+    int unsigned len;
+    bit          done;  // EOP taken
+  endclass
+
+  class kept_pkt;
+    buf_pkt      buffer;
+    int unsigned port;
+    int unsigned hold;
+    int unsigned hnew;
+  endclass
+
+  typedef struct {
+    int unsigned id;
+    bit          keep;
+    int unsigned port;
+    int unsigned hold;
+    int unsigned hnew;
+  } rec_t;
+
+  rec_t        rec_fifo[$];
+  buf_pkt      buf_fifo[$];
+  kept_pkt     kept_fifo[$];
+  buf_pkt      rd_open;
+  kept_pkt     tx_open;
   int unsigned tx_len;
+  logic        order_ok;
   logic        conserve_ok;
 
   always_ff @(posedge clk) begin
+    order_ok    <= 1'b1;
     conserve_ok <= 1'b1;
     if (!rst_n) begin
-      rec_hold.delete();
-      rec_hnew.delete();
-      buf_len.delete();
-      rd_len <= 0;
-      tx_len <= 0;
+      rec_fifo.delete();
+      buf_fifo.delete();
+      kept_fifo.delete();
+      rd_open = null;
+      tx_open = null;
+      tx_len  = 0;
     end else begin
-      automatic int unsigned len = rd_len;
-      automatic int unsigned id = rd_id;
-      automatic int unsigned out = tx_len;
-      automatic int unsigned out_id = tx_open_id;
+      // Records and buffer packets in
       if (hdr_fire) begin
         for (int i = 0; i < 2; i++) begin
           if (hdr_valid[i]) begin
-            rec_hold[hdr_rec[i].id] = hdr_rec[i].hlen_old;
-            rec_hnew[hdr_rec[i].id] = hdr_rec[i].hlen_new;
+            automatic rec_t rec;
+            rec.id   = hdr_rec[i].id;
+            rec.keep = !hdr_rec[i].drop && (hdr_rec[i].err == DPE_NONE);
+            rec.port = hdr_rec[i].egr_port;
+            rec.hold = hdr_rec[i].hlen_old;
+            rec.hnew = hdr_rec[i].hlen_new;
+            rec_fifo.push_back(rec);
           end
         end
       end
@@ -171,44 +178,72 @@ module ppu_dprs_rlgn_chk
         for (int s = 0; s < RD; s++) begin
           if (pbr_valid[s]) begin
             if (pbr_sop[s]) begin
-              id  = pbr_tag[s];
-              len = 0;
+              rd_open    = new();
+              rd_open.id = pbr_tag[s];
+              buf_fifo.push_back(rd_open);
             end
-            len += pbr_eop[s] ? int'(pbr_bytes[s]) : SEG_BYTES;
-            if (pbr_eop[s]) buf_len[id] = len;
+            if (rd_open != null) begin
+              rd_open.len += pbr_eop[s] ? int'(pbr_bytes[s]) : SEG_BYTES;
+              if (pbr_eop[s]) rd_open.done = 1'b1;
+            end
           end
         end
-        rd_id  <= id;
-        rd_len <= len;
       end
+
+      // Pairing
+      while (rec_fifo.size() > 0 && buf_fifo.size() > 0) begin
+        automatic logic [ID_W-1:0] diff = ID_W'(rec_fifo[0].id - buf_fifo[0].id);
+        if (diff == '0) begin
+          if (rec_fifo[0].keep) begin
+            automatic kept_pkt kept = new();
+            kept.buffer = buf_fifo[0];
+            kept.port   = rec_fifo[0].port;
+            kept.hold   = rec_fifo[0].hold;
+            kept.hnew   = rec_fifo[0].hnew;
+            kept_fifo.push_back(kept);
+          end
+          void'(rec_fifo.pop_front());
+          void'(buf_fifo.pop_front());
+        end else if (!diff[ID_W-1]) begin
+          void'(buf_fifo.pop_front());
+        end else begin
+          void'(rec_fifo.pop_front());
+        end
+      end
+
+      // Every packet sent must be the next kept pair, carry its egress port
+      // and hold max(60, H' + L - H) bytes.
       if (tx_fire) begin
         for (int s = 0; s < EG; s++) begin
           if (tx_valid[s]) begin
             if (tx_sop[s]) begin
-              out_id = tx_id[s];
-              out    = 0;
+              tx_open = null;
+              tx_len  = 0;
+              if (kept_fifo.size() == 0) begin
+                order_ok <= 1'b0;
+              end else begin
+                tx_open = kept_fifo.pop_front();
+                if (int'(tx_tag[s][PORT_W-1:0]) != tx_open.port) order_ok <= 1'b0;
+              end
             end
-            out += tx_eop[s] ? int'(tx_bytes[s]) : SEG_BYTES;
-            if (tx_eop[s]) begin
-              if (!rec_hold.exists(out_id) || !buf_len.exists(out_id)) begin
+            tx_len += tx_eop[s] ? int'(tx_bytes[s]) : SEG_BYTES;
+            if (tx_eop[s] && tx_open != null) begin
+              if (!tx_open.buffer.done) begin
                 conserve_ok <= 1'b0;
               end else begin
-                automatic int want = int'(rec_hnew[out_id]) + int'(buf_len[out_id]) - int'(rec_hold[out_id]);
+                automatic int want = int'(tx_open.hnew) + int'(tx_open.buffer.len) - int'(tx_open.hold);
                 if (want < MIN_LEN) want = MIN_LEN;
-                if (int'(out) != want) conserve_ok <= 1'b0;
-                rec_hold.delete(out_id);
-                rec_hnew.delete(out_id);
-                buf_len.delete(out_id);
+                if (int'(tx_len) != want) conserve_ok <= 1'b0;
               end
+              tx_open = null;
             end
           end
         end
-        tx_open_id <= out_id;
-        tx_len     <= out;
       end
     end
   end
 
+  a_tx_order: assert property (@(posedge clk) disable iff (!rst_n) order_ok);
   a_conserve: assert property (@(posedge clk) disable iff (!rst_n) conserve_ok);
 
 endmodule

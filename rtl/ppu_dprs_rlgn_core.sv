@@ -50,7 +50,6 @@ module ppu_dprs_rlgn_core
   output logic [EG-1:0][CW-1:0]        tx_bytes,
   output logic [EG-1:0]                tx_err,
   output logic [EG-1:0][PORT_W-1:0]    tx_port,
-  output logic [EG-1:0][ID_W-1:0]      tx_id,        // packet ID at SOP, for checkers
   output logic [EG*SB*8-1:0]           tx_data,
   input  logic                         tx_ready,
 
@@ -77,7 +76,6 @@ module ppu_dprs_rlgn_core
   logic [JW:0]                    rel_job_q;     // oldest job still needed
   logic [JW:0]                    job_tail;
   logic [PAIRS-1:0]               alloc_valid;
-  logic [PAIRS-1:0][ID_W-1:0]     alloc_id;
   logic [PAIRS-1:0][PORT_W-1:0]   alloc_port;
   logic [PAIRS-1:0]               alloc_bank;
   logic [PAIRS-1:0][NW-1:0]       alloc_hlen_new;
@@ -134,7 +132,6 @@ module ppu_dprs_rlgn_core
     .job_rel        (rel_job_q),
     .job_tail       (job_tail),
     .alloc_valid    (alloc_valid),
-    .alloc_id       (alloc_id),
     .alloc_port     (alloc_port),
     .alloc_bank     (alloc_bank),
     .alloc_hlen_new (alloc_hlen_new),
@@ -159,7 +156,6 @@ module ppu_dprs_rlgn_core
   // Flops, not RAM, because every cycle reads eight segments and four regions
   logic [STORE-1:0][SEG_W_L-1:0] store_q;
 
-  logic [ID_W-1:0]    job_id [JOBS];
   logic [PORT_W-1:0]  job_port [JOBS];
   logic               job_bank [JOBS];
   logic [NW-1:0]      job_hlen_new [JOBS];
@@ -196,7 +192,6 @@ module ppu_dprs_rlgn_core
   always_ff @(posedge clk) begin
     for (int i = 0; i < PAIRS; i++) begin
       if (alloc_valid[i]) begin
-        job_id[JW'(job_tail + (JW+1)'(i))]       <= alloc_id[i];
         job_port[JW'(job_tail + (JW+1)'(i))]     <= alloc_port[i];
         job_bank[JW'(job_tail + (JW+1)'(i))]     <= alloc_bank[i];
         job_hlen_new[JW'(job_tail + (JW+1)'(i))] <= alloc_hlen_new[i];
@@ -467,7 +462,6 @@ module ppu_dprs_rlgn_core
   logic [EG-1:0][CW-1:0]      f_bytes;
   logic [EG-1:0]              f_err;
   logic [EG-1:0][PORT_W-1:0]  f_port;
-  logic [EG-1:0][ID_W-1:0]    f_id;
   logic [EG-1:0]              f_bank;
   logic [EG-1:0][SEG_W_L-1:0] f_body;
   logic [EG-1:0][SEG_W_L-1:0] f_head;
@@ -494,7 +488,6 @@ module ppu_dprs_rlgn_core
         f_eop[s]  <= p_last[s];
         f_err[s]  <= p_last[s] && job_err[p_job[s]];
         f_port[s] <= job_port[p_job[s]];
-        f_id[s]   <= job_id[p_job[s]];
         f_bank[s] <= job_bank[p_job[s]];
       end
     end
@@ -538,7 +531,6 @@ module ppu_dprs_rlgn_core
       tx_err   <= f_err;
       for (int s = 0; s < EG; s++) begin
         tx_port[s] <= f_sop[s] ? f_port[s] : '0;
-        tx_id[s]   <= f_sop[s] ? f_id[s] : '0;
       end
       t_bank   <= f_bank;
       tx_data  <= merged;
