@@ -52,11 +52,15 @@ module ppu_dprs_pair
   // JOB ALLOCATION
   output logic [JW:0]                 job_tail,
   output logic [PAIRS-1:0]            alloc_valid,
-  output logic [PAIRS-1:0][PORT_W-1:0] alloc_port,
-  output logic [PAIRS-1:0]            alloc_bank,
-  output logic [PAIRS-1:0][NW-1:0]    alloc_hlen_new,
-  output logic [PAIRS-1:0][BW-1:0]    alloc_shift,
-  output logic [PAIRS-1:0][HB*8-1:0]  alloc_hdr,
+
+  // JOB FILL, A CYCLE AFTER ALLOCATION
+  output logic [PAIRS-1:0]            fill_valid,
+  output logic [PAIRS-1:0][JW-1:0]    fill_job,
+  output logic [PAIRS-1:0][PORT_W-1:0] fill_port,
+  output logic [PAIRS-1:0]            fill_bank,
+  output logic [PAIRS-1:0][NW-1:0]    fill_hlen_new,
+  output logic [PAIRS-1:0][BW-1:0]    fill_shift,
+  output logic [PAIRS-1:0][HB*8-1:0]  fill_hdr,
 
   // STEP INTO THE SEGMENT STORE
   output logic [RD-1:0]               step_wr,
@@ -356,27 +360,53 @@ module ppu_dprs_pair
   end
 
   // JOB ALLOCATION
+  logic [PAIRS-1:0][RP_W-1:0] alloc_rec;
+
   always_comb begin
     for (int i = 0; i < PAIRS; i++) begin
-      alloc_valid[i]    = (GW'(i) < alloc_n);
-      alloc_port[i]     = '0;
-      alloc_bank[i]     = 1'b0;
-      alloc_hlen_new[i] = '0;
-      alloc_shift[i]    = '0;
-      alloc_hdr[i]      = '0;
+      alloc_valid[i] = (GW'(i) < alloc_n);
+      alloc_rec[i]   = '0;
       for (int g = 1; g <= PAIRS; g++) begin
-        if (group_keep[g] && kept_upto[g] == GW'(i + 1)) begin
-          alloc_port[i]     = rq_port[rec_at[g]];
-          alloc_bank[i]     = rq_bank[rec_at[g]];
-          alloc_hlen_new[i] = rq_hlen_new[rec_at[g]];
-          alloc_shift[i]    = rq_shift[rec_at[g]];
-          alloc_hdr[i]      = rq_hdr[rec_at[g]];
-        end
+        if (group_keep[g] && kept_upto[g] == GW'(i + 1)) alloc_rec[i] = rec_at[g];
       end
     end
   end
 
   assign job_tail = job_tail_q;
+
+  // JOB FILL
+  // A job takes its record fields one cycle after its allocation, read from
+  // the record queue by a registered slot index, to keep the wide writes off
+  // the pairing decision. The slot still holds the record then, because a
+  // push that its pop allows is written one cycle later.
+  logic [PAIRS-1:0]           fill_valid_q;
+  logic [PAIRS-1:0][RP_W-1:0] fill_rec_q;
+  logic [PAIRS-1:0][JW-1:0]   fill_job_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_valid_q <= '0;
+    end else begin
+      fill_valid_q <= alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fill_rec_q <= alloc_rec;
+    for (int i = 0; i < PAIRS; i++) fill_job_q[i] <= JW'(job_tail_q + (JW+1)'(i));
+  end
+
+  always_comb begin
+    fill_valid = fill_valid_q;
+    fill_job   = fill_job_q;
+    for (int i = 0; i < PAIRS; i++) begin
+      fill_port[i]     = rq_port[fill_rec_q[i]];
+      fill_bank[i]     = rq_bank[fill_rec_q[i]];
+      fill_hlen_new[i] = rq_hlen_new[fill_rec_q[i]];
+      fill_shift[i]    = rq_shift[fill_rec_q[i]];
+      fill_hdr[i]      = rq_hdr[fill_rec_q[i]];
+    end
+  end
 
   // HEAD BEAT PROGRESS
   logic [RD-1:0] done_next;

@@ -1,4 +1,4 @@
-// Binds the realigner checker into every ppu_dprs_rlgn.
+// Binds the realigner checkers into ppu_dprs_rlgn, its core and its skid buffer.
 bind ppu_dprs_rlgn ppu_dprs_rlgn_chk #(
   .RD (pbr.N),
   .EG (tx.N)
@@ -25,4 +25,34 @@ bind ppu_dprs_rlgn ppu_dprs_rlgn_chk #(
   .tx_discard (tx.discard),
   .tx_data    (tx.data),
   .tx_ready   (tx.ready)
+);
+
+bind ppu_dprs_rlgn_skid ppu_dprs_rlgn_skid_chk u_chk (
+  .clk   (clk),
+  .rst_n (rst_n),
+  .push  (push),
+  .full  (full),
+  .valid (valid),
+  .ready (ready),
+  .count (count_q)
+);
+
+bind ppu_dprs_rlgn_core ppu_dprs_rlgn_core_chk #(
+  .EG   (EG),
+  .JOBS (JOBS),
+  .AW   (AW),
+  .BW   (BW),
+  .RW   (RW)
+) u_chk (
+  .clk       (clk),
+  .rst_n     (rst_n),
+  .head      (head_q),
+  .vis       (job_vis_q),
+  .started   (started_q),
+  .seg       (seg_q),
+  .wr        (wr_q),
+  .job_full  (job_full_q),
+  .job_start (job_start),
+  .job_end   (job_end),
+  .job_shift (job_shift)
 );

@@ -66,7 +66,6 @@ module ppu_dprs_rlgn_core
   localparam int DW      = $clog2(STORE);
   localparam int GW      = $clog2(PAIRS + 1);
   localparam int RANK_W  = $clog2(RD + 1);
-  localparam int TAKE_W  = $clog2(EG + 2);
   localparam int CHUNKS  = HB / SB;          // egress segments a header region can fill
   localparam int SEG_W_L = SB * 8;
 
@@ -76,11 +75,13 @@ module ppu_dprs_rlgn_core
   logic [JW:0]                    rel_job_q;     // oldest job still needed
   logic [JW:0]                    job_tail;
   logic [PAIRS-1:0]               alloc_valid;
-  logic [PAIRS-1:0][PORT_W-1:0]   alloc_port;
-  logic [PAIRS-1:0]               alloc_bank;
-  logic [PAIRS-1:0][NW-1:0]       alloc_hlen_new;
-  logic [PAIRS-1:0][BW-1:0]       alloc_shift;
-  logic [PAIRS-1:0][HB*8-1:0]     alloc_hdr;
+  logic [PAIRS-1:0]               fill_valid;
+  logic [PAIRS-1:0][JW-1:0]       fill_job;
+  logic [PAIRS-1:0][PORT_W-1:0]   fill_port;
+  logic [PAIRS-1:0]               fill_bank;
+  logic [PAIRS-1:0][NW-1:0]       fill_hlen_new;
+  logic [PAIRS-1:0][BW-1:0]       fill_shift;
+  logic [PAIRS-1:0][HB*8-1:0]     fill_hdr;
   logic [RD-1:0]                  step_wr;
   logic [RD-1:0]                  step_new;
   logic [RD-1:0]                  step_eop;
@@ -132,11 +133,13 @@ module ppu_dprs_rlgn_core
     .job_rel        (rel_job_q),
     .job_tail       (job_tail),
     .alloc_valid    (alloc_valid),
-    .alloc_port     (alloc_port),
-    .alloc_bank     (alloc_bank),
-    .alloc_hlen_new (alloc_hlen_new),
-    .alloc_shift    (alloc_shift),
-    .alloc_hdr      (alloc_hdr),
+    .fill_valid     (fill_valid),
+    .fill_job       (fill_job),
+    .fill_port      (fill_port),
+    .fill_bank      (fill_bank),
+    .fill_hlen_new  (fill_hlen_new),
+    .fill_shift     (fill_shift),
+    .fill_hdr       (fill_hdr),
     .step_wr        (step_wr),
     .step_new       (step_new),
     .step_eop       (step_eop),
@@ -191,12 +194,12 @@ module ppu_dprs_rlgn_core
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < PAIRS; i++) begin
-      if (alloc_valid[i]) begin
-        job_port[JW'(job_tail + (JW+1)'(i))]     <= alloc_port[i];
-        job_bank[JW'(job_tail + (JW+1)'(i))]     <= alloc_bank[i];
-        job_hlen_new[JW'(job_tail + (JW+1)'(i))] <= alloc_hlen_new[i];
-        job_shift[JW'(job_tail + (JW+1)'(i))]    <= alloc_shift[i];
-        job_hdr[JW'(job_tail + (JW+1)'(i))]      <= alloc_hdr[i];
+      if (fill_valid[i]) begin
+        job_port[fill_job[i]]     <= fill_port[i];
+        job_bank[fill_job[i]]     <= fill_bank[i];
+        job_hlen_new[fill_job[i]] <= fill_hlen_new[i];
+        job_shift[fill_job[i]]    <= fill_shift[i];
+        job_hdr[fill_job[i]]      <= fill_hdr[i];
       end
     end
     for (int s = 0; s < RD; s++) begin
@@ -229,126 +232,286 @@ module ppu_dprs_rlgn_core
     end
   end
 
-  // EGRESS PLAN
+  // EGRESS WINDOW
   // Chunk k of a packet is egress segment k. It takes header bytes from the
   // region and body bytes from store segments start+k and start+k+1, so a
   // packet has one shift for all of its chunks.
-  logic              adv;
-  logic [JW:0]       head_q;
-  logic              started_q;
-  logic [AW-1:0]     chunk_q;
-  logic [AW-1:0]     seg_q;
+  //
+  // The plan of a beat works only from registered positions (the head job
+  // and the jobs behind it), which the cycle before loads from this window
+  // of the job table. The write pointer is copied with the job fields, so a
+  // job still open in the copy never sends a chunk past its end.
+  //
+  // A job in the window has its segments in the store or on their way, so
+  // its remaining chunk count lies within a store length and a header
+  // region of zero. The counts are taken from the low RW bits of the
+  // segment numbers, which keeps the subtracts short.
+  localparam int WIN  = 2 * EG;
+  localparam int GT_N = 2 * EG + 1;
+  localparam int RW   = $clog2(STORE + CHUNKS + 2) + 1;
 
-  logic [EG-1:0][JW:0]       look_job;
-  logic [EG-1:0]             look_pres;
-  logic [EG-1:0]             look_full;
-  logic [EG-1:0][AW-1:0]     look_seg;
-  logic [EG-1:0][AW-1:0]     look_rem;
-  logic [EG-1:0][TAKE_W-1:0]  look_cnt;
-  logic [EG-1:0]             look_blank;
-  logic [AW-1:0]             head_avail;
-  logic [EG-1:0][TAKE_W-1:0]  take;
-  logic [EG-1:0][TAKE_W-1:0]  first;
-  logic [EG-1:0]             fin;
-  logic [EC_W-1:0]           fin_n;
-  logic [JW:0]               vis_n;
+  // Bit c is set when a remaining chunk count is above c
+  function automatic logic [GT_N-1:0] above(logic [RW-1:0] rem);
+    for (int c = 0; c < GT_N; c++) above[c] = !rem[RW-1] && (rem > RW'(c));
+  endfunction
+
+  // Count thermometer of a job once a more of its chunks are sent. Bit i is
+  // set when it can send more than i chunks in one beat. A complete job sends
+  // at least one, the blank chunk of an empty packet included, and only a
+  // complete job that cannot end in this beat sets the top bit.
+  function automatic logic [EG:0] count_therm(logic full, logic [GT_N-1:0] gt, int a);
+    for (int i = 0; i <= EG; i++) count_therm[i] = gt[i+a];
+    count_therm[0]  = count_therm[0] || full;
+    count_therm[EG] = count_therm[EG] && full;
+  endfunction
+
+  logic                       adv;
+  logic [JW:0]                head_q;
+  logic                       started_q;
+  logic [AW-1:0]              chunk_q;
+  logic [AW-1:0]              seg_q;
+  logic [AW-1:0]              win_wr_q;
+
+  logic [JW:0]                vis_n;
+  logic [WIN-1:0][JW-1:0]     win_job;
+  logic [WIN-1:0]             win_pres;
+  logic [WIN-1:0]             win_full;
+  logic [WIN-1:0]             win_shift;     // body shift not zero
+  logic [WIN-1:0][AW-1:0]     win_start;
+  logic [WIN-1:0][AW-1:0]     win_base;
+  logic [WIN-1:0][RW-1:0]     win_end;
+  logic [WIN-1:0][RW-1:0]     win_lim;       // chunks of the packet, or chunks whose segments are in
+  logic [WIN-1:0][GT_N-1:0]   win_gt;
+  logic [RW-1:0]              head_rem;
+  logic [GT_N-1:0]            head_gt;
 
   always_comb begin
     vis_n = job_vis_q - head_q;
-    for (int j = 0; j < EG; j++) begin
-      look_job[j]   = head_q + (JW+1)'(j);
-      look_pres[j]  = (vis_n > (JW+1)'(j));
-      look_full[j]  = job_full_q[JW'(look_job[j])];
-      look_seg[j]   = (j == 0 && started_q) ? seg_q : job_start[JW'(look_job[j])];
-      look_rem[j]   = job_end[JW'(look_job[j])] - look_seg[j];
-      look_blank[j] = look_rem[j][AW-1] || (look_rem[j] == '0);
-      if (look_full[j]) begin
-        if (look_blank[j] || look_rem[j] == AW'(1)) begin
-          look_cnt[j] = TAKE_W'(1);
-        end else if (look_rem[j] > AW'(EG)) begin
-          look_cnt[j] = TAKE_W'(EG + 1);
-        end else begin
-          look_cnt[j] = TAKE_W'(look_rem[j]);
-        end
+    for (int k = 0; k < WIN; k++) begin
+      win_job[k]   = JW'(head_q + (JW+1)'(k));
+      win_pres[k]  = (vis_n > (JW+1)'(k));
+      win_full[k]  = job_full_q[win_job[k]];
+      win_shift[k] = (job_shift[win_job[k]] != '0);
+      win_start[k] = job_start[win_job[k]];
+      win_base[k]  = job_base[win_job[k]];
+      win_end[k]   = RW'(job_end[win_job[k]]);
+      // An open job sends only chunks whose segments are written, and a
+      // shifted chunk also reads the segment after its own.
+      if (win_full[k]) begin
+        win_lim[k] = win_end[k] - RW'(win_start[k]);
       end else begin
-        look_cnt[j] = '0;
+        win_lim[k] = RW'(wr_q) + ~RW'(win_start[k]) + RW'(!win_shift[k]);
       end
+      win_gt[k] = above(win_lim[k]);
     end
 
-    // A head packet without its EOP sends the chunks whose segments are in
-    head_avail = wr_q - look_seg[0] - AW'(job_shift[JW'(look_job[0])] != '0);
-    if (!look_full[0]) begin
-      if (head_avail[AW-1]) begin
-        look_cnt[0] = '0;
-      end else if (head_avail > AW'(EG)) begin
-        look_cnt[0] = TAKE_W'(EG);
-      end else begin
-        look_cnt[0] = TAKE_W'(head_avail);
-      end
+    // Chunks left of the head job after those already sent
+    if (!started_q) begin
+      head_rem = win_lim[0];
+    end else if (win_full[0]) begin
+      head_rem = win_end[0] - RW'(seg_q);
+    end else begin
+      head_rem = RW'(wr_q) + ~RW'(seg_q) + RW'(!win_shift[0]);
     end
+    head_gt = above(head_rem);
   end
 
-  // Slots go to the packets in order, and a packet follows only one that ends
+  // PLAN POSITIONS
+  logic [EG-1:0]              pos_pres_q;
+  logic [EG-1:0]              pos_full_q;
+  logic [EG-1:0]              pos_blank_q;
+  logic [EG-1:0][EG:0]        pos_cnt_q;
+  logic [EG-1:0][AW-1:0]      pos_start_q;
+  logic [AW-1:0]              head_base_q;
+
+  // EGRESS PLAN
+  // Slots go to the packets in order, and a packet follows only one that
+  // ends. Counts and free slots are thermometers, so each step of the chain
+  // is a few gates.
+  logic [EG:0][EG-1:0]        left;          // left[j][i]: more than i slots free ahead of position j
+  logic [EG-1:0]              elig;
+  logic [EG-1:0]              fin;
+  logic [EG-1:0][EG-1:0]      cnt_oh;        // counts below EG, one-hot
+  logic [EG-1:0][EG-1:0]      take_th;
+  logic [EG-1:0][EG:0]        take_oh;
+  logic [EG:0]                fin_oh;
+  logic [EC_W-1:0]            fin_n;
+
   always_comb begin
-    automatic int left = EG;
     automatic logic go = 1'b1;
+    automatic logic [EG-1:0] free = '1;
     fin_n = '0;
     for (int j = 0; j < EG; j++) begin
-      first[j] = TAKE_W'(EG - left);
-      take[j]  = '0;
-      fin[j]   = 1'b0;
-      if (go && look_pres[j] && look_cnt[j] != '0) begin
-        take[j] = (int'(look_cnt[j]) < left) ? look_cnt[j] : TAKE_W'(left);
-        fin[j]  = look_full[j] && (int'(look_cnt[j]) <= left);
+      left[j] = free;
+      elig[j] = go && pos_pres_q[j] && pos_cnt_q[j][0] && (j == 0 || pos_full_q[j]);
+
+      cnt_oh[j][0] = !pos_cnt_q[j][0];
+      for (int a = 1; a < EG; a++) cnt_oh[j][a] = pos_cnt_q[j][a-1] && !pos_cnt_q[j][a];
+
+      for (int i = 0; i < EG; i++) begin
+        take_th[j][i] = elig[j] && pos_cnt_q[j][i] && left[j][i];
+        free[i] = 1'b0;
+        for (int a = 0; i + a < EG; a++) free[i] = free[i] || (cnt_oh[j][a] && left[j][i+a]);
+        if (!elig[j]) free[i] = left[j][i];
       end
-      left  = left - int'(take[j]);
-      go    = fin[j];
-      fin_n = fin_n + EC_W'(fin[j]);
+
+      fin[j] = elig[j] && pos_full_q[j] && ((pos_cnt_q[j] & ~{1'b0, left[j]}) == '0);
+      go     = fin[j];
+      fin_n  = fin_n + EC_W'(fin[j]);
+
+      take_oh[j][0] = !take_th[j][0];
+      for (int a = 1; a < EG; a++) take_oh[j][a] = take_th[j][a-1] && !take_th[j][a];
+      take_oh[j][EG] = take_th[j][EG-1];
+    end
+
+    left[EG] = free;
+
+    fin_oh[0] = !fin[0];
+    for (int f = 1; f < EG; f++) fin_oh[f] = fin[f-1] && !fin[f];
+    fin_oh[EG] = fin[EG-1];
+  end
+
+  // SLOTS
+  logic [EG:0][EG-1:0]        own;           // own[s][j]: slot s goes to position j
+  logic [EG-1:0][EG-1:0][1:0] offset;        // slots of position j ahead of slot s
+  logic [AW-1:0]              head_seg;
+  logic [EG:0][AW-1:0]        chunk_step;
+  logic [EG:0][AW-1:0]        seg_step;
+  logic [EG-1:0]              slot_valid;
+  logic [EG-1:0][JW-1:0]      slot_job;
+  logic [EG-1:0][AW-1:0]      slot_chunk;
+  logic [EG-1:0][DW-1:0]      slot_seg;
+  logic [EG-1:0]              slot_last;
+  logic [EG-1:0]              slot_blank;
+
+  // Chunk and segment after each take are added ahead, off the slot chain
+  always_comb begin
+    head_seg = started_q ? seg_q : pos_start_q[0];
+    for (int a = 0; a <= EG; a++) begin
+      chunk_step[a] = chunk_q + AW'(a);
+      seg_step[a]   = head_seg + AW'(a);
     end
   end
 
-  logic [EG-1:0]            slot_valid;
-  logic [EG-1:0][JW-1:0]    slot_job;
-  logic [EG-1:0][AW-1:0]    slot_chunk;
-  logic [EG-1:0][AW-1:0]    slot_seg;
-  logic [EG-1:0]            slot_last;
-  logic [EG-1:0]            slot_blank;
-
   always_comb begin
+    automatic logic [1:0] ahead;
+    own[EG] = '0;
     for (int s = 0; s < EG; s++) begin
-      slot_valid[s] = 1'b0;
+      for (int j = 0; j < EG; j++) own[s][j] = left[j][EG-1-s] && !left[j+1][EG-1-s];
+    end
+    for (int j = 0; j < EG; j++) begin
+      ahead = '0;
+      for (int s = 0; s < EG; s++) begin
+        offset[s][j] = ahead;
+        ahead        = ahead + 2'(own[s][j]);
+      end
+    end
+
+    for (int s = 0; s < EG; s++) begin
+      slot_valid[s] = |own[s];
       slot_job[s]   = '0;
       slot_chunk[s] = '0;
       slot_seg[s]   = '0;
       slot_last[s]  = 1'b0;
       slot_blank[s] = 1'b0;
       for (int j = 0; j < EG; j++) begin
-        if (s >= int'(first[j]) && s < int'(first[j]) + int'(take[j])) begin
-          slot_valid[s] = 1'b1;
-          slot_job[s]   = JW'(look_job[j]);
-          slot_chunk[s] = ((j == 0) ? chunk_q : '0) + AW'(s - int'(first[j]));
-          slot_seg[s]   = look_seg[j] + AW'(s - int'(first[j]));
-          slot_last[s]  = fin[j] && (s == int'(first[j]) + int'(take[j]) - 1);
-          slot_blank[s] = fin[j] && look_blank[j];
+        if (own[s][j]) begin
+          slot_job[s] = JW'(head_q + (JW+1)'(j));
+          if (j == 0) begin
+            slot_chunk[s] = chunk_step[s];
+            slot_seg[s]   = DW'(seg_step[s]);
+          end else begin
+            slot_chunk[s] = AW'(offset[s][j]);
+            slot_seg[s]   = DW'(pos_start_q[j]) + DW'(offset[s][j]);
+          end
+          slot_last[s]  = fin[j] && !own[s+1][j];
+          slot_blank[s] = fin[j] && pos_blank_q[j];
         end
       end
     end
   end
 
+  // NEXT POSITIONS
+  // The jobs that finish in this beat leave the positions. The new head
+  // takes its count after the chunks it sends in this beat.
+  logic [EG:0]                move_oh;
+  logic [EG:0]                head_take_oh;
+  logic [EG-1:0]              pos_pres;
+  logic [EG-1:0]              pos_full;
+  logic [EG-1:0]              pos_blank;
+  logic [EG-1:0][EG:0]        pos_cnt;
+  logic [EG-1:0][AW-1:0]      pos_start;
+  logic [AW-1:0]              head_base;
+
+  always_comb begin
+    move_oh      = adv ? fin_oh : (EG+1)'(1);
+    head_take_oh = adv ? take_oh[0] : (EG+1)'(1);
+    pos_pres     = '0;
+    pos_full     = '0;
+    pos_blank    = '0;
+    pos_cnt      = '0;
+    pos_start    = '0;
+    head_base    = '0;
+    for (int f = 0; f <= EG; f++) begin
+      if (move_oh[f]) begin
+        for (int j = 0; j < EG; j++) begin
+          pos_pres[j]  = win_pres[f+j];
+          pos_full[j]  = win_full[f+j];
+          pos_start[j] = win_start[f+j];
+          pos_cnt[j]   = count_therm(win_full[f+j], win_gt[f+j], 0);
+          pos_blank[j] = !win_gt[f+j][0];
+        end
+        head_base = win_base[f];
+      end
+    end
+
+    for (int a = 0; a <= EG; a++) begin
+      if (move_oh[0] && head_take_oh[a]) begin
+        pos_cnt[0]   = count_therm(win_full[0], head_gt, a);
+        pos_blank[0] = !head_gt[a];
+      end
+    end
+    for (int f = 1; f < EG; f++) begin
+      for (int a = 0; a <= EG - f; a++) begin
+        if (move_oh[f] && take_oh[f][a]) begin
+          pos_cnt[0]   = count_therm(win_full[f], win_gt[f], a);
+          pos_blank[0] = !win_gt[f][a];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pos_pres_q <= '0;
+      win_wr_q   <= '0;
+    end else begin
+      pos_pres_q <= pos_pres;
+      win_wr_q   <= wr_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pos_full_q  <= pos_full;
+    pos_blank_q <= pos_blank;
+    pos_cnt_q   <= pos_cnt;
+    pos_start_q <= pos_start;
+    head_base_q <= head_base;
+  end
+
+  // PLAN STATE
   // Oldest store segment and job that the plan can still read
-  logic [AW-1:0] head_base;
   logic [AW-1:0] head_skip;
   logic [AW-1:0] rel_seg_now;
 
   always_comb begin
-    head_base = job_base[JW'(head_q)];
-    head_skip = seg_q - head_base;
-    if (!look_pres[0]) begin
-      rel_seg_now = wr_q;
+    head_skip = head_seg - head_base_q;
+    if (!pos_pres_q[0]) begin
+      rel_seg_now = win_wr_q;
     end else if (started_q && !head_skip[AW-1]) begin
-      rel_seg_now = seg_q;
+      rel_seg_now = head_seg;
     end else begin
-      rel_seg_now = head_base;
+      rel_seg_now = head_base_q;
     end
   end
 
@@ -364,20 +527,24 @@ module ppu_dprs_rlgn_core
       rel_seg_q <= rel_seg_now;
       rel_job_q <= head_q;
       head_q    <= head_q + (JW+1)'(fin_n);
-      if (fin_n == '0) begin
-        if (take[0] != '0) begin
-          started_q <= 1'b1;
-          chunk_q   <= chunk_q + AW'(take[0]);
-          seg_q     <= look_seg[0] + AW'(take[0]);
+      if (fin_oh[0]) begin
+        for (int a = 1; a <= EG; a++) begin
+          if (take_oh[0][a]) begin
+            started_q <= 1'b1;
+            chunk_q   <= chunk_step[a];
+            seg_q     <= seg_step[a];
+          end
         end
       end else begin
         started_q <= 1'b0;
         chunk_q   <= '0;
-        for (int j = 1; j < EG; j++) begin
-          if (fin_n == EC_W'(j) && take[j] != '0) begin
-            started_q <= 1'b1;
-            chunk_q   <= AW'(take[j]);
-            seg_q     <= look_seg[j] + AW'(take[j]);
+        for (int f = 1; f < EG; f++) begin
+          for (int a = 1; a <= EG - f; a++) begin
+            if (fin_oh[f] && take_oh[f][a]) begin
+              started_q <= 1'b1;
+              chunk_q   <= AW'(a);
+              seg_q     <= pos_start_q[f] + AW'(a);
+            end
           end
         end
       end
@@ -404,7 +571,7 @@ module ppu_dprs_rlgn_core
     if (adv) begin
       p_job   <= slot_job;
       p_chunk <= slot_chunk;
-      for (int s = 0; s < EG; s++) p_seg[s] <= slot_seg[s][DW-1:0];
+      p_seg   <= slot_seg;
       p_last  <= slot_last;
       p_blank <= slot_blank;
     end
@@ -494,47 +661,70 @@ module ppu_dprs_rlgn_core
   end
 
   // BYTE SELECT
-  logic [EG-1:0][SEG_W_L-1:0] merged;
+  typedef struct packed {
+    logic [EG-1:0]              valid;
+    logic [EG-1:0]              sop;
+    logic [EG-1:0]              eop;
+    logic [EG-1:0][CW-1:0]      bytes;
+    logic [EG-1:0]              err;
+    logic [EG-1:0][PORT_W-1:0]  port;
+    logic [EG-1:0]              bank;
+    logic [EG-1:0][SEG_W_L-1:0] data;
+  } beat_t;
+
+  beat_t merged;
 
   always_comb begin
+    merged.valid = f_valid;
+    merged.sop   = f_sop & f_valid;
+    merged.eop   = f_eop & f_valid;
+    merged.bytes = f_bytes;
+    merged.err   = f_err;
+    merged.bank  = f_bank;
     for (int s = 0; s < EG; s++) begin
+      merged.port[s] = f_sop[s] ? f_port[s] : '0;
       for (int b = 0; b < SB; b++) begin
         if (CW'(b) < f_head_n[s]) begin
-          merged[s][8*b +: 8] = f_head[s][8*b +: 8];
+          merged.data[s][8*b +: 8] = f_head[s][8*b +: 8];
         end else if (CW'(b) < f_data_n[s]) begin
-          merged[s][8*b +: 8] = f_body[s][8*b +: 8];
+          merged.data[s][8*b +: 8] = f_body[s][8*b +: 8];
         end else begin
-          merged[s][8*b +: 8] = 8'h00;
+          merged.data[s][8*b +: 8] = 8'h00;
         end
       end
     end
   end
 
-  // EGRESS REGISTER
-  logic [EG-1:0] t_bank;
+  // EGRESS SKID
+  // The pipeline moves whenever the skid buffer has room for a beat, so
+  // tx_ready reaches only the skid pointers and never the stage enables.
+  logic  skid_full;
+  logic  skid_valid;
+  beat_t skid_beat;
 
-  assign adv = !(|tx_valid) || tx_ready;
+  assign adv = !skid_full;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tx_valid <= '0;
-    end else if (adv) begin
-      tx_valid <= f_valid;
-    end
-  end
+  ppu_dprs_rlgn_skid #(
+    .W ($bits(beat_t))
+  ) u_skid (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push      (adv && (|f_valid)),
+    .push_data (merged),
+    .full      (skid_full),
+    .valid     (skid_valid),
+    .data      (skid_beat),
+    .ready     (tx_ready)
+  );
 
-  always_ff @(posedge clk) begin
-    if (adv) begin
-      tx_sop   <= f_sop & f_valid;
-      tx_eop   <= f_eop & f_valid;
-      tx_bytes <= f_bytes;
-      tx_err   <= f_err;
-      for (int s = 0; s < EG; s++) begin
-        tx_port[s] <= f_sop[s] ? f_port[s] : '0;
-      end
-      t_bank   <= f_bank;
-      tx_data  <= merged;
-    end
+  always_comb begin
+    tx_valid = skid_valid ? skid_beat.valid : '0;
+    tx_sop   = skid_beat.sop;
+    tx_eop   = skid_beat.eop;
+    tx_bytes = skid_beat.bytes;
+    tx_err   = skid_beat.err;
+    tx_port  = skid_beat.port;
+    tx_data  = skid_beat.data;
   end
 
   // EVENT COUNTS
@@ -545,7 +735,7 @@ module ppu_dprs_rlgn_core
     if (tx_ready) begin
       for (int s = 0; s < EG; s++) begin
         pkts_out = pkts_out + EC_W'(tx_valid[s] && tx_sop[s]);
-        if (tx_valid[s] && tx_eop[s]) bank_done[t_bank[s]] = bank_done[t_bank[s]] + BD_W'(1);
+        if (tx_valid[s] && tx_eop[s]) bank_done[skid_beat.bank[s]] = bank_done[skid_beat.bank[s]] + BD_W'(1);
       end
     end
     mismatch = ev_mismatch;

@@ -1,4 +1,5 @@
 rtl/ppu_dprs_fnl.sv
 rtl/ppu_dprs_pair.sv
+rtl/ppu_dprs_rlgn_skid.sv
 rtl/ppu_dprs_rlgn_core.sv
 rtl/ppu_dprs_rlgn.sv

@@ -1,2 +1,4 @@
 rtl/ppu_dprs_rlgn_chk.sv
+rtl/ppu_dprs_rlgn_core_chk.sv
+rtl/ppu_dprs_rlgn_skid_chk.sv
 rtl/ppu_dprs_rlgn_bind.sv

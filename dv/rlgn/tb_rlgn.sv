@@ -2,11 +2,12 @@
 module tb_rlgn;
   import ppu_pkg::*;
 
-  localparam int WIRE_EXTRA = 24;
-  localparam int METER_RATE = 150;
-  localparam int METER_CAP  = 4 * 84;
-  localparam int MIN_LEN    = 60;
-  localparam int WATCHDOG   = 20000;
+  localparam int WIRE_EXTRA  = 24;
+  localparam int METER_RATE  = 150;
+  localparam int METER_CAP   = 4 * 84;
+  localparam int MIN_LEN     = 60;
+  localparam int WATCHDOG    = 20000;
+  localparam int MAX_LATENCY = 12;  // realigner share of the deparser's 32 cycles
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -722,6 +723,10 @@ module tb_rlgn;
       end
     end
     $display("latency: worst %0d cycles", max_latency);
+    if (max_latency > MAX_LATENCY) begin
+      $error("latency %0d cycles above %0d", max_latency, MAX_LATENCY);
+      errors++;
+    end
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
