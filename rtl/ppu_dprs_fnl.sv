@@ -1,11 +1,11 @@
 // Funnel shifter that cuts one segment out of two adjacent buffer segments.
 module ppu_dprs_fnl #(
-  parameter int SB      = 64,                    // segment bytes
-  parameter int SHIFT_W = (SB > 1) ? $clog2(SB) : 1
+    parameter int SB      = 64,                        // segment bytes
+    parameter int SHIFT_W = (SB > 1) ? $clog2(SB) : 1
 ) (
-  input  logic [2*SB*8-1:0] pair,                // lower segment in the low half
-  input  logic [SHIFT_W-1:0] shift,              // first byte taken from the lower segment
-  output logic [SB*8-1:0]    seg
+    input  logic [ 2*SB*8-1:0] pair,   // lower segment in the low half
+    input  logic [SHIFT_W-1:0] shift,  // first byte taken from the lower segment
+    output logic [   SB*8-1:0] seg
 );
 
   localparam int LEVELS = $clog2(SB);

@@ -2,88 +2,88 @@
 module ppu_dprs_pair
   import ppu_pkg::*;
 #(
-  parameter int RD    = RD_SEGS,
-  parameter int SB    = SEG_BYTES,
-  parameter int HB    = PHV_BYTES,
-  parameter int OW    = OFF_W,
-  parameter int NW    = HLEN_W,
-  parameter int PAIRS = 3,         // buffer packets paired a cycle
-  parameter int RECS  = 8,         // record queue depth
-  parameter int STORE = 32,        // segment store depth
-  parameter int JOBS  = 16,
-  parameter int AW    = 16,        // segment sequence number
-  localparam int CW   = $clog2(SB + 1),
-  localparam int BW   = $clog2(SB),
-  localparam int DLW  = ((OW > NW) ? OW : NW) + 1,
-  localparam int QW   = DLW - BW,
-  localparam int JW   = $clog2(JOBS),
-  localparam int GW   = $clog2(PAIRS + 1)
+    parameter  int RD    = RD_SEGS,
+    parameter  int SB    = SEG_BYTES,
+    parameter  int HB    = PHV_BYTES,
+    parameter  int OW    = OFF_W,
+    parameter  int NW    = HLEN_W,
+    parameter  int PAIRS = 3,                          // buffer packets paired a cycle
+    parameter  int RECS  = 8,                          // record queue depth
+    parameter  int STORE = 32,                         // segment store depth
+    parameter  int JOBS  = 16,
+    parameter  int AW    = 16,                         // segment sequence number
+    localparam int CW    = $clog2(SB + 1),
+    localparam int BW    = $clog2(SB),
+    localparam int DLW   = ((OW > NW) ? OW : NW) + 1,
+    localparam int QW    = DLW - BW,
+    localparam int JW    = $clog2(JOBS),
+    localparam int GW    = $clog2(PAIRS + 1)
 ) (
-  input  logic                        clk,
-  input  logic                        rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // BUFFER READ
-  input  logic [RD-1:0]               pbr_valid,
-  input  logic [RD-1:0]               pbr_sop,
-  input  logic [RD-1:0]               pbr_eop,
-  input  logic [RD-1:0][CW-1:0]       pbr_bytes,
-  input  logic [RD-1:0]               pbr_err,
-  input  logic [RD-1:0][ID_W-1:0]     pbr_id,
-  input  logic [RD*SB*8-1:0]          pbr_data,
-  output logic                        pbr_ready,
+    // BUFFER READ
+    input  logic [     RD-1:0]           pbr_valid,
+    input  logic [     RD-1:0]           pbr_sop,
+    input  logic [     RD-1:0]           pbr_eop,
+    input  logic [     RD-1:0][  CW-1:0] pbr_bytes,
+    input  logic [     RD-1:0]           pbr_err,
+    input  logic [     RD-1:0][ID_W-1:0] pbr_id,
+    input  logic [RD*SB*8-1:0]           pbr_data,
+    output logic                         pbr_ready,
 
-  // HEADER RECORDS
-  input  logic [1:0]                  rec_valid,
-  input  logic [1:0][ID_W-1:0]        rec_id,
-  input  logic [1:0][PORT_W-1:0]      rec_port,
-  input  logic [1:0]                  rec_drop,
-  input  logic [1:0]                  rec_err,        // any deparse error
-  input  logic [1:0]                  rec_bank,
-  input  logic [1:0][OW-1:0]          rec_hlen_old,
-  input  logic [1:0][NW-1:0]          rec_hlen_new,
-  input  logic [1:0][HB*8-1:0]        rec_hdr,
-  output logic                        rec_ready,
+    // HEADER RECORDS
+    input  logic [1:0]             rec_valid,
+    input  logic [1:0][  ID_W-1:0] rec_id,
+    input  logic [1:0][PORT_W-1:0] rec_port,
+    input  logic [1:0]             rec_drop,
+    input  logic [1:0]             rec_err,       // any deparse error
+    input  logic [1:0]             rec_bank,
+    input  logic [1:0][    OW-1:0] rec_hlen_old,
+    input  logic [1:0][    NW-1:0] rec_hlen_new,
+    input  logic [1:0][  HB*8-1:0] rec_hdr,
+    output logic                   rec_ready,
 
-  // ROOM BEHIND
-  input  logic [AW-1:0]               store_wr,
-  input  logic [AW-1:0]               store_rd,
-  input  logic [JW:0]                 job_rel,
+    // ROOM BEHIND
+    input logic [AW-1:0] store_wr,
+    input logic [AW-1:0] store_rd,
+    input logic [  JW:0] job_rel,
 
-  // JOB ALLOCATION
-  output logic [JW:0]                 job_tail,
-  output logic [PAIRS-1:0]            alloc_valid,
+    // JOB ALLOCATION
+    output logic [     JW:0] job_tail,
+    output logic [PAIRS-1:0] alloc_valid,
 
-  // JOB FILL, A CYCLE AFTER ALLOCATION
-  output logic [PAIRS-1:0]            fill_valid,
-  output logic [PAIRS-1:0][JW-1:0]    fill_job,
-  output logic [PAIRS-1:0][PORT_W-1:0] fill_port,
-  output logic [PAIRS-1:0]            fill_bank,
-  output logic [PAIRS-1:0][NW-1:0]    fill_hlen_new,
-  output logic [PAIRS-1:0][BW-1:0]    fill_shift,
-  output logic [PAIRS-1:0][HB*8-1:0]  fill_hdr,
+    // JOB FILL, A CYCLE AFTER ALLOCATION
+    output logic [PAIRS-1:0]             fill_valid,
+    output logic [PAIRS-1:0][    JW-1:0] fill_job,
+    output logic [PAIRS-1:0][PORT_W-1:0] fill_port,
+    output logic [PAIRS-1:0]             fill_bank,
+    output logic [PAIRS-1:0][    NW-1:0] fill_hlen_new,
+    output logic [PAIRS-1:0][    BW-1:0] fill_shift,
+    output logic [PAIRS-1:0][  HB*8-1:0] fill_hdr,
 
-  // STEP INTO THE SEGMENT STORE
-  output logic [RD-1:0]               step_wr,
-  output logic [RD-1:0]               step_new,
-  output logic [RD-1:0]               step_eop,
-  output logic [RD-1:0][GW-1:0]       step_job,       // kept SOPs of the step up to here
-  output logic [RD-1:0]               step_gt,
-  output logic [RD-1:0][CW-1:0]       step_last,
-  output logic [RD-1:0]               step_err,
-  output logic [RD-1:0][QW-1:0]       step_qd,
-  output logic [RD*SB*8-1:0]          step_data,
-  output logic [JW:0]                 step_jt,
-  output logic [JW:0]                 step_jv,
+    // STEP INTO THE SEGMENT STORE
+    output logic [     RD-1:0]         step_wr,
+    output logic [     RD-1:0]         step_new,
+    output logic [     RD-1:0]         step_eop,
+    output logic [     RD-1:0][GW-1:0] step_job,   // kept SOPs of the step up to here
+    output logic [     RD-1:0]         step_gt,
+    output logic [     RD-1:0][CW-1:0] step_last,
+    output logic [     RD-1:0]         step_err,
+    output logic [     RD-1:0][QW-1:0] step_qd,
+    output logic [RD*SB*8-1:0]         step_data,
+    output logic [       JW:0]         step_jt,
+    output logic [       JW:0]         step_jv,
 
-  // EVENTS
-  output logic                        ev_mismatch,
-  output logic [1:0][GW-1:0]          ev_discard      // matched records discarded, per bank
+    // EVENTS
+    output logic               ev_mismatch,
+    output logic [1:0][GW-1:0] ev_discard    // matched records discarded, per bank
 );
 
-  localparam int BQ      = 2;
-  localparam int RP_W    = $clog2(RECS);
-  localparam int RC_W    = $clog2(RECS + 1);
-  localparam int RANK_W  = $clog2(RD + 1);
+  localparam int BQ = 2;
+  localparam int RP_W = $clog2(RECS);
+  localparam int RC_W = $clog2(RECS + 1);
+  localparam int RANK_W = $clog2(RD + 1);
   localparam int STORE_W = $clog2(STORE + 1);
 
   function automatic logic [RP_W-1:0] rec_add(logic [RP_W-1:0] ptr, int step);
@@ -94,20 +94,20 @@ module ppu_dprs_pair
   endfunction
 
   // BEAT QUEUE
-  logic [BQ-1:0][RD-1:0]           bq_valid;
-  logic [BQ-1:0][RD-1:0]           bq_sop;
-  logic [BQ-1:0][RD-1:0]           bq_eop;
-  logic [BQ-1:0][RD-1:0][CW-1:0]   bq_bytes;
-  logic [BQ-1:0][RD-1:0]           bq_err;
-  logic [BQ-1:0][RD-1:0][ID_W-1:0] bq_id;
-  logic [BQ-1:0][RD*SB*8-1:0]      bq_data;
-  logic                            bq_wp;
-  logic                            bq_rp;
-  logic [1:0]                      bq_count;
-  logic                            bq_push;
-  logic                            bq_pop;
-  logic [1:0]                      bq_count_next;
-  logic                            pbr_ready_q;
+  logic [BQ-1:0][     RD-1:0]           bq_valid;
+  logic [BQ-1:0][     RD-1:0]           bq_sop;
+  logic [BQ-1:0][     RD-1:0]           bq_eop;
+  logic [BQ-1:0][     RD-1:0][  CW-1:0] bq_bytes;
+  logic [BQ-1:0][     RD-1:0]           bq_err;
+  logic [BQ-1:0][     RD-1:0][ID_W-1:0] bq_id;
+  logic [BQ-1:0][RD*SB*8-1:0]           bq_data;
+  logic                                 bq_wp;
+  logic                                 bq_rp;
+  logic [   1:0]                        bq_count;
+  logic                                 bq_push;
+  logic                                 bq_pop;
+  logic [   1:0]                        bq_count_next;
+  logic                                 pbr_ready_q;
 
   assign pbr_ready     = pbr_ready_q;
   assign bq_push       = pbr_ready_q && (|pbr_valid);
@@ -143,23 +143,23 @@ module ppu_dprs_pair
   // The payload offset and the new header length are reduced at the write to
   // the body shift (qd segments and r bytes), so the pairing cycle has no
   // subtract on them.
-  logic [ID_W-1:0]          rq_id [RECS];
-  logic [PORT_W-1:0]        rq_port [RECS];
-  logic                     rq_keep [RECS];
-  logic                     rq_bank [RECS];
-  logic [NW-1:0]            rq_hlen_new [RECS];
-  logic [BW-1:0]            rq_shift [RECS];
-  logic [QW-1:0]            rq_qd [RECS];
-  logic [RECS-1:0][HB*8-1:0] rq_hdr;
-  logic [RP_W-1:0]          rq_wp;
-  logic [RP_W-1:0]          rq_rp;
-  logic [RC_W-1:0]          rq_count;
-  logic                     rq_push;
-  logic [1:0]               rq_push_n;
-  logic [GW-1:0]            rq_pop_n;
-  logic [RC_W-1:0]          rq_count_next;
-  logic                     rec_ready_q;
-  logic [1:0][DLW-1:0]      rec_delta;
+  logic [  ID_W-1:0]           rq_id         [RECS];
+  logic [PORT_W-1:0]           rq_port       [RECS];
+  logic                        rq_keep       [RECS];
+  logic                        rq_bank       [RECS];
+  logic [    NW-1:0]           rq_hlen_new   [RECS];
+  logic [    BW-1:0]           rq_shift      [RECS];
+  logic [    QW-1:0]           rq_qd         [RECS];
+  logic [  RECS-1:0][HB*8-1:0] rq_hdr;
+  logic [  RP_W-1:0]           rq_wp;
+  logic [  RP_W-1:0]           rq_rp;
+  logic [  RC_W-1:0]           rq_count;
+  logic                        rq_push;
+  logic [       1:0]           rq_push_n;
+  logic [    GW-1:0]           rq_pop_n;
+  logic [  RC_W-1:0]           rq_count_next;
+  logic                        rec_ready_q;
+  logic [       1:0][ DLW-1:0] rec_delta;
 
   assign rec_ready     = rec_ready_q;
   assign rq_push       = rec_ready_q && rec_valid[0];
@@ -202,12 +202,12 @@ module ppu_dprs_pair
   end
 
   // ROOM
-  logic [JW:0]            job_tail_q;
-  logic [JW:0]            job_used;
-  logic [AW-1:0]          store_used;
-  logic [STORE_W+1:0]     store_busy;
-  logic [RANK_W-1:0]      step_pending;
-  logic                   room_ok;
+  logic [       JW:0] job_tail_q;
+  logic [       JW:0] job_used;
+  logic [     AW-1:0] store_used;
+  logic [STORE_W+1:0] store_busy;
+  logic [ RANK_W-1:0] step_pending;
+  logic               room_ok;
 
   always_comb begin
     step_pending = '0;
@@ -219,25 +219,25 @@ module ppu_dprs_pair
     if (store_used[AW-1]) begin
       store_busy = '0;
     end else if (store_used > AW'(STORE)) begin
-      store_busy = (STORE_W+2)'(STORE);
+      store_busy = (STORE_W + 2)'(STORE);
     end else begin
-      store_busy = (STORE_W+2)'(store_used);
+      store_busy = (STORE_W + 2)'(store_used);
     end
-    store_busy = store_busy + (STORE_W+2)'(step_pending);
+    store_busy = store_busy + (STORE_W + 2)'(step_pending);
     room_ok = (store_busy + (STORE_W+2)'(RD) <= (STORE_W+2)'(STORE)) &&
               (int'(job_used) + PAIRS <= JOBS);
   end
 
   // HEAD BEAT SPLIT INTO PACKETS
-  logic [RD-1:0]              done_q;
-  logic [RD-1:0]              pend;
-  logic [RD-1:0]              pend_sop;
-  logic [RD-1:0][RANK_W-1:0]  rank;
-  logic [RD-1:0]              head_valid;
-  logic [RD-1:0]              head_eop;
-  logic [RD-1:0][CW-1:0]      head_bytes;
-  logic [RD-1:0]              head_err;
-  logic [RD-1:0][ID_W-1:0]    head_id;
+  logic [RD-1:0]             done_q;
+  logic [RD-1:0]             pend;
+  logic [RD-1:0]             pend_sop;
+  logic [RD-1:0][RANK_W-1:0] rank;
+  logic [RD-1:0]             head_valid;
+  logic [RD-1:0]             head_eop;
+  logic [RD-1:0][    CW-1:0] head_bytes;
+  logic [RD-1:0]             head_err;
+  logic [RD-1:0][  ID_W-1:0] head_id;
 
   always_comb begin
     head_valid = (bq_count != '0) ? bq_valid[bq_rp] : '0;
@@ -258,24 +258,24 @@ module ppu_dprs_pair
   // group 0 the packet still open from earlier segments. Group g pairs with
   // record g-1 of the queue, and the first group whose IDs differ ends the
   // fast path for this cycle.
-  logic [PAIRS:1][RP_W-1:0]   rec_at;
-  logic [PAIRS:1]             group_open;
-  logic [PAIRS:1][ID_W-1:0]   group_id;
-  logic [PAIRS:1]             group_eq;
-  logic [PAIRS:0]             fast_ok;
-  logic [PAIRS:0][GW-1:0]     kept_upto;
-  logic [ID_W-1:0]            id_diff;
-  logic                       slow;
-  logic                       slow_buf;
-  logic                       slow_rec;
-  logic                       open_keep_q;
-  logic [BW-1:0]              open_shift_q;
-  logic [PAIRS:0]             group_keep;
-  logic [PAIRS:0][BW-1:0]     group_shift;
-  logic [PAIRS:0][QW-1:0]     group_qd;
-  logic [GW-1:0]              fast_n;
-  logic [RD-1:0]              proc;
-  logic [RD-1:0]              keep_seg;
+  logic [ PAIRS:1][RP_W-1:0] rec_at;
+  logic [ PAIRS:1]           group_open;
+  logic [ PAIRS:1][ID_W-1:0] group_id;
+  logic [ PAIRS:1]           group_eq;
+  logic [ PAIRS:0]           fast_ok;
+  logic [ PAIRS:0][  GW-1:0] kept_upto;
+  logic [ID_W-1:0]           id_diff;
+  logic                      slow;
+  logic                      slow_buf;
+  logic                      slow_rec;
+  logic                      open_keep_q;
+  logic [  BW-1:0]           open_shift_q;
+  logic [ PAIRS:0]           group_keep;
+  logic [ PAIRS:0][  BW-1:0] group_shift;
+  logic [ PAIRS:0][  QW-1:0] group_qd;
+  logic [  GW-1:0]           fast_n;
+  logic [  RD-1:0]           proc;
+  logic [  RD-1:0]           keep_seg;
 
   assign fast_ok[0]     = 1'b1;
   assign kept_upto[0]   = '0;
@@ -307,10 +307,10 @@ module ppu_dprs_pair
     for (int g = 1; g <= PAIRS; g++) fast_n += GW'(fast_ok[g]);
 
     // Resynchronisation on the first group only
-    id_diff  = rq_id[rec_at[1]] - group_id[1];
-    slow     = group_open[1] && (rq_count != '0) && !group_eq[1];
-    slow_buf = slow && !id_diff[ID_W-1];
-    slow_rec = slow && id_diff[ID_W-1];
+    id_diff       = rq_id[rec_at[1]] - group_id[1];
+    slow          = group_open[1] && (rq_count != '0) && !group_eq[1];
+    slow_buf      = slow && !id_diff[ID_W-1];
+    slow_rec      = slow && id_diff[ID_W-1];
     group_keep[0] = open_keep_q;
     for (int g = 1; g <= PAIRS; g++) group_keep[g] = rq_keep[rec_at[g]];
     if (slow_buf) group_keep[1] = 1'b0;
@@ -329,10 +329,10 @@ module ppu_dprs_pair
   end
 
   // RECORD POPS AND DISCARD EVENTS
-  logic [GW-1:0]      alloc_n;
-  logic               any_group;
-  logic [GW-1:0]      last_group;
-  logic [1:0][GW-1:0] discard_n;
+  logic [GW-1:0]         alloc_n;
+  logic                  any_group;
+  logic [GW-1:0]         last_group;
+  logic [   1:0][GW-1:0] discard_n;
 
   always_comb begin
     rq_pop_n   = '0;
@@ -381,7 +381,7 @@ module ppu_dprs_pair
   // push that its pop allows is written one cycle later.
   logic [PAIRS-1:0]           fill_valid_q;
   logic [PAIRS-1:0][RP_W-1:0] fill_rec_q;
-  logic [PAIRS-1:0][JW-1:0]   fill_job_q;
+  logic [PAIRS-1:0][  JW-1:0] fill_job_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -393,7 +393,7 @@ module ppu_dprs_pair
 
   always_ff @(posedge clk) begin
     fill_rec_q <= alloc_rec;
-    for (int i = 0; i < PAIRS; i++) fill_job_q[i] <= JW'(job_tail_q + (JW+1)'(i));
+    for (int i = 0; i < PAIRS; i++) fill_job_q[i] <= JW'(job_tail_q + (JW + 1)'(i));
   end
 
   always_comb begin
@@ -424,7 +424,7 @@ module ppu_dprs_pair
       open_shift_q <= '0;
     end else begin
       done_q     <= bq_pop ? '0 : done_next;
-      job_tail_q <= job_tail_q + (JW+1)'(alloc_n);
+      job_tail_q <= job_tail_q + (JW + 1)'(alloc_n);
       if (any_group) begin
         open_keep_q  <= group_keep[last_group];
         open_shift_q <= group_shift[last_group];
@@ -443,7 +443,7 @@ module ppu_dprs_pair
     end else begin
       step_wr     <= keep_seg;
       step_jt     <= job_tail_q;
-      step_jv     <= job_tail_q + (JW+1)'(alloc_n);
+      step_jv     <= job_tail_q + (JW + 1)'(alloc_n);
       ev_mismatch <= room_ok && slow;
       ev_discard  <= discard_n;
     end

@@ -2,24 +2,24 @@
 module ppu_dprs_rlgn
   import ppu_pkg::*;
 (
-  input  logic       clk,
-  input  logic       rst_n,
-  ppu_hdr_if.dst     hdr,
-  ppu_sbus_if.dst    pbr,
-  ppu_sbus_if.src    tx,
-  output logic [2:0] pkts_out,
-  output logic [1:0] mismatch
+    input  logic                 clk,
+    input  logic                 rst_n,
+           ppu_hdr_if.dst        hdr,
+           ppu_sbus_if.dst       pbr,
+           ppu_sbus_if.src       tx,
+    output logic           [2:0] pkts_out,
+    output logic           [1:0] mismatch
 );
 
   // RECORD FIELDS
-  logic [1:0][ID_W-1:0]   rec_id;
+  logic [1:0][  ID_W-1:0] rec_id;
   logic [1:0][PORT_W-1:0] rec_port;
   logic [1:0]             rec_drop;
   logic [1:0]             rec_err;
   logic [1:0]             rec_bank;
-  logic [1:0][OFF_W-1:0]  rec_hlen_old;
+  logic [1:0][ OFF_W-1:0] rec_hlen_old;
   logic [1:0][HLEN_W-1:0] rec_hlen_new;
-  logic [1:0][PHV_W-1:0]  rec_hdr;
+  logic [1:0][ PHV_W-1:0] rec_hdr;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -39,44 +39,44 @@ module ppu_dprs_rlgn
   logic                        mismatch_one;
 
   ppu_dprs_rlgn_core #(
-    .RD (pbr.N),
-    .EG (tx.N),
-    .SB (SEG_BYTES),
-    .HB (PHV_BYTES),
-    .OW (OFF_W),
-    .NW (HLEN_W)
+      .RD(pbr.N),
+      .EG(tx.N),
+      .SB(SEG_BYTES),
+      .HB(PHV_BYTES),
+      .OW(OFF_W),
+      .NW(HLEN_W)
   ) u_core (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .pbr_valid    (pbr.valid),
-    .pbr_sop      (pbr.sop),
-    .pbr_eop      (pbr.eop),
-    .pbr_bytes    (pbr.bytes),
-    .pbr_err      (pbr.err),
-    .pbr_id       (pbr.tag),
-    .pbr_data     (pbr.data),
-    .pbr_ready    (pbr.ready),
-    .rec_valid    (hdr.valid),
-    .rec_id       (rec_id),
-    .rec_port     (rec_port),
-    .rec_drop     (rec_drop),
-    .rec_err      (rec_err),
-    .rec_bank     (rec_bank),
-    .rec_hlen_old (rec_hlen_old),
-    .rec_hlen_new (rec_hlen_new),
-    .rec_hdr      (rec_hdr),
-    .rec_ready    (hdr.ready),
-    .tx_valid     (tx.valid),
-    .tx_sop       (tx.sop),
-    .tx_eop       (tx.eop),
-    .tx_bytes     (tx.bytes),
-    .tx_err       (tx.err),
-    .tx_port      (tx_port),
-    .tx_data      (tx.data),
-    .tx_ready     (tx.ready),
-    .pkts_out     (pkts_out),
-    .mismatch     (mismatch_one),
-    .bank_done    (hdr.bank_done)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pbr_valid   (pbr.valid),
+      .pbr_sop     (pbr.sop),
+      .pbr_eop     (pbr.eop),
+      .pbr_bytes   (pbr.bytes),
+      .pbr_err     (pbr.err),
+      .pbr_id      (pbr.tag),
+      .pbr_data    (pbr.data),
+      .pbr_ready   (pbr.ready),
+      .rec_valid   (hdr.valid),
+      .rec_id      (rec_id),
+      .rec_port    (rec_port),
+      .rec_drop    (rec_drop),
+      .rec_err     (rec_err),
+      .rec_bank    (rec_bank),
+      .rec_hlen_old(rec_hlen_old),
+      .rec_hlen_new(rec_hlen_new),
+      .rec_hdr     (rec_hdr),
+      .rec_ready   (hdr.ready),
+      .tx_valid    (tx.valid),
+      .tx_sop      (tx.sop),
+      .tx_eop      (tx.eop),
+      .tx_bytes    (tx.bytes),
+      .tx_err      (tx.err),
+      .tx_port     (tx_port),
+      .tx_data     (tx.data),
+      .tx_ready    (tx.ready),
+      .pkts_out    (pkts_out),
+      .mismatch    (mismatch_one),
+      .bank_done   (hdr.bank_done)
   );
 
   // EGRESS TAGS

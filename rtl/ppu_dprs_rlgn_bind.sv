@@ -1,58 +1,58 @@
 // Binds the realigner checkers into ppu_dprs_rlgn, its core and its skid buffer.
 bind ppu_dprs_rlgn ppu_dprs_rlgn_chk #(
-  .RD (pbr.N),
-  .EG (tx.N)
+    .RD(pbr.N),
+    .EG(tx.N)
 ) u_chk (
-  .clk        (clk),
-  .rst_n      (rst_n),
-  .hdr_valid  (hdr.valid),
-  .hdr_rec    (hdr.rec),
-  .hdr_ready  (hdr.ready),
-  .pbr_valid  (pbr.valid),
-  .pbr_sop    (pbr.sop),
-  .pbr_eop    (pbr.eop),
-  .pbr_bytes  (pbr.bytes),
-  .pbr_err    (pbr.err),
-  .pbr_tag    (pbr.tag),
-  .pbr_data   (pbr.data),
-  .pbr_ready  (pbr.ready),
-  .tx_valid   (tx.valid),
-  .tx_sop     (tx.sop),
-  .tx_eop     (tx.eop),
-  .tx_bytes   (tx.bytes),
-  .tx_err     (tx.err),
-  .tx_tag     (tx.tag),
-  .tx_discard (tx.discard),
-  .tx_data    (tx.data),
-  .tx_ready   (tx.ready)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .hdr_valid (hdr.valid),
+    .hdr_rec   (hdr.rec),
+    .hdr_ready (hdr.ready),
+    .pbr_valid (pbr.valid),
+    .pbr_sop   (pbr.sop),
+    .pbr_eop   (pbr.eop),
+    .pbr_bytes (pbr.bytes),
+    .pbr_err   (pbr.err),
+    .pbr_tag   (pbr.tag),
+    .pbr_data  (pbr.data),
+    .pbr_ready (pbr.ready),
+    .tx_valid  (tx.valid),
+    .tx_sop    (tx.sop),
+    .tx_eop    (tx.eop),
+    .tx_bytes  (tx.bytes),
+    .tx_err    (tx.err),
+    .tx_tag    (tx.tag),
+    .tx_discard(tx.discard),
+    .tx_data   (tx.data),
+    .tx_ready  (tx.ready)
 );
 
 bind ppu_dprs_rlgn_skid ppu_dprs_rlgn_skid_chk u_chk (
-  .clk   (clk),
-  .rst_n (rst_n),
-  .push  (push),
-  .full  (full),
-  .valid (valid),
-  .ready (ready),
-  .count (count_q)
+    .clk  (clk),
+    .rst_n(rst_n),
+    .push (push),
+    .full (full),
+    .valid(valid),
+    .ready(ready),
+    .count(count_q)
 );
 
 bind ppu_dprs_rlgn_core ppu_dprs_rlgn_core_chk #(
-  .EG   (EG),
-  .JOBS (JOBS),
-  .AW   (AW),
-  .BW   (BW),
-  .RW   (RW)
+    .EG  (EG),
+    .JOBS(JOBS),
+    .AW  (AW),
+    .BW  (BW),
+    .RW  (RW)
 ) u_chk (
-  .clk       (clk),
-  .rst_n     (rst_n),
-  .head      (head_q),
-  .vis       (job_vis_q),
-  .started   (started_q),
-  .seg       (seg_q),
-  .wr        (wr_q),
-  .job_full  (job_full_q),
-  .job_start (job_start),
-  .job_end   (job_end),
-  .job_shift (job_shift)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .head     (head_q),
+    .vis      (job_vis_q),
+    .started  (started_q),
+    .seg      (seg_q),
+    .wr       (wr_q),
+    .job_full (job_full_q),
+    .job_start(job_start),
+    .job_end  (job_end),
+    .job_shift(job_shift)
 );

@@ -2,31 +2,31 @@
 module ppu_dprs_rlgn_chk
   import ppu_pkg::*;
 #(
-  parameter int RD = RD_SEGS,
-  parameter int EG = SEGS
+    parameter int RD = RD_SEGS,
+    parameter int EG = SEGS
 ) (
-  input logic                        clk,
-  input logic                        rst_n,
-  input logic [1:0]                  hdr_valid,
-  input hdr_rec_t [1:0]              hdr_rec,
-  input logic                        hdr_ready,
-  input logic [RD-1:0]               pbr_valid,
-  input logic [RD-1:0]               pbr_sop,
-  input logic [RD-1:0]               pbr_eop,
-  input logic [RD-1:0][SEG_CNT_W-1:0] pbr_bytes,
-  input logic [RD-1:0]               pbr_err,
-  input logic [RD-1:0][ID_W-1:0]     pbr_tag,
-  input logic [RD*SEG_W-1:0]         pbr_data,
-  input logic                        pbr_ready,
-  input logic [EG-1:0]               tx_valid,
-  input logic [EG-1:0]               tx_sop,
-  input logic [EG-1:0]               tx_eop,
-  input logic [EG-1:0][SEG_CNT_W-1:0] tx_bytes,
-  input logic [EG-1:0]               tx_err,
-  input logic [EG-1:0][ID_W-1:0]     tx_tag,
-  input logic [EG-1:0]               tx_discard,
-  input logic [EG*SEG_W-1:0]         tx_data,
-  input logic                        tx_ready
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic     [         1:0]                hdr_valid,
+    input hdr_rec_t [         1:0]                hdr_rec,
+    input logic                                   hdr_ready,
+    input logic     [      RD-1:0]                pbr_valid,
+    input logic     [      RD-1:0]                pbr_sop,
+    input logic     [      RD-1:0]                pbr_eop,
+    input logic     [      RD-1:0][SEG_CNT_W-1:0] pbr_bytes,
+    input logic     [      RD-1:0]                pbr_err,
+    input logic     [      RD-1:0][     ID_W-1:0] pbr_tag,
+    input logic     [RD*SEG_W-1:0]                pbr_data,
+    input logic                                   pbr_ready,
+    input logic     [      EG-1:0]                tx_valid,
+    input logic     [      EG-1:0]                tx_sop,
+    input logic     [      EG-1:0]                tx_eop,
+    input logic     [      EG-1:0][SEG_CNT_W-1:0] tx_bytes,
+    input logic     [      EG-1:0]                tx_err,
+    input logic     [      EG-1:0][     ID_W-1:0] tx_tag,
+    input logic     [      EG-1:0]                tx_discard,
+    input logic     [EG*SEG_W-1:0]                tx_data,
+    input logic                                   tx_ready
 );
 
   localparam int MIN_LEN = 60;
@@ -40,6 +40,39 @@ module ppu_dprs_rlgn_chk
   assign pbr_fire = (|pbr_valid) && pbr_ready;
   assign tx_fire  = (|tx_valid) && tx_ready;
 
+  // BEATS
+  typedef struct packed {
+    logic [RD-1:0]                valid;
+    logic [RD-1:0]                sop;
+    logic [RD-1:0]                eop;
+    logic [RD-1:0][SEG_CNT_W-1:0] bytes;
+    logic [RD-1:0]                err;
+    logic [RD-1:0][ID_W-1:0]      tag;
+    logic [RD*SEG_W-1:0]          data;
+  } pbr_beat_t;
+
+  typedef struct packed {
+    logic [EG-1:0]                valid;
+    logic [EG-1:0]                sop;
+    logic [EG-1:0]                eop;
+    logic [EG-1:0][SEG_CNT_W-1:0] bytes;
+    logic [EG-1:0]                err;
+    logic [EG-1:0][ID_W-1:0]      tag;
+    logic [EG*SEG_W-1:0]          data;
+  } tx_beat_t;
+
+  logic      hdr_held;
+  logic      pbr_held;
+  logic      tx_held;
+  pbr_beat_t pbr_beat;
+  tx_beat_t  tx_beat;
+
+  assign hdr_held = hdr_valid[0] && !hdr_ready;
+  assign pbr_held = (|pbr_valid) && !pbr_ready;
+  assign tx_held  = (|tx_valid) && !tx_ready;
+  assign pbr_beat = {pbr_valid, pbr_sop, pbr_eop, pbr_bytes, pbr_err, pbr_tag, pbr_data};
+  assign tx_beat  = {tx_valid, tx_sop, tx_eop, tx_bytes, tx_err, tx_tag, tx_data};
+
   always_ff @(posedge clk) in_reset_q <= !rst_n;
 
   function automatic logic is_prefix(logic [15:0] valid);
@@ -47,34 +80,31 @@ module ppu_dprs_rlgn_chk
   endfunction
 
   // RESET
-  a_reset_quiet: assert property (@(posedge clk)
+  a_reset_quiet :
+  assert property (@(posedge clk)
     (!rst_n && in_reset_q) |-> (!hdr_ready && !pbr_ready && tx_valid == '0));
 
   // HANDSHAKES
-  a_hdr_order: assert property (@(posedge clk) disable iff (!rst_n)
-    hdr_valid[1] |-> hdr_valid[0]);
+  a_hdr_order :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_valid[1] |-> hdr_valid[0]);
 
-  a_hdr_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    (hdr_valid[0] && !hdr_ready) |=> ($stable(hdr_valid) && $stable(hdr_rec)));
+  a_hdr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) hdr_held |=> $stable({hdr_valid, hdr_rec}));
 
-  a_pbr_prefix: assert property (@(posedge clk) disable iff (!rst_n)
-    is_prefix(16'(pbr_valid)));
+  a_pbr_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n) is_prefix(16'(pbr_valid)));
 
-  a_pbr_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    ((|pbr_valid) && !pbr_ready) |=> ($stable(pbr_valid) && $stable(pbr_sop) && $stable(pbr_eop) &&
-                                      $stable(pbr_bytes) && $stable(pbr_err) && $stable(pbr_tag) &&
-                                      $stable(pbr_data)));
+  a_pbr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) pbr_held |=> $stable(pbr_beat));
 
-  a_tx_prefix: assert property (@(posedge clk) disable iff (!rst_n)
-    is_prefix(16'(tx_valid)));
+  a_tx_prefix :
+  assert property (@(posedge clk) disable iff (!rst_n) is_prefix(16'(tx_valid)));
 
-  a_tx_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    ((|tx_valid) && !tx_ready) |=> ($stable(tx_valid) && $stable(tx_sop) && $stable(tx_eop) &&
-                                    $stable(tx_bytes) && $stable(tx_err) && $stable(tx_tag) &&
-                                    $stable(tx_data)));
+  a_tx_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_held |=> $stable(tx_beat));
 
-  a_tx_no_discard: assert property (@(posedge clk) disable iff (!rst_n)
-    (tx_valid & tx_discard) == '0);
+  a_tx_no_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) (tx_valid & tx_discard) == '0);
 
   // EGRESS FRAMING
   // Walks the segments of a taken beat in order. Every SOP must come outside
@@ -113,8 +143,10 @@ module ppu_dprs_rlgn_chk
     end
   end
 
-  a_tx_framing: assert property (@(posedge clk) disable iff (!rst_n) tx_fire |-> framing_ok);
-  a_tx_bytes: assert property (@(posedge clk) disable iff (!rst_n) tx_fire |-> bytes_ok);
+  a_tx_framing :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_fire |-> framing_ok);
+  a_tx_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_fire |-> bytes_ok);
 
   // PAIRING MODEL, ORDER AND BYTE CONSERVATION
   // Records and buffer packets are paired by ID with the resynchronisation
@@ -140,9 +172,9 @@ module ppu_dprs_rlgn_chk
     int unsigned hnew;
   } rec_t;
 
-  rec_t        rec_fifo[$];
-  buf_pkt      buf_fifo[$];
-  kept_pkt     kept_fifo[$];
+  rec_t        rec_fifo    [$];
+  buf_pkt      buf_fifo    [$];
+  kept_pkt     kept_fifo   [$];
   buf_pkt      rd_open;
   kept_pkt     tx_open;
   int unsigned tx_len;
@@ -231,7 +263,9 @@ module ppu_dprs_rlgn_chk
               if (!tx_open.buffer.done) begin
                 conserve_ok <= 1'b0;
               end else begin
-                automatic int want = int'(tx_open.hnew) + int'(tx_open.buffer.len) - int'(tx_open.hold);
+                automatic
+                int
+                want = int'(tx_open.hnew) + int'(tx_open.buffer.len) - int'(tx_open.hold);
                 if (want < MIN_LEN) want = MIN_LEN;
                 if (int'(tx_len) != want) conserve_ok <= 1'b0;
               end
@@ -243,7 +277,9 @@ module ppu_dprs_rlgn_chk
     end
   end
 
-  a_tx_order: assert property (@(posedge clk) disable iff (!rst_n) order_ok);
-  a_conserve: assert property (@(posedge clk) disable iff (!rst_n) conserve_ok);
+  a_tx_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_ok);
+  a_conserve :
+  assert property (@(posedge clk) disable iff (!rst_n) conserve_ok);
 
 endmodule

@@ -2,193 +2,193 @@
 module ppu_dprs_rlgn_core
   import ppu_pkg::*;
 #(
-  parameter int RD        = RD_SEGS,     // buffer read segments a beat
-  parameter int EG        = SEGS,        // egress segments a beat
-  parameter int SB        = SEG_BYTES,   // bytes a segment
-  parameter int HB        = PHV_BYTES,   // header region bytes
-  parameter int OW        = OFF_W,
-  parameter int NW        = HLEN_W,
-  parameter int MIN_BYTES = 60,          // shorter packets are padded
-  parameter int PAIRS     = 3,
-  parameter int RECS      = 8,
-  parameter int STORE     = 32,
-  parameter int JOBS      = 16,
-  parameter int AW        = 16,
-  localparam int CW       = $clog2(SB + 1),
-  localparam int EC_W     = $clog2(EG + 1),
-  localparam int BD_W     = $clog2(EG + PAIRS + 1)
+    parameter  int RD        = RD_SEGS,                // buffer read segments a beat
+    parameter  int EG        = SEGS,                   // egress segments a beat
+    parameter  int SB        = SEG_BYTES,              // bytes a segment
+    parameter  int HB        = PHV_BYTES,              // header region bytes
+    parameter  int OW        = OFF_W,
+    parameter  int NW        = HLEN_W,
+    parameter  int MIN_BYTES = 60,                     // shorter packets are padded
+    parameter  int PAIRS     = 3,
+    parameter  int RECS      = 8,
+    parameter  int STORE     = 32,
+    parameter  int JOBS      = 16,
+    parameter  int AW        = 16,
+    localparam int CW        = $clog2(SB + 1),
+    localparam int EC_W      = $clog2(EG + 1),
+    localparam int BD_W      = $clog2(EG + PAIRS + 1)
 ) (
-  input  logic                         clk,
-  input  logic                         rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // BUFFER READ
-  input  logic [RD-1:0]                pbr_valid,
-  input  logic [RD-1:0]                pbr_sop,
-  input  logic [RD-1:0]                pbr_eop,
-  input  logic [RD-1:0][CW-1:0]        pbr_bytes,
-  input  logic [RD-1:0]                pbr_err,
-  input  logic [RD-1:0][ID_W-1:0]      pbr_id,
-  input  logic [RD*SB*8-1:0]           pbr_data,
-  output logic                         pbr_ready,
+    // BUFFER READ
+    input  logic [     RD-1:0]           pbr_valid,
+    input  logic [     RD-1:0]           pbr_sop,
+    input  logic [     RD-1:0]           pbr_eop,
+    input  logic [     RD-1:0][  CW-1:0] pbr_bytes,
+    input  logic [     RD-1:0]           pbr_err,
+    input  logic [     RD-1:0][ID_W-1:0] pbr_id,
+    input  logic [RD*SB*8-1:0]           pbr_data,
+    output logic                         pbr_ready,
 
-  // HEADER RECORDS
-  input  logic [1:0]                   rec_valid,
-  input  logic [1:0][ID_W-1:0]         rec_id,
-  input  logic [1:0][PORT_W-1:0]       rec_port,
-  input  logic [1:0]                   rec_drop,
-  input  logic [1:0]                   rec_err,
-  input  logic [1:0]                   rec_bank,
-  input  logic [1:0][OW-1:0]           rec_hlen_old,
-  input  logic [1:0][NW-1:0]           rec_hlen_new,
-  input  logic [1:0][HB*8-1:0]         rec_hdr,
-  output logic                         rec_ready,
+    // HEADER RECORDS
+    input  logic [1:0]             rec_valid,
+    input  logic [1:0][  ID_W-1:0] rec_id,
+    input  logic [1:0][PORT_W-1:0] rec_port,
+    input  logic [1:0]             rec_drop,
+    input  logic [1:0]             rec_err,
+    input  logic [1:0]             rec_bank,
+    input  logic [1:0][    OW-1:0] rec_hlen_old,
+    input  logic [1:0][    NW-1:0] rec_hlen_new,
+    input  logic [1:0][  HB*8-1:0] rec_hdr,
+    output logic                   rec_ready,
 
-  // EGRESS
-  output logic [EG-1:0]                tx_valid,
-  output logic [EG-1:0]                tx_sop,
-  output logic [EG-1:0]                tx_eop,
-  output logic [EG-1:0][CW-1:0]        tx_bytes,
-  output logic [EG-1:0]                tx_err,
-  output logic [EG-1:0][PORT_W-1:0]    tx_port,
-  output logic [EG*SB*8-1:0]           tx_data,
-  input  logic                         tx_ready,
+    // EGRESS
+    output logic [     EG-1:0]             tx_valid,
+    output logic [     EG-1:0]             tx_sop,
+    output logic [     EG-1:0]             tx_eop,
+    output logic [     EG-1:0][    CW-1:0] tx_bytes,
+    output logic [     EG-1:0]             tx_err,
+    output logic [     EG-1:0][PORT_W-1:0] tx_port,
+    output logic [EG*SB*8-1:0]             tx_data,
+    input  logic                           tx_ready,
 
-  // EVENTS
-  output logic [EC_W-1:0]              pkts_out,
-  output logic                         mismatch,
-  output logic [1:0][BD_W-1:0]         bank_done
+    // EVENTS
+    output logic [EC_W-1:0]           pkts_out,
+    output logic                      mismatch,
+    output logic [     1:0][BD_W-1:0] bank_done
 );
 
-  localparam int BW      = $clog2(SB);
-  localparam int DLW     = ((OW > NW) ? OW : NW) + 1;
-  localparam int QW      = DLW - BW;
-  localparam int JW      = $clog2(JOBS);
-  localparam int DW      = $clog2(STORE);
-  localparam int GW      = $clog2(PAIRS + 1);
-  localparam int RANK_W  = $clog2(RD + 1);
-  localparam int CHUNKS  = HB / SB;          // egress segments a header region can fill
+  localparam int BW = $clog2(SB);
+  localparam int DLW = ((OW > NW) ? OW : NW) + 1;
+  localparam int QW = DLW - BW;
+  localparam int JW = $clog2(JOBS);
+  localparam int DW = $clog2(STORE);
+  localparam int GW = $clog2(PAIRS + 1);
+  localparam int RANK_W = $clog2(RD + 1);
+  localparam int CHUNKS = HB / SB;  // egress segments a header region can fill
   localparam int SEG_W_L = SB * 8;
 
   // PAIRING AND INPUT SPLIT
-  logic [AW-1:0]                  wr_q;          // segments written to the store
-  logic [AW-1:0]                  rel_seg_q;     // oldest segment still needed
-  logic [JW:0]                    rel_job_q;     // oldest job still needed
-  logic [JW:0]                    job_tail;
-  logic [PAIRS-1:0]               alloc_valid;
-  logic [PAIRS-1:0]               fill_valid;
-  logic [PAIRS-1:0][JW-1:0]       fill_job;
-  logic [PAIRS-1:0][PORT_W-1:0]   fill_port;
-  logic [PAIRS-1:0]               fill_bank;
-  logic [PAIRS-1:0][NW-1:0]       fill_hlen_new;
-  logic [PAIRS-1:0][BW-1:0]       fill_shift;
-  logic [PAIRS-1:0][HB*8-1:0]     fill_hdr;
-  logic [RD-1:0]                  step_wr;
-  logic [RD-1:0]                  step_new;
-  logic [RD-1:0]                  step_eop;
-  logic [RD-1:0][GW-1:0]          step_job;
-  logic [RD-1:0]                  step_gt;
-  logic [RD-1:0][CW-1:0]          step_last;
-  logic [RD-1:0]                  step_err;
-  logic [RD-1:0][QW-1:0]          step_qd;
+  logic [     AW-1:0]             wr_q;  // segments written to the store
+  logic [     AW-1:0]             rel_seg_q;  // oldest segment still needed
+  logic [       JW:0]             rel_job_q;  // oldest job still needed
+  logic [       JW:0]             job_tail;
+  logic [  PAIRS-1:0]             alloc_valid;
+  logic [  PAIRS-1:0]             fill_valid;
+  logic [  PAIRS-1:0][    JW-1:0] fill_job;
+  logic [  PAIRS-1:0][PORT_W-1:0] fill_port;
+  logic [  PAIRS-1:0]             fill_bank;
+  logic [  PAIRS-1:0][    NW-1:0] fill_hlen_new;
+  logic [  PAIRS-1:0][    BW-1:0] fill_shift;
+  logic [  PAIRS-1:0][  HB*8-1:0] fill_hdr;
+  logic [     RD-1:0]             step_wr;
+  logic [     RD-1:0]             step_new;
+  logic [     RD-1:0]             step_eop;
+  logic [     RD-1:0][    GW-1:0] step_job;
+  logic [     RD-1:0]             step_gt;
+  logic [     RD-1:0][    CW-1:0] step_last;
+  logic [     RD-1:0]             step_err;
+  logic [     RD-1:0][    QW-1:0] step_qd;
   logic [RD*SB*8-1:0]             step_data;
-  logic [JW:0]                    step_jt;
-  logic [JW:0]                    step_jv;
+  logic [       JW:0]             step_jt;
+  logic [       JW:0]             step_jv;
   logic                           ev_mismatch;
-  logic [1:0][GW-1:0]             ev_discard;
+  logic [        1:0][    GW-1:0] ev_discard;
 
   ppu_dprs_pair #(
-    .RD    (RD),
-    .SB    (SB),
-    .HB    (HB),
-    .OW    (OW),
-    .NW    (NW),
-    .PAIRS (PAIRS),
-    .RECS  (RECS),
-    .STORE (STORE),
-    .JOBS  (JOBS),
-    .AW    (AW)
+      .RD   (RD),
+      .SB   (SB),
+      .HB   (HB),
+      .OW   (OW),
+      .NW   (NW),
+      .PAIRS(PAIRS),
+      .RECS (RECS),
+      .STORE(STORE),
+      .JOBS (JOBS),
+      .AW   (AW)
   ) u_pair (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .pbr_valid      (pbr_valid),
-    .pbr_sop        (pbr_sop),
-    .pbr_eop        (pbr_eop),
-    .pbr_bytes      (pbr_bytes),
-    .pbr_err        (pbr_err),
-    .pbr_id         (pbr_id),
-    .pbr_data       (pbr_data),
-    .pbr_ready      (pbr_ready),
-    .rec_valid      (rec_valid),
-    .rec_id         (rec_id),
-    .rec_port       (rec_port),
-    .rec_drop       (rec_drop),
-    .rec_err        (rec_err),
-    .rec_bank       (rec_bank),
-    .rec_hlen_old   (rec_hlen_old),
-    .rec_hlen_new   (rec_hlen_new),
-    .rec_hdr        (rec_hdr),
-    .rec_ready      (rec_ready),
-    .store_wr       (wr_q),
-    .store_rd       (rel_seg_q),
-    .job_rel        (rel_job_q),
-    .job_tail       (job_tail),
-    .alloc_valid    (alloc_valid),
-    .fill_valid     (fill_valid),
-    .fill_job       (fill_job),
-    .fill_port      (fill_port),
-    .fill_bank      (fill_bank),
-    .fill_hlen_new  (fill_hlen_new),
-    .fill_shift     (fill_shift),
-    .fill_hdr       (fill_hdr),
-    .step_wr        (step_wr),
-    .step_new       (step_new),
-    .step_eop       (step_eop),
-    .step_job       (step_job),
-    .step_gt        (step_gt),
-    .step_last      (step_last),
-    .step_err       (step_err),
-    .step_qd        (step_qd),
-    .step_data      (step_data),
-    .step_jt        (step_jt),
-    .step_jv        (step_jv),
-    .ev_mismatch    (ev_mismatch),
-    .ev_discard     (ev_discard)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pbr_valid    (pbr_valid),
+      .pbr_sop      (pbr_sop),
+      .pbr_eop      (pbr_eop),
+      .pbr_bytes    (pbr_bytes),
+      .pbr_err      (pbr_err),
+      .pbr_id       (pbr_id),
+      .pbr_data     (pbr_data),
+      .pbr_ready    (pbr_ready),
+      .rec_valid    (rec_valid),
+      .rec_id       (rec_id),
+      .rec_port     (rec_port),
+      .rec_drop     (rec_drop),
+      .rec_err      (rec_err),
+      .rec_bank     (rec_bank),
+      .rec_hlen_old (rec_hlen_old),
+      .rec_hlen_new (rec_hlen_new),
+      .rec_hdr      (rec_hdr),
+      .rec_ready    (rec_ready),
+      .store_wr     (wr_q),
+      .store_rd     (rel_seg_q),
+      .job_rel      (rel_job_q),
+      .job_tail     (job_tail),
+      .alloc_valid  (alloc_valid),
+      .fill_valid   (fill_valid),
+      .fill_job     (fill_job),
+      .fill_port    (fill_port),
+      .fill_bank    (fill_bank),
+      .fill_hlen_new(fill_hlen_new),
+      .fill_shift   (fill_shift),
+      .fill_hdr     (fill_hdr),
+      .step_wr      (step_wr),
+      .step_new     (step_new),
+      .step_eop     (step_eop),
+      .step_job     (step_job),
+      .step_gt      (step_gt),
+      .step_last    (step_last),
+      .step_err     (step_err),
+      .step_qd      (step_qd),
+      .step_data    (step_data),
+      .step_jt      (step_jt),
+      .step_jv      (step_jv),
+      .ev_mismatch  (ev_mismatch),
+      .ev_discard   (ev_discard)
   );
 
   // SEGMENT STORE AND JOB TABLE
   // Flops, not RAM, because every cycle reads eight segments and four regions
   logic [STORE-1:0][SEG_W_L-1:0] store_q;
 
-  logic [PORT_W-1:0]  job_port [JOBS];
-  logic               job_bank [JOBS];
-  logic [NW-1:0]      job_hlen_new [JOBS];
-  logic [BW-1:0]      job_shift [JOBS];
+  logic [PORT_W-1:0] job_port[JOBS];
+  logic job_bank[JOBS];
+  logic [NW-1:0] job_hlen_new[JOBS];
+  logic [BW-1:0] job_shift[JOBS];
   logic [JOBS-1:0][HB*8-1:0] job_hdr;
-  logic [AW-1:0]      job_base [JOBS];       // first segment of the packet
-  logic [AW-1:0]      job_start [JOBS];      // segment under egress chunk 0
-  logic [AW-1:0]      job_end [JOBS];        // chunk count bound once the EOP is in
-  logic [CW-1:0]      job_last [JOBS];       // bytes of the last chunk
-  logic               job_err [JOBS];
-  logic [JOBS-1:0]    job_full_q;            // EOP written
-  logic [JW:0]        job_vis_q;             // jobs whose first segment is written
+  logic [AW-1:0] job_base[JOBS];  // first segment of the packet
+  logic [AW-1:0] job_start[JOBS];  // segment under egress chunk 0
+  logic [AW-1:0] job_end[JOBS];  // chunk count bound once the EOP is in
+  logic [CW-1:0] job_last[JOBS];  // bytes of the last chunk
+  logic job_err[JOBS];
+  logic [JOBS-1:0] job_full_q;  // EOP written
+  logic [JW:0] job_vis_q;  // jobs whose first segment is written
 
   // Step write positions
-  logic [RD-1:0][AW-1:0]     wr_pos;
-  logic [RD-1:0][JW:0]       wr_job;
-  logic [RANK_W-1:0]         wr_n;
+  logic [RD-1:0][AW-1:0] wr_pos;
+  logic [RD-1:0][JW:0] wr_job;
+  logic [RANK_W-1:0] wr_n;
 
   always_comb begin
     wr_n = '0;
     for (int s = 0; s < RD; s++) begin
-      wr_pos[s]  = wr_q + AW'(wr_n);
-      wr_job[s]  = step_jt + (JW+1)'(step_job[s]) - (JW+1)'(1);
-      wr_n      += RANK_W'(step_wr[s]);
+      wr_pos[s] = wr_q + AW'(wr_n);
+      wr_job[s] = step_jt + (JW + 1)'(step_job[s]) - (JW + 1)'(1);
+      wr_n += RANK_W'(step_wr[s]);
     end
   end
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < RD; s++) begin
-      if (step_wr[s]) store_q[wr_pos[s][DW-1:0]] <= step_data[s*SEG_W_L +: SEG_W_L];
+      if (step_wr[s]) store_q[wr_pos[s][DW-1:0]] <= step_data[s*SEG_W_L+:SEG_W_L];
     end
   end
 
@@ -224,7 +224,7 @@ module ppu_dprs_rlgn_core
       wr_q      <= wr_q + AW'(wr_n);
       job_vis_q <= step_jv;
       for (int i = 0; i < PAIRS; i++) begin
-        if (alloc_valid[i]) job_full_q[JW'(job_tail + (JW+1)'(i))] <= 1'b0;
+        if (alloc_valid[i]) job_full_q[JW'(job_tail+(JW+1)'(i))] <= 1'b0;
       end
       for (int s = 0; s < RD; s++) begin
         if (step_wr[s] && step_eop[s]) job_full_q[JW'(wr_job[s])] <= 1'b1;
@@ -246,9 +246,9 @@ module ppu_dprs_rlgn_core
   // its remaining chunk count lies within a store length and a header
   // region of zero. The counts are taken from the low RW bits of the
   // segment numbers, which keeps the subtracts short.
-  localparam int WIN  = 2 * EG;
+  localparam int WIN = 2 * EG;
   localparam int GT_N = 2 * EG + 1;
-  localparam int RW   = $clog2(STORE + CHUNKS + 2) + 1;
+  localparam int RW = $clog2(STORE + CHUNKS + 2) + 1;
 
   // Bit c is set when a remaining chunk count is above c
   function automatic logic [GT_N-1:0] above(logic [RW-1:0] rem);
@@ -265,31 +265,31 @@ module ppu_dprs_rlgn_core
     count_therm[EG] = count_therm[EG] && full;
   endfunction
 
-  logic                       adv;
-  logic [JW:0]                head_q;
-  logic                       started_q;
-  logic [AW-1:0]              chunk_q;
-  logic [AW-1:0]              seg_q;
-  logic [AW-1:0]              win_wr_q;
+  logic                      adv;
+  logic [    JW:0]           head_q;
+  logic                      started_q;
+  logic [  AW-1:0]           chunk_q;
+  logic [  AW-1:0]           seg_q;
+  logic [  AW-1:0]           win_wr_q;
 
-  logic [JW:0]                vis_n;
-  logic [WIN-1:0][JW-1:0]     win_job;
-  logic [WIN-1:0]             win_pres;
-  logic [WIN-1:0]             win_full;
-  logic [WIN-1:0]             win_shift;     // body shift not zero
-  logic [WIN-1:0][AW-1:0]     win_start;
-  logic [WIN-1:0][AW-1:0]     win_base;
-  logic [WIN-1:0][RW-1:0]     win_end;
-  logic [WIN-1:0][RW-1:0]     win_lim;       // chunks of the packet, or chunks whose segments are in
-  logic [WIN-1:0][GT_N-1:0]   win_gt;
-  logic [RW-1:0]              head_rem;
-  logic [GT_N-1:0]            head_gt;
+  logic [    JW:0]           vis_n;
+  logic [ WIN-1:0][  JW-1:0] win_job;
+  logic [ WIN-1:0]           win_pres;
+  logic [ WIN-1:0]           win_full;
+  logic [ WIN-1:0]           win_shift;  // body shift not zero
+  logic [ WIN-1:0][  AW-1:0] win_start;
+  logic [ WIN-1:0][  AW-1:0] win_base;
+  logic [ WIN-1:0][  RW-1:0] win_end;
+  logic [ WIN-1:0][  RW-1:0] win_lim;  // chunks of the packet, or chunks whose segments are in
+  logic [ WIN-1:0][GT_N-1:0] win_gt;
+  logic [  RW-1:0]           head_rem;
+  logic [GT_N-1:0]           head_gt;
 
   always_comb begin
     vis_n = job_vis_q - head_q;
     for (int k = 0; k < WIN; k++) begin
-      win_job[k]   = JW'(head_q + (JW+1)'(k));
-      win_pres[k]  = (vis_n > (JW+1)'(k));
+      win_job[k]   = JW'(head_q + (JW + 1)'(k));
+      win_pres[k]  = (vis_n > (JW + 1)'(k));
       win_full[k]  = job_full_q[win_job[k]];
       win_shift[k] = (job_shift[win_job[k]] != '0);
       win_start[k] = job_start[win_job[k]];
@@ -317,25 +317,25 @@ module ppu_dprs_rlgn_core
   end
 
   // PLAN POSITIONS
-  logic [EG-1:0]              pos_pres_q;
-  logic [EG-1:0]              pos_full_q;
-  logic [EG-1:0]              pos_blank_q;
-  logic [EG-1:0][EG:0]        pos_cnt_q;
-  logic [EG-1:0][AW-1:0]      pos_start_q;
-  logic [AW-1:0]              head_base_q;
+  logic [  EG-1:0]         pos_pres_q;
+  logic [  EG-1:0]         pos_full_q;
+  logic [  EG-1:0]         pos_blank_q;
+  logic [  EG-1:0][  EG:0] pos_cnt_q;
+  logic [  EG-1:0][AW-1:0] pos_start_q;
+  logic [  AW-1:0]         head_base_q;
 
   // EGRESS PLAN
   // Slots go to the packets in order, and a packet follows only one that
   // ends. Counts and free slots are thermometers, so each step of the chain
   // is a few gates.
-  logic [EG:0][EG-1:0]        left;          // left[j][i]: more than i slots free ahead of position j
-  logic [EG-1:0]              elig;
-  logic [EG-1:0]              fin;
-  logic [EG-1:0][EG-1:0]      cnt_oh;        // counts below EG, one-hot
-  logic [EG-1:0][EG-1:0]      take_th;
-  logic [EG-1:0][EG:0]        take_oh;
-  logic [EG:0]                fin_oh;
-  logic [EC_W-1:0]            fin_n;
+  logic [    EG:0][EG-1:0] left;  // left[j][i]: more than i slots free ahead of position j
+  logic [  EG-1:0]         elig;
+  logic [  EG-1:0]         fin;
+  logic [  EG-1:0][EG-1:0] cnt_oh;  // counts below EG, one-hot
+  logic [  EG-1:0][EG-1:0] take_th;
+  logic [  EG-1:0][  EG:0] take_oh;
+  logic [    EG:0]         fin_oh;
+  logic [EC_W-1:0]         fin_n;
 
   always_comb begin
     automatic logic go = 1'b1;
@@ -355,16 +355,16 @@ module ppu_dprs_rlgn_core
         if (!elig[j]) free[i] = left[j][i];
       end
 
-      fin[j] = elig[j] && pos_full_q[j] && ((pos_cnt_q[j] & ~{1'b0, left[j]}) == '0);
-      go     = fin[j];
-      fin_n  = fin_n + EC_W'(fin[j]);
+      fin[j]        = elig[j] && pos_full_q[j] && ((pos_cnt_q[j] & ~{1'b0, left[j]}) == '0);
+      go            = fin[j];
+      fin_n         = fin_n + EC_W'(fin[j]);
 
       take_oh[j][0] = !take_th[j][0];
       for (int a = 1; a < EG; a++) take_oh[j][a] = take_th[j][a-1] && !take_th[j][a];
       take_oh[j][EG] = take_th[j][EG-1];
     end
 
-    left[EG] = free;
+    left[EG]  = free;
 
     fin_oh[0] = !fin[0];
     for (int f = 1; f < EG; f++) fin_oh[f] = fin[f-1] && !fin[f];
@@ -372,11 +372,11 @@ module ppu_dprs_rlgn_core
   end
 
   // SLOTS
-  logic [EG:0][EG-1:0]        own;           // own[s][j]: slot s goes to position j
-  logic [EG-1:0][EG-1:0][1:0] offset;        // slots of position j ahead of slot s
+  logic [  EG:0][EG-1:0]      own;  // own[s][j]: slot s goes to position j
+  logic [EG-1:0][EG-1:0][1:0] offset;  // slots of position j ahead of slot s
   logic [AW-1:0]              head_seg;
-  logic [EG:0][AW-1:0]        chunk_step;
-  logic [EG:0][AW-1:0]        seg_step;
+  logic [  EG:0][AW-1:0]      chunk_step;
+  logic [  EG:0][AW-1:0]      seg_step;
   logic [EG-1:0]              slot_valid;
   logic [EG-1:0][JW-1:0]      slot_job;
   logic [EG-1:0][AW-1:0]      slot_chunk;
@@ -416,7 +416,7 @@ module ppu_dprs_rlgn_core
       slot_blank[s] = 1'b0;
       for (int j = 0; j < EG; j++) begin
         if (own[s][j]) begin
-          slot_job[s] = JW'(head_q + (JW+1)'(j));
+          slot_job[s] = JW'(head_q + (JW + 1)'(j));
           if (j == 0) begin
             slot_chunk[s] = chunk_step[s];
             slot_seg[s]   = DW'(seg_step[s]);
@@ -434,18 +434,18 @@ module ppu_dprs_rlgn_core
   // NEXT POSITIONS
   // The jobs that finish in this beat leave the positions. The new head
   // takes its count after the chunks it sends in this beat.
-  logic [EG:0]                move_oh;
-  logic [EG:0]                head_take_oh;
-  logic [EG-1:0]              pos_pres;
-  logic [EG-1:0]              pos_full;
-  logic [EG-1:0]              pos_blank;
-  logic [EG-1:0][EG:0]        pos_cnt;
-  logic [EG-1:0][AW-1:0]      pos_start;
-  logic [AW-1:0]              head_base;
+  logic [  EG:0]         move_oh;
+  logic [  EG:0]         head_take_oh;
+  logic [EG-1:0]         pos_pres;
+  logic [EG-1:0]         pos_full;
+  logic [EG-1:0]         pos_blank;
+  logic [EG-1:0][  EG:0] pos_cnt;
+  logic [EG-1:0][AW-1:0] pos_start;
+  logic [AW-1:0]         head_base;
 
   always_comb begin
-    move_oh      = adv ? fin_oh : (EG+1)'(1);
-    head_take_oh = adv ? take_oh[0] : (EG+1)'(1);
+    move_oh      = adv ? fin_oh : (EG + 1)'(1);
+    head_take_oh = adv ? take_oh[0] : (EG + 1)'(1);
     pos_pres     = '0;
     pos_full     = '0;
     pos_blank    = '0;
@@ -552,12 +552,12 @@ module ppu_dprs_rlgn_core
   end
 
   // PLAN REGISTER
-  logic [EG-1:0]            p_valid;
-  logic [EG-1:0][JW-1:0]    p_job;
-  logic [EG-1:0][AW-1:0]    p_chunk;
-  logic [EG-1:0][DW-1:0]    p_seg;
-  logic [EG-1:0]            p_last;
-  logic [EG-1:0]            p_blank;
+  logic [EG-1:0]         p_valid;
+  logic [EG-1:0][JW-1:0] p_job;
+  logic [EG-1:0][AW-1:0] p_chunk;
+  logic [EG-1:0][DW-1:0] p_seg;
+  logic [EG-1:0]         p_last;
+  logic [EG-1:0]         p_blank;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -580,35 +580,36 @@ module ppu_dprs_rlgn_core
   // STORE READ AND FUNNEL
   logic [EG-1:0][SEG_W_L-1:0] body;
   logic [EG-1:0][SEG_W_L-1:0] head_bytes;
-  logic [EG-1:0][CW-1:0]      head_n;
-  logic [EG-1:0][CW-1:0]      data_n;
-  logic [EG-1:0][CW-1:0]      out_bytes;
-  logic [EG-1:0][NW:0]        chunk_base;
-  logic [EG-1:0][NW:0]        head_left;
+  logic [EG-1:0][     CW-1:0] head_n;
+  logic [EG-1:0][     CW-1:0] data_n;
+  logic [EG-1:0][     CW-1:0] out_bytes;
+  logic [EG-1:0][       NW:0] chunk_base;
+  logic [EG-1:0][       NW:0] head_left;
   logic [EG-1:0]              low_chunk;
 
   for (genvar s = 0; s < EG; s++) begin : g_fnl
     ppu_dprs_fnl #(
-      .SB (SB)
+        .SB(SB)
     ) u_fnl (
-      .pair  ({store_q[p_seg[s] + DW'(1)], store_q[p_seg[s]]}),
-      .shift (job_shift[p_job[s]]),
-      .seg   (body[s])
+        .pair ({store_q[p_seg[s]+DW'(1)], store_q[p_seg[s]]}),
+        .shift(job_shift[p_job[s]]),
+        .seg  (body[s])
     );
   end
 
   always_comb begin
     for (int s = 0; s < EG; s++) begin
       low_chunk[s]  = (p_chunk[s] < AW'(CHUNKS));
-      chunk_base[s] = (NW+1)'(p_chunk[s][$clog2(CHUNKS+1)-1:0]) * (NW+1)'(SB);
-      head_left[s]  = (NW+1)'(job_hlen_new[p_job[s]]) - chunk_base[s];
+      chunk_base[s] = (NW + 1)'(p_chunk[s][$clog2(CHUNKS+1)-1:0]) * (NW + 1)'(SB);
+      head_left[s]  = (NW + 1)'(job_hlen_new[p_job[s]]) - chunk_base[s];
       head_bytes[s] = '0;
       head_n[s]     = '0;
       for (int c = 0; c < CHUNKS; c++) begin
-        if (low_chunk[s] && p_chunk[s] == AW'(c)) head_bytes[s] = job_hdr[p_job[s]][c*SEG_W_L +: SEG_W_L];
+        if (low_chunk[s] && p_chunk[s] == AW'(c))
+          head_bytes[s] = job_hdr[p_job[s]][c*SEG_W_L+:SEG_W_L];
       end
       if (low_chunk[s] && !head_left[s][NW]) begin
-        head_n[s] = (head_left[s] >= (NW+1)'(SB)) ? CW'(SB) : CW'(head_left[s]);
+        head_n[s] = (head_left[s] >= (NW + 1)'(SB)) ? CW'(SB) : CW'(head_left[s]);
       end
       if (!p_last[s]) begin
         data_n[s] = CW'(SB);
@@ -618,7 +619,8 @@ module ppu_dprs_rlgn_core
         data_n[s] = job_last[p_job[s]];
       end
       out_bytes[s] = data_n[s];
-      if (p_last[s] && p_chunk[s] == '0 && data_n[s] < CW'(MIN_BYTES)) out_bytes[s] = CW'(MIN_BYTES);
+      if (p_last[s] && p_chunk[s] == '0 && data_n[s] < CW'(MIN_BYTES))
+        out_bytes[s] = CW'(MIN_BYTES);
     end
   end
 
@@ -626,14 +628,14 @@ module ppu_dprs_rlgn_core
   logic [EG-1:0]              f_valid;
   logic [EG-1:0]              f_sop;
   logic [EG-1:0]              f_eop;
-  logic [EG-1:0][CW-1:0]      f_bytes;
+  logic [EG-1:0][     CW-1:0] f_bytes;
   logic [EG-1:0]              f_err;
-  logic [EG-1:0][PORT_W-1:0]  f_port;
+  logic [EG-1:0][ PORT_W-1:0] f_port;
   logic [EG-1:0]              f_bank;
   logic [EG-1:0][SEG_W_L-1:0] f_body;
   logic [EG-1:0][SEG_W_L-1:0] f_head;
-  logic [EG-1:0][CW-1:0]      f_head_n;
-  logic [EG-1:0][CW-1:0]      f_data_n;
+  logic [EG-1:0][     CW-1:0] f_head_n;
+  logic [EG-1:0][     CW-1:0] f_data_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -685,11 +687,11 @@ module ppu_dprs_rlgn_core
       merged.port[s] = f_sop[s] ? f_port[s] : '0;
       for (int b = 0; b < SB; b++) begin
         if (CW'(b) < f_head_n[s]) begin
-          merged.data[s][8*b +: 8] = f_head[s][8*b +: 8];
+          merged.data[s][8*b+:8] = f_head[s][8*b+:8];
         end else if (CW'(b) < f_data_n[s]) begin
-          merged.data[s][8*b +: 8] = f_body[s][8*b +: 8];
+          merged.data[s][8*b+:8] = f_body[s][8*b+:8];
         end else begin
-          merged.data[s][8*b +: 8] = 8'h00;
+          merged.data[s][8*b+:8] = 8'h00;
         end
       end
     end
@@ -705,16 +707,16 @@ module ppu_dprs_rlgn_core
   assign adv = !skid_full;
 
   ppu_dprs_rlgn_skid #(
-    .W ($bits(beat_t))
+      .W($bits(beat_t))
   ) u_skid (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push      (adv && (|f_valid)),
-    .push_data (merged),
-    .full      (skid_full),
-    .valid     (skid_valid),
-    .data      (skid_beat),
-    .ready     (tx_ready)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push     (adv && (|f_valid)),
+      .push_data(merged),
+      .full     (skid_full),
+      .valid    (skid_valid),
+      .data     (skid_beat),
+      .ready    (tx_ready)
   );
 
   always_comb begin
@@ -735,7 +737,8 @@ module ppu_dprs_rlgn_core
     if (tx_ready) begin
       for (int s = 0; s < EG; s++) begin
         pkts_out = pkts_out + EC_W'(tx_valid[s] && tx_sop[s]);
-        if (tx_valid[s] && tx_eop[s]) bank_done[skid_beat.bank[s]] = bank_done[skid_beat.bank[s]] + BD_W'(1);
+        if (tx_valid[s] && tx_eop[s])
+          bank_done[skid_beat.bank[s]] = bank_done[skid_beat.bank[s]] + BD_W'(1);
       end
     end
     mismatch = ev_mismatch;

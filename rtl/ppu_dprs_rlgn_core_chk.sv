@@ -1,23 +1,23 @@
 // Assertions inside the realigner core, bound into ppu_dprs_rlgn_core.
 module ppu_dprs_rlgn_core_chk #(
-  parameter  int EG   = 4,
-  parameter  int JOBS = 16,
-  parameter  int AW   = 16,
-  parameter  int BW   = 6,
-  parameter  int RW   = 7,
-  localparam int JW   = $clog2(JOBS)
+    parameter  int EG   = 4,
+    parameter  int JOBS = 16,
+    parameter  int AW   = 16,
+    parameter  int BW   = 6,
+    parameter  int RW   = 7,
+    localparam int JW   = $clog2(JOBS)
 ) (
-  input logic            clk,
-  input logic            rst_n,
-  input logic [JW:0]     head,
-  input logic [JW:0]     vis,
-  input logic            started,
-  input logic [AW-1:0]   seg,
-  input logic [AW-1:0]   wr,
-  input logic [JOBS-1:0] job_full,
-  input logic [AW-1:0]   job_start [JOBS],
-  input logic [AW-1:0]   job_end [JOBS],
-  input logic [BW-1:0]   job_shift [JOBS]
+    input logic            clk,
+    input logic            rst_n,
+    input logic [    JW:0] head,
+    input logic [    JW:0] vis,
+    input logic            started,
+    input logic [  AW-1:0] seg,
+    input logic [  AW-1:0] wr,
+    input logic [JOBS-1:0] job_full,
+    input logic [  AW-1:0] job_start[JOBS],
+    input logic [  AW-1:0] job_end  [JOBS],
+    input logic [  BW-1:0] job_shift[JOBS]
 );
 
   // REMAINING COUNT REACH
@@ -28,7 +28,7 @@ module ppu_dprs_rlgn_core_chk #(
   always_comb begin
     reach_ok = 1'b1;
     for (int k = 0; k < 2 * EG; k++) begin
-      automatic logic [JW-1:0] job = JW'(head + (JW+1)'(k));
+      automatic logic [JW-1:0] job = JW'(head + (JW + 1)'(k));
       automatic logic [AW-1:0] base = (k == 0 && started) ? seg : job_start[job];
       automatic logic [AW-1:0] rem;
       if (job_full[job]) begin
@@ -42,6 +42,7 @@ module ppu_dprs_rlgn_core_chk #(
     end
   end
 
-  a_rem_reach: assert property (@(posedge clk) disable iff (!rst_n) reach_ok);
+  a_rem_reach :
+  assert property (@(posedge clk) disable iff (!rst_n) reach_ok);
 
 endmodule

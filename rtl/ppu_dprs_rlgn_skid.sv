@@ -1,15 +1,15 @@
 // Two-beat skid buffer between the realigner pipeline and the egress bus.
 module ppu_dprs_rlgn_skid #(
-  parameter int W = 8
+    parameter int W = 8
 ) (
-  input  logic         clk,
-  input  logic         rst_n,
-  input  logic         push,
-  input  logic [W-1:0] push_data,
-  output logic         full,       // no push this cycle
-  output logic         valid,
-  output logic [W-1:0] data,
-  input  logic         ready
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic         push,
+    input  logic [W-1:0] push_data,
+    output logic         full,       // no push this cycle
+    output logic         valid,
+    output logic [W-1:0] data,
+    input  logic         ready
 );
 
   logic [1:0][W-1:0] entry_q;
