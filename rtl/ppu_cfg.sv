@@ -2,29 +2,29 @@
 module ppu_cfg
   import ppu_pkg::*;
 (
-  input  logic      clk,
-  input  logic      rst_n,
-  ppu_axil_if.slave axi,
-  ppu_slot_if.cfg   slot,
-  ppu_rdbk_if.dst   rdbk,
-  ppu_dcfg_if.cfg   dcfg,
-  ppu_evt_if.cfg    evt,
-  output logic      irq
+    input  logic             clk,
+    input  logic             rst_n,
+           ppu_axil_if.slave axi,
+           ppu_slot_if.cfg   slot,
+           ppu_rdbk_if.dst   rdbk,
+           ppu_dcfg_if.cfg   dcfg,
+           ppu_evt_if.cfg    evt,
+    output logic             irq
 );
 
   localparam logic [31:0] ID_VALUE = 32'h5050_5531;
-  localparam logic [1:0]  RESP_OKAY   = 2'd0;
-  localparam logic [1:0]  RESP_SLVERR = 2'd2;
-  localparam int          IRQ_BITS    = 6;
-  localparam int          WORD_SEL_W  = $clog2(STAGE_WORDS);
-  localparam int          CNT_SEL_W   = $clog2(COUNTERS);
-  localparam int          OPEN_W      = 3;  // four readbacks in the lanes and one waiting
+  localparam logic [1:0] RESP_OKAY = 2'd0;
+  localparam logic [1:0] RESP_SLVERR = 2'd2;
+  localparam int IRQ_BITS = 6;
+  localparam int WORD_SEL_W = $clog2(STAGE_WORDS);
+  localparam int CNT_SEL_W = $clog2(COUNTERS);
+  localparam int OPEN_W = 3;  // four readbacks in the lanes and one waiting
 
   // Staging layout, in words
-  localparam int SACT_WORD   = 3;
-  localparam int WACT_WORD   = 4;
+  localparam int SACT_WORD = 3;
+  localparam int WACT_WORD = 4;
   localparam int PARITY_WORD = 63;
-  localparam int STAGED_W    = 32 * WACT_WORD + WACT_BODY_W;
+  localparam int STAGED_W = 32 * WACT_WORD + WACT_BODY_W;
 
   // ADDRESS DECODE
   typedef enum logic [3:0] {
@@ -73,14 +73,14 @@ module ppu_cfg
   endfunction
 
   // REGISTER STATE
-  logic [STAGE_WORDS-1:0][31:0]    stage_q;
-  logic [STAGE_WORDS-1:0][31:0]    rdbk_q;
-  logic                            rdbk_valid_q;
-  logic                            rdbk_arrived_q;
-  logic [IRQ_BITS-1:0]             irq_enable_q;
-  logic [IRQ_BITS-1:0]             irq_status;
-  logic [31:0]                     parity_info;
-  logic [COUNTERS-1:0][31:0]       counters;
+  logic [STAGE_WORDS-1:0][31:0] stage_q;
+  logic [STAGE_WORDS-1:0][31:0] rdbk_q;
+  logic                         rdbk_valid_q;
+  logic                         rdbk_arrived_q;
+  logic [   IRQ_BITS-1:0]       irq_enable_q;
+  logic [   IRQ_BITS-1:0]       irq_status;
+  logic [           31:0]       parity_info;
+  logic [   COUNTERS-1:0][31:0] counters;
 
   // WRITE ADDRESS AND DATA
   typedef enum logic [2:0] {
@@ -91,16 +91,16 @@ module ppu_cfg
     W_RESP
   } wr_state_e;
 
-  wr_state_e              wr_state_q;
-  logic                   aw_full_q;
-  logic                   w_full_q;
-  logic [AXI_ADDR_W-1:2]  aw_addr_q;
-  logic [31:0]            w_data_q;
-  logic [3:0]             w_strb_q;
-  logic [1:0]             bresp_q;
-  logic                   aw_take;
-  logic                   w_take;
-  logic                   b_done;
+  wr_state_e                  wr_state_q;
+  logic                       aw_full_q;
+  logic                       w_full_q;
+  logic      [AXI_ADDR_W-1:2] aw_addr_q;
+  logic      [          31:0] w_data_q;
+  logic      [           3:0] w_strb_q;
+  logic      [           1:0] bresp_q;
+  logic                       aw_take;
+  logic                       w_take;
+  logic                       b_done;
 
   assign axi.awready = rst_n & ~aw_full_q;
   assign axi.wready  = rst_n & ~w_full_q;
@@ -139,58 +139,58 @@ module ppu_cfg
   end
 
   // WRITE DECODE
-  reg_e                    wr_target;
-  logic                    wr_exec;
-  logic [31:0]             byte_mask;
-  logic [31:0]             cmd_data;
-  logic [WORD_SEL_W-1:0]   wr_word;
-  logic                    wr_bank;
-  logic                    bank_refused;
+  reg_e                  wr_target;
+  logic                  wr_exec;
+  logic [          31:0] byte_mask;
+  logic [          31:0] cmd_data;
+  logic [WORD_SEL_W-1:0] wr_word;
+  logic                  wr_bank;
+  logic                  bank_refused;
 
   assign wr_target    = decode(aw_addr_q);
   assign wr_exec      = (wr_state_q == W_IDLE) & aw_full_q & w_full_q;
   assign byte_mask    = {{8{w_strb_q[3]}}, {8{w_strb_q[2]}}, {8{w_strb_q[1]}}, {8{w_strb_q[0]}}};
   assign cmd_data     = w_data_q & byte_mask;
-  assign wr_word      = aw_addr_q[2 +: WORD_SEL_W];
+  assign wr_word      = aw_addr_q[2+:WORD_SEL_W];
   assign wr_bank      = aw_addr_q[11];
   assign bank_refused = dcfg.pending | (wr_bank == dcfg.active);
 
   // COMMAND AND SLOT ISSUE
-  logic        cmd_start;
-  logic        cmd_done;
-  logic [1:0]  cmd_resp;
-  logic        readback_started;
+  logic                cmd_start;
+  logic                cmd_done;
+  logic [         1:0] cmd_resp;
+  logic                readback_started;
   logic [STAGED_W-1:0] staged;
 
-  assign cmd_start  = wr_exec & (wr_target == REG_CMD);
-  assign staged     = STAGED_W'(stage_q);
+  assign cmd_start = wr_exec & (wr_target == REG_CMD);
+  assign staged    = STAGED_W'(stage_q);
 
   ppu_cfg_cmd #(
-    .STAGED_W (STAGED_W)
+      .STAGED_W(STAGED_W)
   ) u_cmd (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .start            (cmd_start),
-    .op               (cmd_data[1:0]),
-    .tbl              (cmd_data[3:2]),
-    .parts            (cmd_data[6:4]),
-    .bad_par          (cmd_data[7]),
-    .stage            (cmd_data[8 +: STAGE_W]),
-    .index            (cmd_data[16 +: IDX_W]),
-    .staging          (staged),
-    .done             (cmd_done),
-    .resp             (cmd_resp),
-    .readback_started (readback_started),
-    .slot             (slot)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .start           (cmd_start),
+      .op              (cmd_data[1:0]),
+      .tbl             (cmd_data[3:2]),
+      .parts           (cmd_data[6:4]),
+      .bad_par         (cmd_data[7]),
+      .stage           (cmd_data[8+:STAGE_W]),
+      .index           (cmd_data[16+:IDX_W]),
+      .staging         (staged),
+      .done            (cmd_done),
+      .resp            (cmd_resp),
+      .readback_started(readback_started),
+      .slot            (slot)
   );
 
   // WRITE SEQUENCE
-  logic        rmw_read;
-  logic        rmw_write;
-  logic        dp_write_now;
-  logic        switch_now;
-  logic        rd_dp_re;
-  logic [1:0]  exec_resp;
+  logic       rmw_read;
+  logic       rmw_write;
+  logic       dp_write_now;
+  logic       switch_now;
+  logic       rd_dp_re;
+  logic [1:0] exec_resp;
 
   assign dp_write_now = wr_exec & (wr_target == REG_DP) & ~bank_refused & (&w_strb_q);
   assign switch_now   = wr_exec & (wr_target == REG_DP_CTRL) & cmd_data[0] & ~dcfg.pending;
@@ -199,13 +199,10 @@ module ppu_cfg
 
   always_comb begin
     case (wr_target)
-      REG_IRQ_STATUS,
-      REG_IRQ_ENABLE,
-      REG_CNT_CLEAR,
-      REG_STAGE:   exec_resp = RESP_OKAY;
+      REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CNT_CLEAR, REG_STAGE: exec_resp = RESP_OKAY;
       REG_DP_CTRL: exec_resp = (cmd_data[0] & dcfg.pending) ? RESP_SLVERR : RESP_OKAY;
-      REG_DP:      exec_resp = bank_refused ? RESP_SLVERR : RESP_OKAY;
-      default:     exec_resp = RESP_SLVERR;
+      REG_DP: exec_resp = bank_refused ? RESP_SLVERR : RESP_OKAY;
+      default: exec_resp = RESP_SLVERR;
     endcase
   end
 
@@ -277,25 +274,25 @@ module ppu_cfg
   // because the bank store takes whole words only.
   assign dcfg.we         = rst_n & (dp_write_now | rmw_write);
   assign dcfg.wbank      = wr_bank;
-  assign dcfg.waddr      = aw_addr_q[2 +: DP_ADDR_W];
+  assign dcfg.waddr      = aw_addr_q[2+:DP_ADDR_W];
   assign dcfg.wdata      = rmw_write ? ((dcfg.rdata & ~byte_mask) | cmd_data) : w_data_q;
   assign dcfg.re         = rst_n & (rd_dp_re | rmw_read);
   assign dcfg.switch_req = rst_n & switch_now;
 
   // READ PIPELINE
-  logic                   ar_take;
-  logic                   rd_busy_q;
-  logic                   rd_look_q;
-  logic                   rd_mux_q;
-  logic                   rvalid_q;
-  logic [AXI_ADDR_W-1:2]  rd_addr_q;
-  reg_e                   rd_target;
-  logic [31:0]            rd_word;
-  logic [31:0]            rd_local_q;
-  logic                   rd_is_dp_q;
-  logic                   rd_err_q;
-  logic [31:0]            rdata_q;
-  logic [1:0]             rresp_q;
+  logic                  ar_take;
+  logic                  rd_busy_q;
+  logic                  rd_look_q;
+  logic                  rd_mux_q;
+  logic                  rvalid_q;
+  logic [AXI_ADDR_W-1:2] rd_addr_q;
+  reg_e                  rd_target;
+  logic [          31:0] rd_word;
+  logic [          31:0] rd_local_q;
+  logic                  rd_is_dp_q;
+  logic                  rd_err_q;
+  logic [          31:0] rdata_q;
+  logic [           1:0] rresp_q;
 
   assign axi.arready = rst_n & ~rd_busy_q;
   assign ar_take     = axi.arvalid & axi.arready;
@@ -305,8 +302,8 @@ module ppu_cfg
   assign rd_target   = decode(rd_addr_q);
   assign rd_dp_re    = rd_look_q & (rd_target == REG_DP);
 
-  assign dcfg.rbank = rd_dp_re ? rd_addr_q[11] : wr_bank;
-  assign dcfg.raddr = rd_dp_re ? rd_addr_q[2 +: DP_ADDR_W] : aw_addr_q[2 +: DP_ADDR_W];
+  assign dcfg.rbank  = rd_dp_re ? rd_addr_q[11] : wr_bank;
+  assign dcfg.raddr  = rd_dp_re ? rd_addr_q[2+:DP_ADDR_W] : aw_addr_q[2+:DP_ADDR_W];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -340,15 +337,16 @@ module ppu_cfg
   // accepted in the same cycle as the read has taken effect
   always_comb begin
     case (rd_target)
-      REG_ID:          rd_word = ID_VALUE;
-      REG_STATUS:      rd_word = {27'd0, dcfg.loaded[1], dcfg.loaded[0], dcfg.pending, dcfg.active, rdbk_valid_q};
-      REG_IRQ_STATUS:  rd_word = {{(32 - IRQ_BITS){1'b0}}, irq_status};
-      REG_IRQ_ENABLE:  rd_word = {{(32 - IRQ_BITS){1'b0}}, irq_enable_q};
+      REG_ID: rd_word = ID_VALUE;
+      REG_STATUS:
+      rd_word = {27'd0, dcfg.loaded[1], dcfg.loaded[0], dcfg.pending, dcfg.active, rdbk_valid_q};
+      REG_IRQ_STATUS: rd_word = {{(32 - IRQ_BITS) {1'b0}}, irq_status};
+      REG_IRQ_ENABLE: rd_word = {{(32 - IRQ_BITS) {1'b0}}, irq_enable_q};
       REG_PARITY_INFO: rd_word = parity_info;
-      REG_STAGE:       rd_word = stage_q[rd_addr_q[2 +: WORD_SEL_W]];
-      REG_RDBK:        rd_word = rdbk_q[rd_addr_q[2 +: WORD_SEL_W]];
-      REG_COUNT:       rd_word = counters[rd_addr_q[2 +: CNT_SEL_W]];
-      default:         rd_word = '0;
+      REG_STAGE: rd_word = stage_q[rd_addr_q[2+:WORD_SEL_W]];
+      REG_RDBK: rd_word = rdbk_q[rd_addr_q[2+:WORD_SEL_W]];
+      REG_COUNT: rd_word = counters[rd_addr_q[2+:CNT_SEL_W]];
+      default: rd_word = '0;
     endcase
   end
 
@@ -371,16 +369,18 @@ module ppu_cfg
     rdbk_image = '0;
     case (rdbk.slot.tbl)
       TBL_ENTRY: begin
-        rdbk_image[0 +: TCAM_BODY_W]             = rdbk.slot.tcam.word;
-        rdbk_image[32*SACT_WORD +: SACT_BODY_W]  = rdbk.slot.sact.body;
-        rdbk_image[32*WACT_WORD +: WACT_BODY_W]  = rdbk.slot.wact.body;
-        rdbk_image[32*PARITY_WORD +: 3]          = {rdbk.slot.wact.parity, rdbk.slot.sact.parity, rdbk.slot.tcam.parity};
+        rdbk_image[0+:TCAM_BODY_W] = rdbk.slot.tcam.word;
+        rdbk_image[32*SACT_WORD+:SACT_BODY_W] = rdbk.slot.sact.body;
+        rdbk_image[32*WACT_WORD+:WACT_BODY_W] = rdbk.slot.wact.body;
+        rdbk_image[32*PARITY_WORD+:3] = {
+          rdbk.slot.wact.parity, rdbk.slot.sact.parity, rdbk.slot.tcam.parity
+        };
       end
       TBL_START: begin
-        rdbk_image[0 +: $bits(start_t)] = rdbk.slot.start;
+        rdbk_image[0+:$bits(start_t)] = rdbk.slot.start;
       end
       TBL_LIMITS: begin
-        rdbk_image[0 +: $bits(limits_t)] = rdbk.slot.limits;
+        rdbk_image[0+:$bits(limits_t)] = rdbk.slot.limits;
       end
       default: begin
         rdbk_image = '0;
@@ -438,26 +438,26 @@ module ppu_cfg
   end
 
   // COUNTERS, INTERRUPTS AND PARITY REPORT
-  logic [COUNTERS-1:0]  cnt_clear;
-  logic [IRQ_BITS-1:0]  irq_clear;
+  logic [COUNTERS-1:0] cnt_clear;
+  logic [IRQ_BITS-1:0] irq_clear;
 
   assign cnt_clear = (wr_exec && wr_target == REG_CNT_CLEAR) ? cmd_data[COUNTERS-1:0] : '0;
   assign irq_clear = (wr_exec && wr_target == REG_IRQ_STATUS) ? cmd_data[IRQ_BITS-1:0] : '0;
 
   ppu_cfg_evt #(
-    .IRQ_BITS (IRQ_BITS)
+      .IRQ_BITS(IRQ_BITS)
   ) u_evt (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .evt         (evt),
-    .rdbk_done   (rdbk_last),
-    .cnt_clear   (cnt_clear),
-    .irq_clear   (irq_clear),
-    .irq_enable  (irq_enable_q),
-    .counters    (counters),
-    .irq_status  (irq_status),
-    .parity_info (parity_info),
-    .irq         (irq)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .evt        (evt),
+      .rdbk_done  (rdbk_last),
+      .cnt_clear  (cnt_clear),
+      .irq_clear  (irq_clear),
+      .irq_enable (irq_enable_q),
+      .counters   (counters),
+      .irq_status (irq_status),
+      .parity_info(parity_info),
+      .irq        (irq)
   );
 
 endmodule

@@ -2,35 +2,35 @@
 module ppu_cfg_chk
   import ppu_pkg::*;
 #(
-  parameter int OPEN_W = 3
+    parameter int OPEN_W = 3
 ) (
-  input  logic                   clk,
-  input  logic                   rst_n,
-  input  logic                   awvalid,
-  input  logic                   awready,
-  input  logic [AXI_ADDR_W-1:0]  awaddr,
-  input  logic                   wvalid,
-  input  logic                   wready,
-  input  logic [AXI_DATA_W-1:0]  wdata,
-  input  logic [3:0]             wstrb,
-  input  logic                   bvalid,
-  input  logic                   bready,
-  input  logic [1:0]             bresp,
-  input  logic                   arvalid,
-  input  logic                   arready,
-  input  logic [AXI_ADDR_W-1:0]  araddr,
-  input  logic                   rvalid,
-  input  logic                   rready,
-  input  logic [AXI_DATA_W-1:0]  rdata,
-  input  logic [1:0]             rresp,
-  input  logic                   slot_req,
-  input  logic                   slot_issue,
-  input  slot_t                  slot_data,
-  input  logic                   rdbk_start,    // readback command accepted
-  input  logic                   rdbk_valid,
-  input  logic [OPEN_W-1:0]      rdbk_open,
-  input  logic                   irq_level,     // |(IRQ_STATUS & IRQ_ENABLE)
-  input  logic                   irq
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   awvalid,
+    input logic                   awready,
+    input logic  [AXI_ADDR_W-1:0] awaddr,
+    input logic                   wvalid,
+    input logic                   wready,
+    input logic  [AXI_DATA_W-1:0] wdata,
+    input logic  [           3:0] wstrb,
+    input logic                   bvalid,
+    input logic                   bready,
+    input logic  [           1:0] bresp,
+    input logic                   arvalid,
+    input logic                   arready,
+    input logic  [AXI_ADDR_W-1:0] araddr,
+    input logic                   rvalid,
+    input logic                   rready,
+    input logic  [AXI_DATA_W-1:0] rdata,
+    input logic  [           1:0] rresp,
+    input logic                   slot_req,
+    input logic                   slot_issue,
+    input slot_t                  slot_data,
+    input logic                   rdbk_start,  // readback command accepted
+    input logic                   rdbk_valid,
+    input logic  [    OPEN_W-1:0] rdbk_open,
+    input logic                   irq_level,   // |(IRQ_STATUS & IRQ_ENABLE)
+    input logic                   irq
 );
 
   localparam logic [AXI_ADDR_W-1:0] CMD_ADDR = 16'h0020;
@@ -88,42 +88,64 @@ module ppu_cfg_chk
   end
 
   // RESET
-  a_quiet_in_reset: assert property (@(posedge clk) disable iff (1'b0)
+  a_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (1'b0)
     !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid && !slot_req && !irq);
 
   // AXI HANDSHAKES, MASTER SIDE
-  a_aw_hold: assert property (awvalid && !awready |=> awvalid && $stable(awaddr));
-  a_w_hold:  assert property (wvalid && !wready |=> wvalid && $stable(wdata) && $stable(wstrb));
-  a_ar_hold: assert property (arvalid && !arready |=> arvalid && $stable(araddr));
+  a_aw_hold :
+  assert property (awvalid && !awready |=> awvalid && $stable(awaddr));
+  a_w_hold :
+  assert property (wvalid && !wready |=> wvalid && $stable(wdata) && $stable(wstrb));
+  a_ar_hold :
+  assert property (arvalid && !arready |=> arvalid && $stable(araddr));
 
   // AXI HANDSHAKES, SLAVE SIDE
-  a_b_hold: assert property (bvalid && !bready |=> bvalid && $stable(bresp));
-  a_r_hold: assert property (rvalid && !rready |=> rvalid && $stable(rdata) && $stable(rresp));
-  a_b_resp: assert property (bvalid |-> bresp == 2'd0 || bresp == 2'd2);
-  a_r_resp: assert property (rvalid |-> rresp == 2'd0 || rresp == 2'd2);
+  a_b_hold :
+  assert property (bvalid && !bready |=> bvalid && $stable(bresp));
+  a_r_hold :
+  assert property (rvalid && !rready |=> rvalid && $stable(rdata) && $stable(rresp));
+  a_b_resp :
+  assert property (bvalid |-> bresp == 2'd0 || bresp == 2'd2);
+  a_r_resp :
+  assert property (rvalid |-> rresp == 2'd0 || rresp == 2'd2);
 
   // No response without its request
-  a_b_after_req: assert property (bvalid |-> aw_open_q && w_open_q);
-  a_r_after_req: assert property (rvalid |-> ar_open_q);
-  a_one_write:   assert property (aw_open_q |-> !awready);
-  a_one_read:    assert property (ar_open_q |-> !arready);
+  a_b_after_req :
+  assert property (bvalid |-> aw_open_q && w_open_q);
+  a_r_after_req :
+  assert property (rvalid |-> ar_open_q);
+  a_one_write :
+  assert property (aw_open_q |-> !awready);
+  a_one_read :
+  assert property (ar_open_q |-> !arready);
 
   // SLOTS
-  a_issue_with_req: assert property (slot_issue |-> slot_req);
-  a_req_held:       assert property (slot_req && !slot_issue |=> slot_req && $stable(slot_data));
-  a_slot_op:        assert property (slot_req |-> slot_data.op == SLOT_COMMIT || slot_data.op == SLOT_READBACK);
-  a_slot_gap:       assert property (slot_req && slot_issue |-> since_issue_q >= 8'(SLOT_GAP));
-  a_slot_for_cmd:   assert property (slot_req |-> cmd_open_q && !cmd_issued_q);
+  a_issue_with_req :
+  assert property (slot_issue |-> slot_req);
+  a_req_held :
+  assert property (slot_req && !slot_issue |=> slot_req && $stable(slot_data));
+  a_slot_op :
+  assert property (slot_req |-> slot_data.op == SLOT_COMMIT || slot_data.op == SLOT_READBACK);
+  a_slot_gap :
+  assert property (slot_req && slot_issue |-> since_issue_q >= 8'(SLOT_GAP));
+  a_slot_for_cmd :
+  assert property (slot_req |-> cmd_open_q && !cmd_issued_q);
 
   // A good CMD answers in the cycle after its slot issues, and never before.
-  a_cmd_resp_issue: assert property (slot_req && slot_issue |=> bvalid && bresp == 2'd0);
-  a_cmd_okay_late:  assert property (bvalid && cmd_open_q && bresp == 2'd0 |-> cmd_issued_q);
+  a_cmd_resp_issue :
+  assert property (slot_req && slot_issue |=> bvalid && bresp == 2'd0);
+  a_cmd_okay_late :
+  assert property (bvalid && cmd_open_q && bresp == 2'd0 |-> cmd_issued_q);
 
   // READBACKS
-  a_rdbk_expected: assert property (rdbk_valid |-> rdbk_open != '0);
-  a_rdbk_room:     assert property (rdbk_start |-> rdbk_open != '1);
+  a_rdbk_expected :
+  assert property (rdbk_valid |-> rdbk_open != '0);
+  a_rdbk_room :
+  assert property (rdbk_start |-> rdbk_open != '1);
 
   // INTERRUPT
-  a_irq_registered: assert property (1'b1 |=> irq == $past(irq_level));
+  a_irq_registered :
+  assert property (1'b1 |=> irq == $past(irq_level));
 
 endmodule

@@ -2,39 +2,39 @@
 module ppu_cfg_cmd
   import ppu_pkg::*;
 #(
-  parameter int STAGED_W = 4 * 32 + WACT_BODY_W
+    parameter int STAGED_W = 4 * 32 + WACT_BODY_W
 ) (
-  input  logic                          clk,
-  input  logic                          rst_n,
-  input  logic                          start,             // CMD written this cycle
-  input  logic [1:0]                    op,
-  input  logic [1:0]                    tbl,
-  input  logic [2:0]                    parts,
-  input  logic                          bad_par,
-  input  logic [STAGE_W-1:0]            stage,
-  input  logic [IDX_W-1:0]              index,
-  input  logic [STAGED_W-1:0]           staging,           // words 0 to 26
-  output logic                          done,
-  output logic [1:0]                    resp,
-  output logic                          readback_started,
-  ppu_slot_if.cfg                       slot
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          start,             // CMD written this cycle
+    input  logic           [         1:0] op,
+    input  logic           [         1:0] tbl,
+    input  logic           [         2:0] parts,
+    input  logic                          bad_par,
+    input  logic           [ STAGE_W-1:0] stage,
+    input  logic           [   IDX_W-1:0] index,
+    input  logic           [STAGED_W-1:0] staging,           // words 0 to 26
+    output logic                          done,
+    output logic           [         1:0] resp,
+    output logic                          readback_started,
+           ppu_slot_if.cfg                slot
 );
 
-  localparam logic [1:0] RESP_OKAY   = 2'd0;
+  localparam logic [1:0] RESP_OKAY = 2'd0;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
-  localparam int         SACT_LSB    = 3 * 32;
-  localparam int         WACT_LSB    = 4 * 32;
-  localparam int         GAP_W       = $clog2(SLOT_GAP);
-  localparam int         GROUP_CNT_W = 4;
+  localparam int SACT_LSB = 3 * 32;
+  localparam int WACT_LSB = 4 * 32;
+  localparam int GAP_W = $clog2(SLOT_GAP);
+  localparam int GROUP_CNT_W = 4;
 
   // STAGED PARTS
   tcam_word_t staged_tcam;
   sact_body_t staged_sact;
   wact_body_t staged_wact;
 
-  assign staged_tcam = staging[0 +: TCAM_BODY_W];
-  assign staged_sact = staging[SACT_LSB +: SACT_BODY_W];
-  assign staged_wact = staging[WACT_LSB +: WACT_BODY_W];
+  assign staged_tcam = staging[0+:TCAM_BODY_W];
+  assign staged_sact = staging[SACT_LSB+:SACT_BODY_W];
+  assign staged_wact = staging[WACT_LSB+:WACT_BODY_W];
 
   // BYTE MASK POPCOUNT
   // The staging buffer cannot change during a command, and the count is
@@ -44,21 +44,21 @@ module ppu_cfg_cmd
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < 4; g++) begin
-      group_count_q[g] <= GROUP_CNT_W'($countones(staged_wact.xctl.byte_mask[8*g +: 8]));
+      group_count_q[g] <= GROUP_CNT_W'($countones(staged_wact.xctl.byte_mask[8*g+:8]));
     end
     mask_over_q <= (6'(group_count_q[0]) + 6'(group_count_q[1]) + 6'(group_count_q[2])
                     + 6'(group_count_q[3])) > 6'(XTR_MAX_BYTES);
   end
 
   // COMMAND FIELDS
-  logic [1:0]          op_q;
-  logic [1:0]          tbl_q;
-  logic [2:0]          parts_q;
-  logic                bad_par_q;
-  logic [STAGE_W-1:0]  stage_q;
-  logic [IDX_W-1:0]    index_q;
-  logic                check_q;
-  logic                pending_q;
+  logic [        1:0] op_q;
+  logic [        1:0] tbl_q;
+  logic [        2:0] parts_q;
+  logic               bad_par_q;
+  logic [STAGE_W-1:0] stage_q;
+  logic [  IDX_W-1:0] index_q;
+  logic               check_q;
+  logic               pending_q;
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -100,13 +100,13 @@ module ppu_cfg_cmd
   assign flip = bad_par_q & is_commit;
 
   always_comb begin
-    snapshot             = '0;
-    snapshot.op          = slot_op_e'(op_q);
-    snapshot.tbl         = table_e'(tbl_q);
-    snapshot.parts       = parts_q;
-    snapshot.stage       = stage_q;
-    snapshot.index       = index_q;
-    snapshot.bad_parity  = flip;
+    snapshot            = '0;
+    snapshot.op         = slot_op_e'(op_q);
+    snapshot.tbl        = table_e'(tbl_q);
+    snapshot.parts      = parts_q;
+    snapshot.stage      = stage_q;
+    snapshot.index      = index_q;
+    snapshot.bad_parity = flip;
     if (is_commit) begin
       snapshot.tcam.word   = staged_tcam;
       snapshot.tcam.parity = (^staged_tcam) ^ flip;
@@ -114,8 +114,8 @@ module ppu_cfg_cmd
       snapshot.sact.parity = (^staged_sact) ^ flip;
       snapshot.wact.body   = staged_wact;
       snapshot.wact.parity = (^staged_wact) ^ flip;
-      snapshot.start       = staging[0 +: $bits(start_t)];
-      snapshot.limits      = staging[0 +: $bits(limits_t)];
+      snapshot.start       = staging[0+:$bits(start_t)];
+      snapshot.limits      = staging[0+:$bits(limits_t)];
     end
   end
 

@@ -2,41 +2,41 @@
 module ppu_cfg_evt
   import ppu_pkg::*;
 #(
-  parameter int IRQ_BITS = 6
+    parameter int IRQ_BITS = 6
 ) (
-  input  logic                        clk,
-  input  logic                        rst_n,
-  ppu_evt_if.cfg                      evt,
-  input  logic                        rdbk_done,
-  input  logic [COUNTERS-1:0]         cnt_clear,
-  input  logic [IRQ_BITS-1:0]         irq_clear,
-  input  logic [IRQ_BITS-1:0]         irq_enable,
-  output logic [COUNTERS-1:0][31:0]   counters,
-  output logic [IRQ_BITS-1:0]         irq_status,
-  output logic [31:0]                 parity_info,
-  output logic                        irq
+    input  logic                               clk,
+    input  logic                               rst_n,
+           ppu_evt_if.cfg                      evt,
+    input  logic                               rdbk_done,
+    input  logic          [COUNTERS-1:0]       cnt_clear,
+    input  logic          [IRQ_BITS-1:0]       irq_clear,
+    input  logic          [IRQ_BITS-1:0]       irq_enable,
+    output logic          [COUNTERS-1:0][31:0] counters,
+    output logic          [IRQ_BITS-1:0]       irq_status,
+    output logic          [        31:0]       parity_info,
+    output logic                               irq
 );
 
-  localparam int IRQ_TBL_PARITY   = 0;
+  localparam int IRQ_TBL_PARITY = 0;
   localparam int IRQ_MAU_MISMATCH = 1;
-  localparam int IRQ_DP_ERR       = 2;
-  localparam int IRQ_BUS_FAULT    = 3;
-  localparam int IRQ_HQ_OVERFLOW  = 4;
-  localparam int IRQ_RDBK_DONE    = 5;
-  localparam int INC_W            = evt.TBL_PARITY_W;  // widest increment
+  localparam int IRQ_DP_ERR = 2;
+  localparam int IRQ_BUS_FAULT = 3;
+  localparam int IRQ_HQ_OVERFLOW = 4;
+  localparam int IRQ_RDBK_DONE = 5;
+  localparam int INC_W = evt.TBL_PARITY_W;  // widest increment
 
   // INPUT REGISTERS
   // Events arrive from across the block and are registered first. Clears
   // are delayed by the same cycle, so an event and a clear written in one
   // cycle still meet in one cycle.
-  logic [COUNTERS-1:0][INC_W-1:0]     inc_q;
-  logic [COUNTERS-1:0]                cnt_clear_q;
-  logic [IRQ_BITS-1:0]                irq_event_q;
-  logic [IRQ_BITS-1:0]                irq_clear_q;
-  logic                               par_seen_q;
-  logic [STAGE_W-1:0]                 par_stage_q;
-  par_table_e                         par_table_q;
-  logic [IDX_W-1:0]                   par_index_q;
+  logic       [COUNTERS-1:0][INC_W-1:0] inc_q;
+  logic       [COUNTERS-1:0]            cnt_clear_q;
+  logic       [IRQ_BITS-1:0]            irq_event_q;
+  logic       [IRQ_BITS-1:0]            irq_clear_q;
+  logic                                 par_seen_q;
+  logic       [ STAGE_W-1:0]            par_stage_q;
+  par_table_e                           par_table_q;
+  logic       [   IDX_W-1:0]            par_index_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -54,13 +54,13 @@ module ppu_cfg_evt
       inc_q[CNT_BUS_SOP_OPEN]  <= INC_W'(evt.bus_sop_open);
       inc_q[CNT_BUS_EOP_IDLE]  <= INC_W'(evt.bus_eop_idle);
       for (int c = 0; c < ERR_CLASSES; c++) begin
-        inc_q[int'(CNT_ERR_NO_MATCH) + c] <= INC_W'(evt.err_class[c]);
+        inc_q[int'(CNT_ERR_NO_MATCH)+c] <= INC_W'(evt.err_class[c]);
       end
-      inc_q[CNT_DP_ERR]        <= INC_W'(evt.dp_err);
-      inc_q[CNT_MAU_MISMATCH]  <= INC_W'(evt.mau_mismatch);
-      inc_q[CNT_DROPS]         <= INC_W'(evt.drops);
-      inc_q[CNT_TBL_PARITY]    <= evt.tbl_parity;
-      cnt_clear_q              <= cnt_clear;
+      inc_q[CNT_DP_ERR]             <= INC_W'(evt.dp_err);
+      inc_q[CNT_MAU_MISMATCH]       <= INC_W'(evt.mau_mismatch);
+      inc_q[CNT_DROPS]              <= INC_W'(evt.drops);
+      inc_q[CNT_TBL_PARITY]         <= evt.tbl_parity;
+      cnt_clear_q                   <= cnt_clear;
 
       irq_event_q[IRQ_TBL_PARITY]   <= |evt.tbl_parity;
       irq_event_q[IRQ_MAU_MISMATCH] <= |evt.mau_mismatch;

@@ -2,30 +2,30 @@
 module ppu_csum_l4
   import ppu_pkg::*;
 (
-  input  logic               clk,
-  input  logic [WIN_W-1:0]   window,
-  input  logic [WLEN_W-1:0]  wlen,
-  input  logic [OFF_W-1:0]   pay_off,
-  input  l4_kind_e           l4kind,
-  input  logic [OFF_W-1:0]   l4start,
-  input  logic [15:0]        pseudo,
-  input  logic [15:0]        l4len,
-  output logic [15:0]        sum,
-  output logic [15:0]        l4len_out,
-  output logic               sum_valid
+    input  logic                  clk,
+    input  logic     [ WIN_W-1:0] window,
+    input  logic     [WLEN_W-1:0] wlen,
+    input  logic     [ OFF_W-1:0] pay_off,
+    input  l4_kind_e              l4kind,
+    input  logic     [ OFF_W-1:0] l4start,
+    input  logic     [      15:0] pseudo,
+    input  logic     [      15:0] l4len,
+    output logic     [      15:0] sum,
+    output logic     [      15:0] l4len_out,
+    output logic                  sum_valid
 );
 
-  localparam int GROUPS      = 32;
+  localparam int GROUPS = 32;
   localparam int GROUP_BYTES = WIN_BYTES / GROUPS;
-  localparam int PART_W      = 8 + $clog2(GROUP_BYTES / 2);   // bytes of one parity
-  localparam int HALF_W      = 15;   // one byte of every word in the window
-  localparam int POS_W       = OFF_W + 1;
-  localparam int SUM_W       = 24;
-  localparam int UDP_CK      = 6;    // checksum word offset in the header
-  localparam int TCP_CK      = 16;
-  localparam int ROW_BYTES   = 16;   // window bytes of one decode row
-  localparam int ROW_SHIFT   = $clog2(ROW_BYTES);
-  localparam int ROWS        = WIN_BYTES / ROW_BYTES;
+  localparam int PART_W = 8 + $clog2(GROUP_BYTES / 2);  // bytes of one parity
+  localparam int HALF_W = 15;  // one byte of every word in the window
+  localparam int POS_W = OFF_W + 1;
+  localparam int SUM_W = 24;
+  localparam int UDP_CK = 6;  // checksum word offset in the header
+  localparam int TCP_CK = 16;
+  localparam int ROW_BYTES = 16;  // window bytes of one decode row
+  localparam int ROW_SHIFT = $clog2(ROW_BYTES);
+  localparam int ROWS = WIN_BYTES / ROW_BYTES;
 
   function automatic logic [15:0] fold(input logic [SUM_W-1:0] value);
     logic [16:0] first;
@@ -37,30 +37,36 @@ module ppu_csum_l4
   // Window bytes below a limit of 0 to 511. The limit is split into a row
   // and a byte, so every byte needs one AND-OR of two 16-way decodes.
   function automatic logic [WIN_BYTES-1:0] below(input logic [OFF_W-1:0] limit);
-    logic [ROWS-1:0]      row_lt;
-    logic [ROWS-1:0]      row_eq;
+    logic [     ROWS-1:0] row_lt;
+    logic [     ROWS-1:0] row_eq;
     logic [ROW_BYTES-1:0] byte_lt;
     logic [WIN_BYTES-1:0] mask;
 
     for (int r = 0; r < ROWS; r++) begin
-      row_lt[r] = (limit[OFF_W-1:ROW_SHIFT] > (OFF_W-ROW_SHIFT)'(r));
-      row_eq[r] = (limit[OFF_W-1:ROW_SHIFT] == (OFF_W-ROW_SHIFT)'(r));
+      row_lt[r] = (limit[OFF_W-1:ROW_SHIFT] > (OFF_W - ROW_SHIFT)'(r));
+      row_eq[r] = (limit[OFF_W-1:ROW_SHIFT] == (OFF_W - ROW_SHIFT)'(r));
     end
     for (int b = 0; b < ROW_BYTES; b++) byte_lt[b] = (limit[ROW_SHIFT-1:0] > ROW_SHIFT'(b));
     for (int p = 0; p < WIN_BYTES; p++) begin
-      mask[p] = row_lt[p / ROW_BYTES] || (row_eq[p / ROW_BYTES] && byte_lt[p % ROW_BYTES]);
+      mask[p] = row_lt[p/ROW_BYTES] || (row_eq[p/ROW_BYTES] && byte_lt[p%ROW_BYTES]);
     end
     return mask;
   endfunction
 
   function automatic logic [WIN_BYTES-1:0] one_hot(input logic [OFF_W-1:0] position);
-    logic [ROWS-1:0]      row_eq;
+    logic [     ROWS-1:0] row_eq;
     logic [ROW_BYTES-1:0] byte_eq;
     logic [WIN_BYTES-1:0] hot;
 
-    for (int r = 0; r < ROWS; r++) row_eq[r] = (position[OFF_W-1:ROW_SHIFT] == (OFF_W-ROW_SHIFT)'(r));
-    for (int b = 0; b < ROW_BYTES; b++) byte_eq[b] = (position[ROW_SHIFT-1:0] == ROW_SHIFT'(b));
-    for (int p = 0; p < WIN_BYTES; p++) hot[p] = row_eq[p / ROW_BYTES] && byte_eq[p % ROW_BYTES];
+    for (int r = 0; r < ROWS; r++) begin
+      row_eq[r] = (position[OFF_W-1:ROW_SHIFT] == (OFF_W - ROW_SHIFT)'(r));
+    end
+    for (int b = 0; b < ROW_BYTES; b++) begin
+      byte_eq[b] = (position[ROW_SHIFT-1:0] == ROW_SHIFT'(b));
+    end
+    for (int p = 0; p < WIN_BYTES; p++) begin
+      hot[p] = row_eq[p/ROW_BYTES] && byte_eq[p%ROW_BYTES];
+    end
     return hot;
   endfunction
 
@@ -75,8 +81,8 @@ module ppu_csum_l4
   logic [WIN_BYTES-1:0] ck_second;
   logic [WIN_BYTES-1:0] in_window;
   logic [WIN_BYTES-1:0] take;
-  logic [7:0]           hc_high;
-  logic [7:0]           hc_low;
+  logic [          7:0] hc_high;
+  logic [          7:0] hc_low;
 
   assign is_udp    = (l4kind == L4_UDP);
   assign start_hot = one_hot(l4start);
@@ -91,8 +97,8 @@ module ppu_csum_l4
     hc_high = '0;
     hc_low  = '0;
     for (int p = 0; p < WIN_BYTES; p++) begin
-      hc_high |= window[8*p +: 8] & {8{ck_first[p] && in_window[p]}};
-      hc_low  |= window[8*p +: 8] & {8{ck_second[p] && in_window[p]}};
+      hc_high |= window[8*p+:8] & {8{ck_first[p] && in_window[p]}};
+      hc_low |= window[8*p+:8] & {8{ck_second[p] && in_window[p]}};
     end
   end
 
@@ -105,39 +111,39 @@ module ppu_csum_l4
       even_part[g] = '0;
       odd_part[g]  = '0;
       for (int i = 0; i < GROUP_BYTES; i += 2) begin
-        if (take[g*GROUP_BYTES+i])   even_part[g] += PART_W'(window[8*(g*GROUP_BYTES+i) +: 8]);
-        if (take[g*GROUP_BYTES+i+1]) odd_part[g]  += PART_W'(window[8*(g*GROUP_BYTES+i+1) +: 8]);
+        if (take[g*GROUP_BYTES+i]) even_part[g] += PART_W'(window[8*(g*GROUP_BYTES+i)+:8]);
+        if (take[g*GROUP_BYTES+i+1]) odd_part[g] += PART_W'(window[8*(g*GROUP_BYTES+i+1)+:8]);
       end
     end
   end
 
   // FIRST REGISTER
   typedef struct packed {
-    logic [17:0]  base;        // pseudo-header words, protocol and length
-    logic [15:0]  hc;
-    logic [15:0]  hc_outside;  // checksum bytes at or above H
-    logic         odd_start;   // odd bytes are the high halves of the words
-    logic         odd_span;    // H - l4start is odd
-    logic [15:0]  l4len_out;
-    logic         ck_below;    // checksum word lies wholly below H
-    logic         is_udp;
-    logic         active;
+    logic [17:0] base;        // pseudo-header words, protocol and length
+    logic [15:0] hc;
+    logic [15:0] hc_outside;  // checksum bytes at or above H
+    logic        odd_start;   // odd bytes are the high halves of the words
+    logic        odd_span;    // H - l4start is odd
+    logic [15:0] l4len_out;
+    logic        ck_below;    // checksum word lies wholly below H
+    logic        is_udp;
+    logic        active;
   } role_t;
 
   typedef struct packed {
-    logic [15:0]  hc;
-    logic         odd_span;
-    logic [15:0]  l4len_out;
-    logic         sum_valid;
-    logic         active;
+    logic [15:0] hc;
+    logic        odd_span;
+    logic [15:0] l4len_out;
+    logic        sum_valid;
+    logic        active;
   } late_t;
 
-  role_t                         role;
-  role_t                         role_q;
-  logic [GROUPS-1:0][PART_W-1:0] even_q;
-  logic [GROUPS-1:0][PART_W-1:0] odd_q;
-  logic [POS_W-1:0]              ck_pos;
-  logic                          high_below;
+  role_t                          role;
+  role_t                          role_q;
+  logic  [GROUPS-1:0][PART_W-1:0] even_q;
+  logic  [GROUPS-1:0][PART_W-1:0] odd_q;
+  logic  [ POS_W-1:0]             ck_pos;
+  logic                           high_below;
 
   assign ck_pos     = POS_W'(l4start) + POS_W'(is_udp ? UDP_CK : TCP_CK);
   assign high_below = (ck_pos < POS_W'(pay_off));
@@ -163,25 +169,25 @@ module ppu_csum_l4
   // WHOLE SUM
   // The whole checksum word is in the total, so that one total serves both
   // the residue and its zero case below.
-  logic [HALF_W-1:0] even_sum;
-  logic [HALF_W-1:0] odd_sum;
-  logic [SUM_W-1:0]  total;
-  late_t             role_q2;
-  logic [SUM_W-1:0]  total_q;
+  logic  [HALF_W-1:0] even_sum;
+  logic  [HALF_W-1:0] odd_sum;
+  logic  [ SUM_W-1:0] total;
+  late_t              role_q2;
+  logic  [ SUM_W-1:0] total_q;
 
   always_comb begin
     even_sum = '0;
     odd_sum  = '0;
     for (int g = 0; g < GROUPS; g++) begin
       even_sum += HALF_W'(even_q[g]);
-      odd_sum  += HALF_W'(odd_q[g]);
+      odd_sum += HALF_W'(odd_q[g]);
     end
   end
 
   always_comb begin
     total = SUM_W'(role_q.base) + SUM_W'(role_q.hc_outside);
     if (role_q.odd_start) total += SUM_W'({odd_sum, 8'h00}) + SUM_W'(even_sum);
-    else                  total += SUM_W'({even_sum, 8'h00}) + SUM_W'(odd_sum);
+    else total += SUM_W'({even_sum, 8'h00}) + SUM_W'(odd_sum);
   end
 
   always_ff @(posedge clk) begin

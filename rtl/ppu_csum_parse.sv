@@ -2,28 +2,29 @@
 module ppu_csum_parse
   import ppu_pkg::*;
 (
-  input  logic              clk,
-  input  logic              rst_n,
-  input  logic              in_valid,
-  input  logic [LA_W-1:0]   la,
-  input  logic [OFF_W-1:0]  off,
-  input  csum_kind_e        kind,
-  input  logic              v4_verify,
-  input  csum_run_t         run_in,
-  output csum_run_t         run_out,
-  output logic              v4_bad
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   in_valid,
+    input  logic       [ LA_W-1:0] la,
+    input  logic       [OFF_W-1:0] off,
+    input  csum_kind_e             kind,
+    input  logic                   v4_verify,
+    input  csum_run_t              run_in,
+    output csum_run_t              run_out,
+    output logic                   v4_bad
 );
 
-  localparam int IHL_MIN   = 5;
-  localparam int IHL_MAX   = 15;
-  localparam int HC_WORD   = 5;    // header checksum, bytes 10 and 11
-  localparam int HC_ROW    = HC_WORD / 2;
-  localparam int BASE_W    = 20;   // IHL_MIN rows of two words
-  localparam int OPT_ROWS  = IHL_MAX - IHL_MIN;
-  localparam int SUM_W     = 24;
+  localparam int IHL_MIN = 5;
+  localparam int IHL_MAX = 15;
+  localparam int HC_WORD = 5;  // header checksum, bytes 10 and 11
+  localparam int HC_ROW = HC_WORD / 2;
+  localparam int BASE_W = 20;  // IHL_MIN rows of two words
+  localparam int OPT_ROWS = IHL_MAX - IHL_MIN;
+  localparam int SUM_W = 24;
 
   // ONES' COMPLEMENT ARITHMETIC
-  function automatic logic [8:0] byte_add(input logic [7:0] a, input logic [7:0] b, input logic carry_in);
+  function automatic logic [8:0] byte_add(input logic [7:0] a, input logic [7:0] b,
+                                          input logic carry_in);
     return 9'(a) + 9'(b) + 9'(carry_in);
   endfunction
 
@@ -62,35 +63,35 @@ module ppu_csum_parse
   endfunction
 
   function automatic logic [15:0] word_at(input logic [LA_W-1:0] data, input int index);
-    return {data[16*index +: 8], data[16*index+8 +: 8]};
+    return {data[16*index+:8], data[16*index+8+:8]};
   endfunction
 
   typedef struct packed {
-    logic [BASE_W-1:0]              ip4_base;   // rows below IHL_MIN, checksum included
-    logic                           base_rest;  // a header word other than the checksum is set
-    logic [OPT_ROWS-1:0][15:0]      opt_rows;   // option rows, folded, not yet masked
-    logic [OPT_ROWS-1:0]            opt_take;   // option row lies below IHL
-    logic                           hc_ones;    // checksum field is 0xFFFF
-    logic                           ihl_ok;
-    logic [SUM_W-1:0]               pseudo;
-    logic [15:0]                    plen;
-    logic [OFF_W-1:0]               pend;
-    logic [15:0]                    l4len;
-    logic [OFF_W-1:0]               off;
-    csum_kind_e                     kind;
-    logic                           v4_verify;
+    logic [BASE_W-1:0]         ip4_base;   // rows below IHL_MIN, checksum included
+    logic                      base_rest;  // a header word other than the checksum is set
+    logic [OPT_ROWS-1:0][15:0] opt_rows;   // option rows, folded, not yet masked
+    logic [OPT_ROWS-1:0]       opt_take;   // option row lies below IHL
+    logic                      hc_ones;    // checksum field is 0xFFFF
+    logic                      ihl_ok;
+    logic [SUM_W-1:0]          pseudo;
+    logic [15:0]               plen;
+    logic [OFF_W-1:0]          pend;
+    logic [15:0]               l4len;
+    logic [OFF_W-1:0]          off;
+    csum_kind_e                kind;
+    logic                      v4_verify;
   } early_t;
 
   // HEADER SUMS
   // Option rows are registered whole and masked one cycle later, which keeps
   // the IHL decode out of the wide sum.
-  logic [3:0]        ihl;
-  logic [5:0]        hdr_bytes;
-  logic              level;
-  logic [BASE_W-1:0] base_full;
-  logic [BASE_W-1:0] base_short;
-  logic              rest_short;
-  early_t            early;
+  logic   [       3:0] ihl;
+  logic   [       5:0] hdr_bytes;
+  logic                level;
+  logic   [BASE_W-1:0] base_full;
+  logic   [BASE_W-1:0] base_short;
+  logic                rest_short;
+  early_t              early;
 
   assign ihl       = la[3:0];
   assign hdr_bytes = {ihl, 2'b00};
@@ -123,12 +124,13 @@ module ppu_csum_parse
     early.ip4_base  = early.ihl_ok ? base_full : base_short;
     early.base_rest = early.ihl_ok || rest_short;  // word 0 holds IHL
     for (int r = 0; r < OPT_ROWS; r++) begin
-      early.opt_rows[r] = eac_add(word_at(la, 2 * (IHL_MIN + r)), word_at(la, 2 * (IHL_MIN + r) + 1));
+      early.opt_rows[r] =
+          eac_add(word_at(la, 2 * (IHL_MIN + r)), word_at(la, 2 * (IHL_MIN + r) + 1));
       early.opt_take[r] = (int'(ihl) > IHL_MIN + r);
     end
     early.hc_ones = (word_at(la, HC_WORD) == 16'hffff);
 
-    early.pseudo = '0;
+    early.pseudo  = '0;
     if (kind == CK_OUTER_IPV4 || kind == CK_INNER_IPV4) begin
       for (int i = 6; i < 10; i++) early.pseudo += SUM_W'(word_at(la, i));
       early.plen = word_at(la, 1) - 16'(hdr_bytes);
@@ -157,7 +159,7 @@ module ppu_csum_parse
 
   always_ff @(posedge clk) begin
     if (!rst_n) valid_q <= 1'b0;
-    else        valid_q <= in_valid;
+    else valid_q <= in_valid;
   end
 
   // OPTION ROWS AND FOLD
@@ -165,18 +167,18 @@ module ppu_csum_parse
   // one end-around-carry add, which gives its fold without a wide adder.
   localparam int TERMS = 2 + OPT_ROWS;
 
-  logic [TERMS-1:0][15:0] term;
-  logic [7:0][15:0]       tier1;
-  logic [5:0][15:0]       tier2;
-  logic [3:0][15:0]       tier3;
-  logic [2:0][15:0]       tier4;
-  logic [1:0][15:0]       tier5;
-  logic [15:0]            ip4_fold;
-  logic                   ip4_ones;
-  logic [15:0]            ip4_residue;
-  logic                   level_q;
-  csum_run_t              run_next;
-  logic                   bad_next;
+  logic      [TERMS-1:0][15:0] term;
+  logic      [      7:0][15:0] tier1;
+  logic      [      5:0][15:0] tier2;
+  logic      [      3:0][15:0] tier3;
+  logic      [      2:0][15:0] tier4;
+  logic      [      1:0][15:0] tier5;
+  logic      [     15:0]       ip4_fold;
+  logic                        ip4_ones;
+  logic      [     15:0]       ip4_residue;
+  logic                        level_q;
+  csum_run_t                   run_next;
+  logic                        bad_next;
 
   always_comb begin
     term[0] = early_q.ip4_base[15:0];
@@ -186,10 +188,10 @@ module ppu_csum_parse
 
   // twelve terms to two in five levels
   always_comb begin
-    for (int i = 0; i < 4; i++) tier1[2*i +: 2] = csa(term[3*i], term[3*i+1], term[3*i+2]);
-    for (int i = 0; i < 2; i++) tier2[2*i +: 2] = csa(tier1[3*i], tier1[3*i+1], tier1[3*i+2]);
+    for (int i = 0; i < 4; i++) tier1[2*i+:2] = csa(term[3*i], term[3*i+1], term[3*i+2]);
+    for (int i = 0; i < 2; i++) tier2[2*i+:2] = csa(tier1[3*i], tier1[3*i+1], tier1[3*i+2]);
     tier2[5:4] = tier1[7:6];
-    for (int i = 0; i < 2; i++) tier3[2*i +: 2] = csa(tier2[3*i], tier2[3*i+1], tier2[3*i+2]);
+    for (int i = 0; i < 2; i++) tier3[2*i+:2] = csa(tier2[3*i], tier2[3*i+1], tier2[3*i+2]);
     tier4[1:0] = csa(tier3[0], tier3[1], tier3[2]);
     tier4[2]   = tier3[3];
     tier5      = csa(tier4[0], tier4[1], tier4[2]);
@@ -229,19 +231,19 @@ module ppu_csum_parse
           run_next.ip4valid[level_q] = 1'b1;
         end
         CK_OUTER_IPV6, CK_INNER_IPV6: begin
-          run_next.pseudo[level_q]   = fold(early_q.pseudo);
-          run_next.ip_plen[level_q]  = early_q.plen;
-          run_next.ip_pend[level_q]  = early_q.pend;
+          run_next.pseudo[level_q]  = fold(early_q.pseudo);
+          run_next.ip_plen[level_q] = early_q.plen;
+          run_next.ip_pend[level_q] = early_q.pend;
         end
         CK_OUTER_UDP, CK_INNER_UDP: begin
-          run_next.l4kind[level_q]   = L4_UDP;
-          run_next.l4start[level_q]  = early_q.off;
-          run_next.l4len[level_q]    = early_q.l4len;
+          run_next.l4kind[level_q]  = L4_UDP;
+          run_next.l4start[level_q] = early_q.off;
+          run_next.l4len[level_q]   = early_q.l4len;
         end
         CK_OUTER_TCP, CK_INNER_TCP: begin
-          run_next.l4kind[level_q]   = L4_TCP;
-          run_next.l4start[level_q]  = early_q.off;
-          run_next.l4len[level_q]    = early_q.l4len;
+          run_next.l4kind[level_q]  = L4_TCP;
+          run_next.l4start[level_q] = early_q.off;
+          run_next.l4len[level_q]   = early_q.l4len;
         end
         default: ;
       endcase
@@ -255,7 +257,7 @@ module ppu_csum_parse
 
   always_ff @(posedge clk) begin
     if (!rst_n) v4_bad <= 1'b0;
-    else        v4_bad <= bad_next;
+    else v4_bad <= bad_next;
   end
 
 endmodule

@@ -1,22 +1,22 @@
 // Binding of the deparser checker into the header unit.
 bind ppu_dprs_hdr ppu_dprs_chk #(
-  .DEPTH (DEPTH),
-  .OCC_W (OCC_W),
-  .USE_W (USE_W)
+    .DEPTH(DEPTH),
+    .OCC_W(OCC_W),
+    .USE_W(USE_W)
 ) u_chk (
-  .clk       (clk),
-  .rst_n     (rst_n),
-  .rtn_valid (rtn.valid),
-  .rtn_ready (rtn.ready),
-  .rtn_data  (rtn.data),
-  .rtn_meta  (rtn.meta),
-  .hdr_valid (hdr.valid),
-  .hdr_ready (hdr.ready),
-  .hdr_rec   (hdr.rec),
-  .bank_done (hdr.bank_done),
-  .active    (active),
-  .take      (take),
-  .in_use    (in_use),
-  .count     (count),
-  .in_flight (in_flight)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .rtn_valid(rtn.valid),
+    .rtn_ready(rtn.ready),
+    .rtn_data (rtn.data),
+    .rtn_meta (rtn.meta),
+    .hdr_valid(hdr.valid),
+    .hdr_ready(hdr.ready),
+    .hdr_rec  (hdr.rec),
+    .bank_done(hdr.bank_done),
+    .active   (active),
+    .take     (take),
+    .in_use   (in_use),
+    .count    (count),
+    .in_flight(in_flight)
 );

@@ -2,27 +2,27 @@
 module ppu_dprs_cmp
   import ppu_pkg::*;
 (
-  input  logic                  clk,
-  input  logic [PHV_BYTES-1:0]  mark,     // slot boundaries, stage 0
-  input  logic [PHV_W-1:0]      tmpl,     // template image, stage 2
-  output logic [PHV_W-1:0]      region    // stage 5
+    input  logic                 clk,
+    input  logic [PHV_BYTES-1:0] mark,   // slot boundaries, stage 0
+    input  logic [    PHV_W-1:0] tmpl,   // template image, stage 2
+    output logic [    PHV_W-1:0] region  // stage 5
 );
 
-  localparam int BYTES    = PHV_BYTES;
-  localparam int GROUP    = 8;
-  localparam int GROUPS   = BYTES / GROUP;
-  localparam int SHIFT_W  = $clog2(BYTES);
-  localparam int LOCAL_W  = $clog2(GROUP);
-  localparam int LOG_GRP  = $clog2(GROUPS);
-  localparam int SPLIT    = 3;            // group prefix levels in the first cycle
-  localparam int EARLY    = 5;            // shift bits resolved in the first network cycle
+  localparam int BYTES = PHV_BYTES;
+  localparam int GROUP = 8;
+  localparam int GROUPS = BYTES / GROUP;
+  localparam int SHIFT_W = $clog2(BYTES);
+  localparam int LOCAL_W = $clog2(GROUP);
+  localparam int LOG_GRP = $clog2(GROUPS);
+  localparam int SPLIT = 3;  // group prefix levels in the first cycle
+  localparam int EARLY = 5;  // shift bits resolved in the first network cycle
 
   typedef logic [SHIFT_W-1:0] count_t;
 
   typedef struct packed {
-    logic [7:0]   data;
-    count_t       shift;
-    logic         valid;
+    logic [7:0] data;
+    count_t     shift;
+    logic       valid;
   } elem_t;
 
   // One column of the network. Each valid element moves down by 2**bit_index
@@ -62,9 +62,9 @@ module ppu_dprs_cmp
   end
 
   // LOCAL COUNTS AND GROUP PREFIX
-  logic [BYTES-1:0][LOCAL_W-1:0] local_q;    // skipped bytes below this one in its group
-  count_t [GROUPS-1:0]           prefix_q;   // first levels of the exclusive group prefix
-  logic [BYTES-1:0]              keep_q2;
+  logic   [ BYTES-1:0][LOCAL_W-1:0] local_q;  // skipped bytes below this one in its group
+  count_t [GROUPS-1:0]              prefix_q;  // first levels of the exclusive group prefix
+  logic   [ BYTES-1:0]              keep_q2;
 
   always_ff @(posedge clk) begin
     count_t [GROUPS-1:0] skipped;
@@ -92,12 +92,12 @@ module ppu_dprs_cmp
   // Each group is packed down to its low bytes by the local counts, so the
   // network below moves a whole group by one shift and no byte needs an add.
   count_t [GROUPS-1:0] shift_q;
-  logic [PHV_W-1:0]    packed_data_q;
-  logic [BYTES-1:0]    packed_valid_q;
+  logic   [ PHV_W-1:0] packed_data_q;
+  logic   [ BYTES-1:0] packed_valid_q;
 
   always_ff @(posedge clk) begin
     count_t [GROUPS-1:0] acc;
-    elem_t [BYTES-1:0]   group_elem;
+    elem_t  [ BYTES-1:0] group_elem;
     acc = prefix_q;
     for (int l = SPLIT; l < LOG_GRP; l++) begin
       for (int g = GROUPS - 1; g >= (1 << l); g--) begin
@@ -107,7 +107,7 @@ module ppu_dprs_cmp
     shift_q <= acc;
 
     for (int t = 0; t < BYTES; t++) begin
-      group_elem[t].data  = tmpl[8*t +: 8];
+      group_elem[t].data  = tmpl[8*t+:8];
       group_elem[t].shift = count_t'(local_q[t]);
       group_elem[t].valid = keep_q2[t];
     end
@@ -115,8 +115,8 @@ module ppu_dprs_cmp
       group_elem = shift_column(group_elem, i);
     end
     for (int t = 0; t < BYTES; t++) begin
-      packed_data_q[8*t +: 8] <= group_elem[t].data;
-      packed_valid_q[t]       <= group_elem[t].valid;
+      packed_data_q[8*t+:8] <= group_elem[t].data;
+      packed_valid_q[t]     <= group_elem[t].valid;
     end
   end
 
@@ -127,7 +127,7 @@ module ppu_dprs_cmp
 
   always_comb begin
     for (int t = 0; t < BYTES; t++) begin
-      first_out[t].data  = packed_data_q[8*t +: 8];
+      first_out[t].data  = packed_data_q[8*t+:8];
       first_out[t].shift = shift_q[t/GROUP];
       first_out[t].valid = packed_valid_q[t];
     end
@@ -149,7 +149,7 @@ module ppu_dprs_cmp
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < BYTES; t++) begin
-      region[8*t +: 8] <= second_out[t].valid ? second_out[t].data : 8'h00;
+      region[8*t+:8] <= second_out[t].valid ? second_out[t].data : 8'h00;
     end
   end
 

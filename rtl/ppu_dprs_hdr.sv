@@ -2,29 +2,29 @@
 module ppu_dprs_hdr
   import ppu_pkg::*;
 (
-  input  logic                               clk,
-  input  logic                               rst_n,
-  ppu_phv_if.dst                             rtn,
-  ppu_hdr_if.src                             hdr,
+    input logic          clk,
+    input logic          rst_n,
+          ppu_phv_if.dst rtn,
+          ppu_hdr_if.src hdr,
 
-  // PROGRAM
-  input  logic [1:0][DP_BENES_CTL_W-1:0]     benes,
-  input  dp_slot_t [1:0][DP_SLOTS-1:0]       slots,
-  input  logic                               active,
-  input  logic [1:0]                         loaded,
-  output logic [1:0]                         bank_busy,
+    // PROGRAM
+    input  logic     [1:0][DP_BENES_CTL_W-1:0] benes,
+    input  dp_slot_t [1:0][      DP_SLOTS-1:0] slots,
+    input  logic                               active,
+    input  logic     [1:0]                     loaded,
+    output logic     [1:0]                     bank_busy,
 
-  // EVENTS
-  output logic [1:0]                         dp_err,
-  output logic [1:0]                         drops
+    // EVENTS
+    output logic [1:0] dp_err,
+    output logic [1:0] drops
 );
 
-  localparam int ENG_LAT = 14;              // accepted return to its push
-  localparam int DEPTH   = ENG_LAT + 4;     // record pairs
-  localparam int PTR_W   = $clog2(DEPTH);
-  localparam int OCC_W   = $clog2(2 * DEPTH + 1);
-  localparam int USE_W   = 10;
-  localparam int PATCHES = ROLES;          // checksum words a record
+  localparam int ENG_LAT = 14;  // accepted return to its push
+  localparam int DEPTH = ENG_LAT + 4;  // record pairs
+  localparam int PTR_W = $clog2(DEPTH);
+  localparam int OCC_W = $clog2(2 * DEPTH + 1);
+  localparam int USE_W = 10;
+  localparam int PATCHES = ROLES;  // checksum words a record
 
   // Record fields that arrive after the region, one engine
   typedef struct packed {
@@ -41,7 +41,7 @@ module ppu_dprs_hdr
   } tail_t;
 
   localparam int REGION_W = 2 * PHV_W + 1;
-  localparam int TAIL_W   = 2 * $bits(tail_t);
+  localparam int TAIL_W = 2 * $bits(tail_t);
 
   // RETURN HANDSHAKE
   logic       accept;
@@ -51,41 +51,41 @@ module ppu_dprs_hdr
   assign take   = accept ? {rtn.valid[1], 1'b1} : 2'b00;
 
   // HEADER ENGINES
-  logic [1:0]              region_valid;
-  logic [1:0][PHV_W-1:0]   region;
-  logic [1:0]              eng_valid;
-  tail_t [1:0]             eng_tail;
+  logic  [1:0]            region_valid;
+  logic  [1:0][PHV_W-1:0] region;
+  logic  [1:0]            eng_valid;
+  tail_t [1:0]            eng_tail;
 
   for (genvar e = 0; e < 2; e++) begin : g_eng
     ppu_dprs_eng u_eng (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .in_valid        (take[e]),
-      .in_data         (rtn.data[e]),
-      .in_id           (rtn.meta[e].id),
-      .in_hv           (rtn.meta[e].hv),
-      .in_hv_parse     (rtn.meta[e].hv_parse),
-      .in_pay_off      (rtn.meta[e].pay_off),
-      .in_csum         (rtn.meta[e].csum),
-      .in_egr_port     (rtn.meta[e].egr_port),
-      .in_drop         (rtn.meta[e].drop),
-      .in_bank         (active),
-      .in_no_prog      (!loaded[active]),
-      .benes           (benes),
-      .slots           (slots),
-      .region_valid    (region_valid[e]),
-      .region          (region[e]),
-      .out_valid       (eng_valid[e]),
-      .out_id          (eng_tail[e].id),
-      .out_egr_port    (eng_tail[e].egr_port),
-      .out_drop        (eng_tail[e].drop),
-      .out_bank        (eng_tail[e].bank),
-      .out_err         (eng_tail[e].err),
-      .out_hlen_old    (eng_tail[e].hlen_old),
-      .out_hlen_new    (eng_tail[e].hlen_new),
-      .out_patch_act   (eng_tail[e].patch_act),
-      .out_patch_pos   (eng_tail[e].patch_pos),
-      .out_patch_value (eng_tail[e].patch_value)
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .in_valid       (take[e]),
+        .in_data        (rtn.data[e]),
+        .in_id          (rtn.meta[e].id),
+        .in_hv          (rtn.meta[e].hv),
+        .in_hv_parse    (rtn.meta[e].hv_parse),
+        .in_pay_off     (rtn.meta[e].pay_off),
+        .in_csum        (rtn.meta[e].csum),
+        .in_egr_port    (rtn.meta[e].egr_port),
+        .in_drop        (rtn.meta[e].drop),
+        .in_bank        (active),
+        .in_no_prog     (!loaded[active]),
+        .benes          (benes),
+        .slots          (slots),
+        .region_valid   (region_valid[e]),
+        .region         (region[e]),
+        .out_valid      (eng_valid[e]),
+        .out_id         (eng_tail[e].id),
+        .out_egr_port   (eng_tail[e].egr_port),
+        .out_drop       (eng_tail[e].drop),
+        .out_bank       (eng_tail[e].bank),
+        .out_err        (eng_tail[e].err),
+        .out_hlen_old   (eng_tail[e].hlen_old),
+        .out_hlen_new   (eng_tail[e].hlen_new),
+        .out_patch_act  (eng_tail[e].patch_act),
+        .out_patch_pos  (eng_tail[e].patch_pos),
+        .out_patch_value(eng_tail[e].patch_value)
     );
   end
 
@@ -98,8 +98,8 @@ module ppu_dprs_hdr
   logic [PTR_W-1:0] region_ptr;
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
-  logic [OCC_W-1:0] count;             // pushed and not yet popped
-  logic [OCC_W-1:0] in_flight;         // accepted and not yet pushed
+  logic [OCC_W-1:0] count;  // pushed and not yet popped
+  logic [OCC_W-1:0] in_flight;  // accepted and not yet pushed
   logic             head_valid;
   logic             push;
   logic             pop;
@@ -140,39 +140,39 @@ module ppu_dprs_hdr
   end
 
   logic [REGION_W-1:0] region_word;
-  logic [TAIL_W-1:0]   tail_word;
+  logic [  TAIL_W-1:0] tail_word;
 
   ppu_ram_1r1w #(
-    .DEPTH (DEPTH),
-    .WIDTH (REGION_W)
+      .DEPTH(DEPTH),
+      .WIDTH(REGION_W)
   ) u_region_ram (
-    .clk   (clk),
-    .we    (region_valid[0]),
-    .waddr (region_ptr),
-    .wdata ({region_valid[1], region}),
-    .re    (read),
-    .raddr (rd_ptr),
-    .rdata (region_word)
+      .clk  (clk),
+      .we   (region_valid[0]),
+      .waddr(region_ptr),
+      .wdata({region_valid[1], region}),
+      .re   (read),
+      .raddr(rd_ptr),
+      .rdata(region_word)
   );
 
   ppu_ram_1r1w #(
-    .DEPTH (DEPTH),
-    .WIDTH (TAIL_W)
+      .DEPTH(DEPTH),
+      .WIDTH(TAIL_W)
   ) u_tail_ram (
-    .clk   (clk),
-    .we    (push),
-    .waddr (wr_ptr),
-    .wdata (eng_tail),
-    .re    (read),
-    .raddr (rd_ptr),
-    .rdata (tail_word)
+      .clk  (clk),
+      .we   (push),
+      .waddr(wr_ptr),
+      .wdata(eng_tail),
+      .re   (read),
+      .raddr(rd_ptr),
+      .rdata(tail_word)
   );
 
   // CHECKSUM WRITE BACK
   // The checksum words go into the head region on its way out, in their
   // write order.
   logic           head_pair;
-  tail_t [1:0]    head_tail;
+  tail_t    [1:0] head_tail;
   hdr_rec_t [1:0] head_rec;
 
   assign head_pair = region_word[REGION_W-1];
@@ -182,7 +182,7 @@ module ppu_dprs_hdr
     for (int e = 0; e < 2; e++) begin
       for (int t = 0; t < PHV_BYTES; t++) begin
         logic [7:0] value;
-        value = region_word[e*PHV_W+8*t +: 8];
+        value = region_word[e*PHV_W+8*t+:8];
         for (int i = 0; i < PATCHES; i++) begin
           if (head_tail[e].patch_act[i] && HLEN_W'(t) == head_tail[e].patch_pos[i]) begin
             value = head_tail[e].patch_value[i][15:8];
@@ -191,7 +191,7 @@ module ppu_dprs_hdr
             value = head_tail[e].patch_value[i][7:0];
           end
         end
-        head_rec[e].hdr[8*t +: 8] = value;
+        head_rec[e].hdr[8*t+:8] = value;
       end
       head_rec[e].hlen_new = head_tail[e].hlen_new;
       head_rec[e].hlen_old = head_tail[e].hlen_old;
@@ -246,7 +246,7 @@ module ppu_dprs_hdr
       drops  <= '0;
       dp_err <= '0;
     end else begin
-      drops  <= 2'(take[0] && rtn.meta[0].drop) + 2'(take[1] && rtn.meta[1].drop);
+      drops <= 2'(take[0] && rtn.meta[0].drop) + 2'(take[1] && rtn.meta[1].drop);
       dp_err <= 2'(eng_valid[0] && eng_tail[0].err != DPE_NONE && !eng_tail[0].drop)
                 + 2'(eng_valid[1] && eng_tail[1].err != DPE_NONE && !eng_tail[1].drop);
     end

@@ -2,18 +2,18 @@
 module ppu_dprs_prog
   import ppu_pkg::*;
 (
-  input  logic                                 clk,
-  input  logic                                 rst_n,
-  ppu_dcfg_if.dprs                             dcfg,
-  input  logic [1:0]                           bank_busy,   // packets of the bank still in the deparser
-  output logic [1:0][DP_BENES_CTL_W-1:0]       benes,
-  output dp_slot_t [1:0][DP_SLOTS-1:0]         slots,
-  output logic                                 active,
-  output logic [1:0]                           loaded
+    input logic clk,
+    input logic rst_n,
+    ppu_dcfg_if.dprs dcfg,
+    input logic [1:0] bank_busy,  // packets of the bank still in the deparser
+    output logic [1:0][DP_BENES_CTL_W-1:0] benes,
+    output dp_slot_t [1:0][DP_SLOTS-1:0] slots,
+    output logic active,
+    output logic [1:0] loaded
 );
 
   localparam int SLOT_BASE = DP_BENES_WORDS;
-  localparam int HIGH_W    = DP_SLOT_W - 32;
+  localparam int HIGH_W = DP_SLOT_W - 32;
 
   logic pending;
 
@@ -22,7 +22,7 @@ module ppu_dprs_prog
     for (genvar w = 0; w < DP_BENES_WORDS; w++) begin : g_benes_word
       always_ff @(posedge clk) begin
         if (dcfg.we && dcfg.wbank == 1'(b) && dcfg.waddr == DP_ADDR_W'(w)) begin
-          benes[b][32*w +: 32] <= dcfg.wdata;
+          benes[b][32*w+:32] <= dcfg.wdata;
         end
       end
     end
@@ -45,7 +45,7 @@ module ppu_dprs_prog
   logic [DP_BANK_WORDS-1:0][31:0] read_words;
 
   for (genvar w = 0; w < DP_BENES_WORDS; w++) begin : g_read_benes
-    assign read_words[w] = benes[dcfg.rbank][32*w +: 32];
+    assign read_words[w] = benes[dcfg.rbank][32*w+:32];
   end
 
   for (genvar k = 0; k < DP_SLOTS; k++) begin : g_read_slot

@@ -2,23 +2,23 @@
 module ppu_phv
   import ppu_pkg::*;
 (
-  input  logic    clk,
-  input  logic    rst_n,
-  ppu_lane_out_if.dst lane_out,
-  ppu_phv_if.src      phv,
-  ppu_rdbk_if.src     rdbk,
-  ppu_evt_if.phv      evt
+    input logic               clk,
+    input logic               rst_n,
+          ppu_lane_out_if.dst lane_out,
+          ppu_phv_if.src      phv,
+          ppu_rdbk_if.src     rdbk,
+          ppu_evt_if.phv      evt
 );
 
   // LANES
   for (genvar k = 0; k < 2; k++) begin : g_lane
     ppu_phv_lane u_lane (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .lane  (lane_out.lane[k]),
-      .valid (phv.valid[k]),
-      .data  (phv.data[k]),
-      .meta  (phv.meta[k])
+        .clk  (clk),
+        .rst_n(rst_n),
+        .lane (lane_out.lane[k]),
+        .valid(phv.valid[k]),
+        .data (phv.data[k]),
+        .meta (phv.meta[k])
     );
   end
 
@@ -38,7 +38,7 @@ module ppu_phv
 
   always_ff @(posedge clk) begin
     if (!rst_n) rdbk.valid <= 1'b0;
-    else        rdbk.valid <= lane_out.lane[0].slot && lane0_slot.op == SLOT_READBACK;
+    else rdbk.valid <= lane_out.lane[0].slot && lane0_slot.op == SLOT_READBACK;
   end
 
   // EVENTS

@@ -2,14 +2,14 @@
 module ppu_phv_chk
   import ppu_pkg::*;
 (
-  input  logic             clk,
-  input  logic             rst_n,
-  input  logic [1:0]       phv_valid,
-  input  logic [ID_W-1:0]  id0,
-  input  logic [ID_W-1:0]  id1,
-  input  logic             lane0_slot,
-  input  slot_op_e         lane0_op,
-  input  logic             rdbk_valid
+    input logic                clk,
+    input logic                rst_n,
+    input logic     [     1:0] phv_valid,
+    input logic     [ID_W-1:0] id0,
+    input logic     [ID_W-1:0] id1,
+    input logic                lane0_slot,
+    input slot_op_e            lane0_op,
+    input logic                rdbk_valid
 );
 
   localparam logic [ID_W-1:0] HALF_RANGE = ID_W'(1) << (ID_W - 1);
@@ -36,29 +36,31 @@ module ppu_phv_chk
   end
 
   always_ff @(posedge clk) begin
-    if (phv_valid[1])      last_id <= id1;
+    if (phv_valid[1]) last_id <= id1;
     else if (phv_valid[0]) last_id <= id0;
   end
 
   // SLOT ORDER
-  a_slot1_with_slot0 : assert property (@(posedge clk) disable iff (!rst_n)
-    phv_valid[1] |-> phv_valid[0]);
+  a_slot1_with_slot0 :
+  assert property (@(posedge clk) disable iff (!rst_n) phv_valid[1] |-> phv_valid[0]);
 
-  a_ids_in_cycle : assert property (@(posedge clk) disable iff (!rst_n)
-    phv_valid[1] |-> ahead(id1, id0));
+  a_ids_in_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) phv_valid[1] |-> ahead(id1, id0));
 
-  a_ids_across_cycles : assert property (@(posedge clk) disable iff (!rst_n)
-    phv_valid[0] && last_known |-> ahead(id0, last_id));
+  a_ids_across_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n) phv_valid[0] && last_known |-> ahead(
+      id0, last_id
+  ));
 
   // READBACK
   logic readback_slot;
 
   assign readback_slot = lane0_slot && lane0_op == SLOT_READBACK;
 
-  a_readback_on_slot : assert property (@(posedge clk) disable iff (!rst_n)
-    rdbk_valid |-> $past(readback_slot));
+  a_readback_on_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) rdbk_valid |-> $past(readback_slot));
 
-  a_readback_returned : assert property (@(posedge clk) disable iff (!rst_n)
-    readback_slot |=> rdbk_valid);
+  a_readback_returned :
+  assert property (@(posedge clk) disable iff (!rst_n) readback_slot |=> rdbk_valid);
 
 endmodule

@@ -2,22 +2,22 @@
 module ppu_phv_lane
   import ppu_pkg::*;
 (
-  input  logic              clk,
-  input  logic              rst_n,
-  input  lane_out_t         lane,
-  output logic              valid,
-  output logic [PHV_W-1:0]  data,
-  output phv_meta_t         meta
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  lane_out_t             lane,
+    output logic                  valid,
+    output logic      [PHV_W-1:0] data,
+    output phv_meta_t             meta
 );
 
   typedef struct packed {
-    logic [1:0][15:0]        ip4sum;
-    logic [1:0]              ip4valid;
-    logic [OFF_W-1:0]        pay_off;
-    logic [STAGE_W-1:0]      stop_stage;
-    logic [ERR_CLASSES-1:0]  err_flags;
-    err_code_e               err_code;
-    win_meta_t               win;
+    logic [1:0][15:0]       ip4sum;
+    logic [1:0]             ip4valid;
+    logic [OFF_W-1:0]       pay_off;
+    logic [STAGE_W-1:0]     stop_stage;
+    logic [ERR_CLASSES-1:0] err_flags;
+    err_code_e              err_code;
+    win_meta_t              win;
   } info_t;
 
   // a slot cycle is told apart by pkt alone
@@ -28,7 +28,7 @@ module ppu_phv_lane
   // RESULT MERGE
   // Later stages are applied last, so they win where two write one byte.
   logic [PHV_W-1:0] merged;
-  logic [HV_W-1:0]  hv;
+  logic [ HV_W-1:0] hv;
 
   always_comb begin
     merged = '0;
@@ -36,7 +36,7 @@ module ppu_phv_lane
       for (int slice = 0; slice < SLICES; slice++) begin
         for (int b = 0; b < SLICE_BYTES; b++) begin
           if (lane.res[s].valid && lane.res[s].slice == SLICE_IDX_W'(slice) && lane.res[s].mask[b]) begin
-            merged[(slice*SLICE_BYTES+b)*8 +: 8] = lane.res[s].data[8*b +: 8];
+            merged[(slice*SLICE_BYTES+b)*8+:8] = lane.res[s].data[8*b+:8];
           end
         end
       end
@@ -51,11 +51,11 @@ module ppu_phv_lane
   end
 
   // PIPELINE
-  info_t            info;
-  info_t            info_q [2];
-  logic [PHV_W-1:0] data_q [2];
-  logic [HV_W-1:0]  hv_q [3];
-  logic             valid_q [2];
+  info_t             info;
+  info_t             info_q [2];
+  logic  [PHV_W-1:0] data_q [2];
+  logic  [ HV_W-1:0] hv_q   [3];
+  logic              valid_q[2];
 
   always_comb begin
     info.ip4sum     = lane.csum.ip4sum;
@@ -97,17 +97,17 @@ module ppu_phv_lane
 
   for (genvar v = 0; v < 2; v++) begin : g_l4
     ppu_csum_l4 u_csum_l4 (
-      .clk       (clk),
-      .window    (lane.data),
-      .wlen      (lane.meta.wlen),
-      .pay_off   (lane.pay_off),
-      .l4kind    (lane.csum.l4kind[v]),
-      .l4start   (lane.csum.l4start[v]),
-      .pseudo    (lane.csum.pseudo[v]),
-      .l4len     (lane.csum.l4len[v]),
-      .sum       (l4_sum[v]),
-      .l4len_out (l4_len[v]),
-      .sum_valid (l4_valid[v])
+        .clk      (clk),
+        .window   (lane.data),
+        .wlen     (lane.meta.wlen),
+        .pay_off  (lane.pay_off),
+        .l4kind   (lane.csum.l4kind[v]),
+        .l4start  (lane.csum.l4start[v]),
+        .pseudo   (lane.csum.pseudo[v]),
+        .l4len    (lane.csum.l4len[v]),
+        .sum      (l4_sum[v]),
+        .l4len_out(l4_len[v]),
+        .sum_valid(l4_valid[v])
     );
   end
 

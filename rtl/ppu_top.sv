@@ -28,8 +28,8 @@ module ppu_top
     output logic [         BUS_W-1:0] pbw_data,
 
     // PHV OUTPUT
-  // Valids and readies are gated with rst_n so that nothing is handed over
-  // in the first cycle of reset, before the unit registers have cleared.
+    // Valids and readies are gated with rst_n so that nothing is handed over
+    // in the first cycle of reset, before the unit registers have cleared.
     output logic [         1:0] phv_valid,
     output logic [ 2*PHV_W-1:0] phv_data,
     output logic [2*META_W-1:0] phv_meta,
