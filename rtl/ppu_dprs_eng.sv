@@ -2,64 +2,64 @@
 module ppu_dprs_eng
   import ppu_pkg::*;
 (
-  input  logic                               clk,
-  input  logic                               rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // RETURN, registered here
-  input  logic                               in_valid,
-  input  logic [PHV_W-1:0]                   in_data,
-  input  logic [ID_W-1:0]                    in_id,
-  input  logic [HV_W-1:0]                    in_hv,
-  input  logic [HV_W-1:0]                    in_hv_parse,
-  input  logic [OFF_W-1:0]                   in_pay_off,
-  input  csum_meta_t                         in_csum,
-  input  logic [PORT_W-1:0]                  in_egr_port,
-  input  logic                               in_drop,
-  input  logic                               in_bank,
-  input  logic                               in_no_prog,
+    // RETURN, registered here
+    input logic                    in_valid,
+    input logic       [ PHV_W-1:0] in_data,
+    input logic       [  ID_W-1:0] in_id,
+    input logic       [  HV_W-1:0] in_hv,
+    input logic       [  HV_W-1:0] in_hv_parse,
+    input logic       [ OFF_W-1:0] in_pay_off,
+    input csum_meta_t              in_csum,
+    input logic       [PORT_W-1:0] in_egr_port,
+    input logic                    in_drop,
+    input logic                    in_bank,
+    input logic                    in_no_prog,
 
-  // PROGRAM
-  input  logic [1:0][DP_BENES_CTL_W-1:0]     benes,
-  input  dp_slot_t [1:0][DP_SLOTS-1:0]       slots,
+    // PROGRAM
+    input logic     [1:0][DP_BENES_CTL_W-1:0] benes,
+    input dp_slot_t [1:0][      DP_SLOTS-1:0] slots,
 
-  // REGION, five cycles ahead of its checksum words
-  output logic                               region_valid,
-  output logic [PHV_W-1:0]                   region,
+    // REGION, five cycles ahead of its checksum words
+    output logic             region_valid,
+    output logic [PHV_W-1:0] region,
 
-  // RECORD
-  output logic                               out_valid,
-  output logic [ID_W-1:0]                    out_id,
-  output logic [PORT_W-1:0]                  out_egr_port,
-  output logic                               out_drop,
-  output logic                               out_bank,
-  output dp_err_e                            out_err,
-  output logic [OFF_W-1:0]                   out_hlen_old,
-  output logic [HLEN_W-1:0]                  out_hlen_new,
-  output logic [ROLES-1:0]                   out_patch_act,
-  output logic [ROLES-1:0][HLEN_W-1:0]       out_patch_pos,
-  output logic [ROLES-1:0][15:0]             out_patch_value
+    // RECORD
+    output logic                             out_valid,
+    output logic    [  ID_W-1:0]             out_id,
+    output logic    [PORT_W-1:0]             out_egr_port,
+    output logic                             out_drop,
+    output logic                             out_bank,
+    output dp_err_e                          out_err,
+    output logic    [ OFF_W-1:0]             out_hlen_old,
+    output logic    [HLEN_W-1:0]             out_hlen_new,
+    output logic    [ ROLES-1:0]             out_patch_act,
+    output logic    [ ROLES-1:0][HLEN_W-1:0] out_patch_pos,
+    output logic    [ ROLES-1:0][      15:0] out_patch_value
 );
 
-  localparam int LAT      = 13;             // stages after the input register
-  localparam int HALF     = DP_BENES_N / 2;
-  localparam int LOG_N    = $clog2(DP_BENES_N);
-  localparam int SUM_W    = 14;             // sums of up to 32 slot lengths
+  localparam int LAT = 13;  // stages after the input register
+  localparam int HALF = DP_BENES_N / 2;
+  localparam int LOG_N = $clog2(DP_BENES_N);
+  localparam int SUM_W = 14;  // sums of up to 32 slot lengths
   localparam int SLOT_IDX_W = $clog2(DP_SLOTS);
 
   // Checksum units picked from the program, outer level first
-  localparam int U_V4  = 0;
-  localparam int U_L4  = 2;
-  localparam int U_IP  = 4;
+  localparam int U_V4 = 0;
+  localparam int U_L4 = 2;
+  localparam int U_IP = 4;
   localparam int UNITS = 6;
 
   typedef struct packed {
-    logic               valid;
-    logic               bank;
-    logic               no_prog;
-    logic               drop;
-    logic [PORT_W-1:0]  egr_port;
-    logic [ID_W-1:0]    id;
-    logic [OFF_W-1:0]   pay_off;
+    logic              valid;
+    logic              bank;
+    logic              no_prog;
+    logic              drop;
+    logic [PORT_W-1:0] egr_port;
+    logic [ID_W-1:0]   id;
+    logic [OFF_W-1:0]  pay_off;
   } carry_t;
 
   typedef logic [SUM_W-1:0] sum_t;
@@ -98,18 +98,19 @@ module ppu_dprs_eng
   end
 
   // INPUT REGISTER
-  logic [PHV_W-1:0]  phv_q;
-  logic [HV_W-1:0]   hv_q;
-  logic [HV_W-1:0]   hv_parse_q [1:4];
-  csum_meta_t        csum_q [1:4];
-  logic [HV_W-1:0]   hv_parse_in;
-  csum_meta_t        csum_in;
+  logic       [PHV_W-1:0]       phv_q;
+  logic       [ HV_W-1:0]       hv_q;
+  logic       [ HV_W-1:0]       hv_parse_q                                        [1:4];
+  csum_meta_t                   csum_q                                            [1:4];
+  logic       [ HV_W-1:0]       hv_parse_in;
+  csum_meta_t                   csum_in;
+  logic       [ROLES-1:0][15:0] role_sum_q4;  // parse-time role values at stage 4
 
   always_ff @(posedge clk) begin
-    phv_q       <= in_data;
-    hv_q        <= in_hv;
-    hv_parse_in <= in_hv_parse;
-    csum_in     <= in_csum;
+    phv_q         <= in_data;
+    hv_q          <= in_hv;
+    hv_parse_in   <= in_hv_parse;
+    csum_in       <= in_csum;
     hv_parse_q[1] <= hv_parse_in;
     csum_q[1]     <= csum_in;
     for (int s = 2; s <= 4; s++) begin
@@ -118,40 +119,42 @@ module ppu_dprs_eng
     end
   end
 
+  assign role_sum_q4 = csum_q[4].sum;
+
   // TEMPLATE IMAGE
   // Each column takes its control from the bank that the packet carries, so
   // the 4,352 control bits never travel down the pipeline.
-  localparam int PIPE_COLS [6] = '{0, 4, 8, 12, 16, 17};
+  localparam int PIPE_COLS[6] = '{0, 4, 8, 12, 16, 17};
 
   function automatic int col_dim(int c);
     return (c < LOG_N) ? (LOG_N - 1 - c) : (c - LOG_N + 1);
   endfunction
 
-  logic [PHV_W-1:0] image [0:5];
+  logic [PHV_W-1:0] image[0:5];
 
   assign image[0] = phv_q;
 
   for (genvar p = 0; p < 5; p++) begin : g_image
     localparam int FIRST = PIPE_COLS[p];
-    localparam int LAST  = PIPE_COLS[p+1];
+    localparam int LAST = PIPE_COLS[p+1];
 
-    logic [PHV_W-1:0] col_data [LAST-FIRST+1];
+    logic [PHV_W-1:0] col_data[LAST-FIRST+1];
 
     assign col_data[0] = image[p];
 
     for (genvar c = FIRST; c < LAST; c++) begin : g_col
       logic [HALF-1:0] ctl;
 
-      assign ctl = carry[p].bank ? benes[1][c*HALF +: HALF] : benes[0][c*HALF +: HALF];
+      assign ctl = carry[p].bank ? benes[1][c*HALF+:HALF] : benes[0][c*HALF+:HALF];
 
       ppu_benes_col #(
-        .N   (DP_BENES_N),
-        .W   (8),
-        .DIM (col_dim(c))
+          .N  (DP_BENES_N),
+          .W  (8),
+          .DIM(col_dim(c))
       ) u_col (
-        .din  (col_data[c-FIRST]),
-        .ctl  (ctl),
-        .dout (col_data[c-FIRST+1])
+          .din (col_data[c-FIRST]),
+          .ctl (ctl),
+          .dout(col_data[c-FIRST+1])
       );
     end
 
@@ -161,7 +164,7 @@ module ppu_dprs_eng
   end
 
   // EMIT AND FIELD BYTE
-  dp_slot_t [DP_SLOTS-1:0] slot [0:4];
+  dp_slot_t [DP_SLOTS-1:0] slot[0:4];
 
   for (genvar s = 0; s <= 4; s++) begin : g_slot_sel
     assign slot[s] = carry[s].bank ? slots[1] : slots[0];
@@ -173,7 +176,7 @@ module ppu_dprs_eng
   always_ff @(posedge clk) begin
     for (int k = 0; k < DP_SLOTS; k++) begin
       emit_q1[k]       <= slot[0][k].en && hv_q[slot[0][k].hv_idx] && !carry[0].no_prog;
-      field_byte_q1[k] <= phv_q[8*slot[0][k].len_byte +: 8];
+      field_byte_q1[k] <= phv_q[8*slot[0][k].len_byte+:8];
     end
   end
 
@@ -188,8 +191,8 @@ module ppu_dprs_eng
     logic over;
     over = 1'b0;
     for (int k = 0; k < DP_SLOTS; k++) begin
-      logic [7:0]  field;
-      logic [7:0]  width_mask;
+      logic [ 7:0] field;
+      logic [ 7:0] width_mask;
       logic [11:0] length;
       width_mask = (slot[1][k].len_width >= 4'd8) ? 8'hFF : 8'((9'd1 << slot[1][k].len_width) - 9'd1);
       field = (field_byte_q1[k] >> slot[1][k].len_shift) & width_mask;
@@ -212,11 +215,11 @@ module ppu_dprs_eng
 
   // SLOT OFFSETS
   // Inclusive prefix sums of the emitted lengths, three levels then two.
-  sum_t [DP_SLOTS-1:0] prefix_q3;
-  sum_t [DP_SLOTS-1:0] prefix_q4;
+  sum_t [DP_SLOTS-1:0]      prefix_q3;
+  sum_t [DP_SLOTS-1:0]      prefix_q4;
   logic [DP_SLOTS-1:0][8:0] len_q3;
   logic [DP_SLOTS-1:0][8:0] len_q4;
-  logic                over_q3;
+  logic                     over_q3;
 
   always_ff @(posedge clk) begin
     sum_t [DP_SLOTS-1:0] acc;
@@ -233,8 +236,8 @@ module ppu_dprs_eng
     over_q3   <= over_q2;
   end
 
-  logic [HLEN_W-1:0] hlen_q4;
-  dp_err_e           err_q4;
+  logic    [HLEN_W-1:0] hlen_q4;
+  dp_err_e              err_q4;
 
   always_ff @(posedge clk) begin
     sum_t [DP_SLOTS-1:0] acc;
@@ -261,9 +264,9 @@ module ppu_dprs_eng
   // Every slot toggles the marker at its first byte and one past its last.
   // Each byte XORs its own hits over all slots from split decodes, which
   // keeps the logic flat instead of a chain of 64 toggles on the vector.
-  localparam int ROW_W  = 4;
-  localparam int ROWS   = PHV_BYTES >> ROW_W;
-  localparam int COLS   = 1 << ROW_W;
+  localparam int ROW_W = 4;
+  localparam int ROWS = PHV_BYTES >> ROW_W;
+  localparam int COLS = 1 << ROW_W;
 
   logic [PHV_BYTES-1:0] mark_q3;
 
@@ -277,8 +280,8 @@ module ppu_dprs_eng
       last = 10'(slot[2][k].pos) + 10'(len_q2[k]);
       start_row[k] = '0;
       start_col[k] = '0;
-      end_row[k]   = '0;
-      end_col[k]   = '0;
+      end_row[k] = '0;
+      end_col[k] = '0;
       start_row[k][slot[2][k].pos[8:ROW_W]] = len_q2[k] != 9'd0;
       start_col[k][slot[2][k].pos[ROW_W-1:0]] = 1'b1;
       end_row[k][last[8:ROW_W]] = len_q2[k] != 9'd0 && !last[9];
@@ -333,25 +336,24 @@ module ppu_dprs_eng
   end
 
   // CHECKSUM POSITIONS
-  logic [HLEN_W-1:0]      hlen_q [5:7];
-  logic [1:0]             v4_act_q [5:7];
-  logic [1:0][HLEN_W-1:0] v4_start_q [5:7];
-  logic [1:0][8:0]        v4_len_q [5:7];
-  logic [1:0]             v4_update_q [5:7];
-  logic [1:0][15:0]       v4_residue_q [5:7];
-  logic [1:0]             l4_act_q [5:7];
-  logic [1:0][HLEN_W-1:0] l4_start_q [5:7];
-  logic [1:0]             l4_udp_q [5:7];
-  logic [1:0][15:0]       l4_len_q [5:7];
-  logic [1:0][15:0]       l4_body_q [5:7];
-  logic [1:0]             ps_act_q [5:7];
-  logic [1:0][HLEN_W-1:0] ps_start_q [5:7];
-  logic [1:0]             ps_v6_q [5:7];
-  dp_err_e                err_q [5:LAT];
+  logic    [HLEN_W-1:0]             hlen_q      [  5:7];
+  logic    [       1:0]             v4_act_q    [  5:7];
+  logic    [       1:0][HLEN_W-1:0] v4_start_q  [  5:7];
+  logic    [       1:0][       8:0] v4_len_q    [  5:7];
+  logic    [       1:0]             v4_update_q [  5:7];
+  logic    [       1:0][      15:0] v4_residue_q[  5:7];
+  logic    [       1:0]             l4_act_q    [  5:7];
+  logic    [       1:0][HLEN_W-1:0] l4_start_q  [  5:7];
+  logic    [       1:0]             l4_udp_q    [  5:7];
+  logic    [       1:0][      15:0] l4_len_q    [  5:7];
+  logic    [       1:0][      15:0] l4_body_q   [  5:7];
+  logic    [       1:0]             ps_act_q    [  5:7];
+  logic    [       1:0][HLEN_W-1:0] ps_start_q  [  5:7];
+  logic    [       1:0]             ps_v6_q     [  5:7];
+  dp_err_e                          err_q       [5:LAT];
 
-  function automatic logic [HLEN_W-1:0] slot_start(sum_t [DP_SLOTS-1:0] prefix,
-                                                   logic [DP_SLOTS-1:0][8:0] len,
-                                                   logic [SLOT_IDX_W-1:0] k);
+  function automatic logic [HLEN_W-1:0] slot_start(
+      sum_t [DP_SLOTS-1:0] prefix, logic [DP_SLOTS-1:0][8:0] len, logic [SLOT_IDX_W-1:0] k);
     return HLEN_W'(prefix[k] - sum_t'(len[k]));
   endfunction
 
@@ -361,7 +363,7 @@ module ppu_dprs_eng
       logic [SLOT_IDX_W-1:0] kl;
       logic [SLOT_IDX_W-1:0] kp;
       logic                  udp;
-      logic [HLEN_W:0]       word_end;
+      logic [      HLEN_W:0] word_end;
       k4 = pick_q4[U_V4+v];
       kl = pick_q4[U_L4+v];
       kp = pick_q4[U_IP+v];
@@ -370,18 +372,18 @@ module ppu_dprs_eng
       v4_start_q[5][v]   <= slot_start(prefix_q4, len_q4, k4);
       v4_len_q[5][v]     <= len_q4[k4];
       v4_update_q[5][v]  <= hv_parse_q[4][slot[4][k4].hv_idx] && csum_q[4].valid[ROLE_OUTER_IPV4+v];
-      v4_residue_q[5][v] <= csum_q[4].sum[ROLE_OUTER_IPV4+v];
+      v4_residue_q[5][v] <= role_sum_q4[ROLE_OUTER_IPV4+v];
 
       udp = slot[4][kl].csum_kind == CK_OUTER_UDP || slot[4][kl].csum_kind == CK_INNER_UDP;
-      word_end = (HLEN_W+1)'(slot_start(prefix_q4, len_q4, kl)) + (udp ? 11'd8 : 11'd18);
+      word_end = (HLEN_W + 1)'(slot_start(prefix_q4, len_q4, kl)) + (udp ? 11'd8 : 11'd18);
       l4_act_q[5][v]   <= found_q4[U_L4+v] && hv_parse_q[4][slot[4][kl].hv_idx]
                           && csum_q[4].valid[ROLE_OUTER_L4+v] && word_end <= (HLEN_W+1)'(hlen_q4);
       l4_start_q[5][v] <= slot_start(prefix_q4, len_q4, kl);
-      l4_udp_q[5][v]   <= udp;
-      l4_len_q[5][v]   <= csum_q[4].l4len[v];
-      l4_body_q[5][v]  <= csum_q[4].sum[ROLE_OUTER_L4+v];
+      l4_udp_q[5][v] <= udp;
+      l4_len_q[5][v] <= csum_q[4].l4len[v];
+      l4_body_q[5][v] <= role_sum_q4[ROLE_OUTER_L4+v];
 
-      ps_act_q[5][v]   <= found_q4[U_IP+v];
+      ps_act_q[5][v] <= found_q4[U_IP+v];
       ps_start_q[5][v] <= slot_start(prefix_q4, len_q4, kp);
       ps_v6_q[5][v]    <= slot[4][kp].csum_kind == CK_OUTER_IPV6
                           || slot[4][kp].csum_kind == CK_INNER_IPV6;
@@ -410,7 +412,7 @@ module ppu_dprs_eng
     end
   end
 
-  logic [HLEN_W-1:0] hlen_late [8:LAT];
+  logic [HLEN_W-1:0] hlen_late[8:LAT];
 
   always_ff @(posedge clk) begin
     hlen_late[8] <= hlen_q[7];
@@ -423,10 +425,10 @@ module ppu_dprs_eng
   logic [PHV_W-1:0] region_q8;
 
   ppu_dprs_cmp u_cmp (
-    .clk    (clk),
-    .mark   (mark_q3),
-    .tmpl   (image[5]),
-    .region (region_q8)
+      .clk   (clk),
+      .mark  (mark_q3),
+      .tmpl  (image[5]),
+      .region(region_q8)
   );
 
   assign region_valid = carry[8].valid;
@@ -434,25 +436,25 @@ module ppu_dprs_eng
 
   // CHECKSUM WORDS
   ppu_csum_upd u_csum (
-    .clk         (clk),
-    .hlen        (hlen_q[7]),
-    .v4_act      (v4_act_q[7]),
-    .v4_start    (v4_start_q[7]),
-    .v4_len      (v4_len_q[7]),
-    .v4_update   (v4_update_q[7]),
-    .v4_residue  (v4_residue_q[7]),
-    .l4_act      (l4_act_q[7]),
-    .l4_start    (l4_start_q[7]),
-    .l4_udp      (l4_udp_q[7]),
-    .l4_len      (l4_len_q[7]),
-    .l4_body     (l4_body_q[7]),
-    .ps_act      (ps_act_q[7]),
-    .ps_start    (ps_start_q[7]),
-    .ps_v6       (ps_v6_q[7]),
-    .region      (region_q8),
-    .patch_act   (out_patch_act),
-    .patch_pos   (out_patch_pos),
-    .patch_value (out_patch_value)
+      .clk        (clk),
+      .hlen       (hlen_q[7]),
+      .v4_act     (v4_act_q[7]),
+      .v4_start   (v4_start_q[7]),
+      .v4_len     (v4_len_q[7]),
+      .v4_update  (v4_update_q[7]),
+      .v4_residue (v4_residue_q[7]),
+      .l4_act     (l4_act_q[7]),
+      .l4_start   (l4_start_q[7]),
+      .l4_udp     (l4_udp_q[7]),
+      .l4_len     (l4_len_q[7]),
+      .l4_body    (l4_body_q[7]),
+      .ps_act     (ps_act_q[7]),
+      .ps_start   (ps_start_q[7]),
+      .ps_v6      (ps_v6_q[7]),
+      .region     (region_q8),
+      .patch_act  (out_patch_act),
+      .patch_pos  (out_patch_pos),
+      .patch_value(out_patch_value)
   );
 
   // RECORD
