@@ -27,6 +27,9 @@ module tb_axi
 
   localparam int TIMEOUT = 20000;
 
+  // The response readies stay high. Only one write and one read are ever
+  // outstanding, and lowering a ready at the end of one transfer while the
+  // next raises it in the same step was lost in Verilator.
   int skew_max = 0;           // address and data phases apart by up to this many cycles
   int writes;
   int reads;
@@ -43,11 +46,11 @@ module tb_axi
     wvalid  = 1'b0;
     wdata   = '0;
     wstrb   = '0;
-    bready  = 1'b0;
+    bready  = 1'b1;
     arvalid = 1'b0;
     araddr  = '0;
     arprot  = '0;
-    rready  = 1'b0;
+    rready  = 1'b1;
     writes  = 0;
     reads   = 0;
   end
@@ -66,7 +69,6 @@ module tb_axi
     address_done  = 1'b0;
     data_done     = 1'b0;
     waited        = 0;
-    bready <= 1'b1;
     while (!(address_done && data_done)) begin
       if (!address_done && address_delay == 0) begin
         awvalid <= 1'b1;
@@ -99,7 +101,6 @@ module tb_axi
     end
     write_response = cycle;
     resp = bresp;
-    bready <= 1'b0;
     writes++;
   endtask
 
@@ -113,7 +114,6 @@ module tb_axi
     arvalid <= 1'b1;
     araddr  <= addr;
     arprot  <= 3'($urandom_range(7));
-    rready  <= 1'b1;
     do begin
       @(posedge clk);
       if (!address_done && arready) begin
@@ -126,7 +126,6 @@ module tb_axi
     end while (!(address_done && rvalid));
     data = rdata;
     resp = rresp;
-    rready <= 1'b0;
     reads++;
   endtask
 
