@@ -130,12 +130,15 @@ through a 512-port byte Benes network into a template image of 32 header
 slots. The emit mask and slot lengths give prefix sums that drive an
 order-preserving compaction into the new header region, and the checksum
 rewrite runs on that region. The engines are non-stalling pipelines that
-feed a header-record FIFO, and the return port is given credit only for
-what the FIFO can hold.
+feed a header-record queue in RAM, and the return port is given credit only
+for what the queue can hold. The checksum words are patched into a record
+as it leaves the queue.
 
 The realigner pairs each header record with its buffer packet by ID,
 discards dropped packets, and builds up to four egress segments a beat
-from up to six buffer segments a beat. Every egress byte picks either the
+from up to six buffer segments a beat. Each beat is planned from
+registered packet positions, and a two-beat skid buffer sits at the egress
+so that the egress ready drives only the skid control. Every egress byte picks either the
 header region or a funnel shifter over two adjacent buffer segments, so a
 segment that holds the header and body boundary is built correctly.
 
@@ -147,16 +150,39 @@ What                             Size                            Kind
 ================================ =============================== ================
 TCAM words and short actions     12 x 32 x 115 bits              flops, parity
 Wide actions                     12 x 2 lanes x 32 x 709 bits    single-port RAM
-Window delay line                2 lanes x 48 x 2,048 bits       flops
-Lookahead and extraction pipes   2 lanes x 12 x about 3,000 bits flops
-Stage results                    about 85,000 bits a lane        flops
+Window delay line                2 lanes x 52 x 2,048 bits       flops
+Lookahead and extraction pipes   2 lanes x 12 x about 4,700 bits flops
+Stage results                    158,400 bits                    flops
 Header queue                     16 x 2,146 bits                 flops
 Deparse program                  2 banks x 6,144 bits            flops
-Deparser image pipeline          2 engines x about 8 x 4,096 bits flops
+Deparser image pipeline          2 engines x about 52,000 bits   flops
+Header-record queue              18 x 8,503 bits                 1R1W RAM
+Realigner jobs, records, store   about 135,000 bits              flops
 ================================ =============================== ================
 
-The wide action arrays (22,688 bits each) are over the 4,096-bit limit for
-flops, so ppu_ram maps them to the PDK's single-port macros.
+The wide action arrays (22,688 bits each) and the header-record queue are
+over the 4,096-bit limit for flops, so ppu_ram maps them to the PDK's
+macros (72 fakeram7_64x256 and 134 fakeregfile_64x64). The realigner keeps
+its job table in flops, because every cycle reads eight store segments and
+four header regions from it.
+
+Synthesis of the whole block at the slow corner (``make synth``) gives the
+register bits below, 905,127 in all.
+
+================================ ================
+Unit                             Registers
+================================ ================
+Parse stages (both lanes)        384,548
+Stage result delay lines         158,400
+Parser lane entry and end        18,410
+Realigner                        134,756
+Header engines                   104,965
+Header queue                     38,647
+PHV assembly                     30,200
+Receiver                         18,333
+Deparse program                  12,324
+Register port                    4,544
+================================ ================
 
 Flow control
 ------------

@@ -28,8 +28,10 @@ Findings
      - High
      - On a stop the payload offset is the smaller of the stopping offset and
        the mark, and the first mark stands.
-     - ``lane`` and ``lane4`` (mark followed by a stop). The top-level VXLAN
-       case is not yet covered.
+     - ``lane`` and ``lane4`` (mark followed by a stop), ``top_corner``
+       (IPv6 extension chains crossing the window end, plain and behind
+       VXLAN with the mark, payload offset checked and the body unchanged
+       from the mark on).
    * - R2
      - One IPv4 and one L4 sum per PHV. A VXLAN transit packet with an outer
        TTL decrement and a decapsulated one with an inner TTL decrement could
@@ -37,8 +39,9 @@ Findings
      - High
      - Four checksum roles (outer and inner IPv4 and L4), each with its own
        parse-time value, and every emitted slot with a role is rewritten.
-     - ``csum_parse``, ``phv`` and ``dprs_hdr`` at unit level. The top-level
-       VXLAN pair with tshark validation is not yet covered.
+     - ``csum_parse``, ``phv`` and ``dprs_hdr`` at unit level,
+       ``top_edit_tunnel`` (VXLAN transit edits and decapsulation in one run,
+       tshark checksum validation clean).
    * - R3
      - Maintenance slots had no rate limit, and each costs two windows. A
        commit every 2 to 8 cycles at 64-byte line rate overflowed the queue.
@@ -46,7 +49,9 @@ Findings
      - At most one slot every 16 cycles.
      - ``cfg`` (slots exactly 16 cycles apart, checker ``a_slot_gap``),
        ``seg_hq`` (slots at the highest rate during 64-byte line rate, no
-       overflow), the lane checker on slot spacing.
+       overflow), ``top_cfg`` (back-to-back commands under traffic, responses
+       16 cycles apart, overflow counter 0), the lane checker on slot
+       spacing.
    * - R4
      - The staging buffer could be rewritten while a commit's slot was in
        flight, and a deparse commit held in a stalled deparser blocked the
@@ -55,8 +60,9 @@ Findings
      - The slot carries a snapshot and the write response returns at issue.
        The deparse program is double-buffered and writes during a pending
        switch end with SLVERR.
-     - ``cfg`` (commit followed at once by staging writes), ``dprs_hdr``
-       (bank switch with packets in flight).
+     - ``cfg`` and ``top_cfg`` (a commit to stage 11 followed at once by
+       staging writes, read back intact), ``dprs_hdr`` and ``top_cfg`` (bank
+       switch held pending under egress backpressure, bank write refused).
    * - R5
      - 65 to 88-byte frames grown by 64 bytes need 5.06 segments a beat on a
        four-segment bus, and cutting 129-byte packets to 65 bytes needs 5.06
@@ -65,14 +71,17 @@ Findings
      - The deparser rate is the 400 Gb/s of the egress port, and the buffer
        read port is six segments wide.
      - ``rlgn`` (egress paced at 400 Gb/s, 1.00 utilisation for +64 and -64
-       byte changes and for 129 to 65 bytes).
+       byte changes and for 129 to 65 bytes), ``top_mix`` (paced egress,
+       1.000 utilisation).
    * - R6
      - Stage cycle c3 chained the action read, two adds, a round-up add and a
        compare, about 3.9 ns against 3.0 ns.
      - High
      - The match-independent length terms are computed in c2, so c3 keeps
        one one-hot read, a select, a constant add and one 10-bit add.
-     - Synthesis of one stage at the slow corner (``make synth-unit``).
+     - Synthesis at the slow corner (``make synth-unit UNIT=ppu_stage``,
+       ``make synth-unit UNIT=ppu_parser`` and ``make synth``), with the
+       stage loop paths reported and met.
    * - R7
      - A plain token bucket deep enough to start a jumbo frame let about 30
        beats of four starts through, overflowing the queue.
@@ -89,33 +98,40 @@ Findings
        packet takes the parity code when any entry at or before its match
        fails.
      - ``lane4`` (random initial state, bad-parity commits above and below
-       the match).
+       the match), ``top_errors`` (parity code at the top level),
+       ``top_reset`` (random initial state).
    * - R9
      - The start entry and stack limits were plain registers, so about 30
        windows could be parsed with a half-written start entry.
      - Medium
      - All parser configuration reaches the lanes through slots.
-     - ``lane`` and ``lane4`` (start entry and limits changed under traffic).
+     - ``lane`` and ``lane4`` (start entry and limits changed under
+       traffic), ``top_cfg`` (start entry changed under traffic, every PHV
+       wholly old or wholly new), ``top_corner`` (table commit under
+       traffic).
    * - R10
      - The realigner built an egress segment from the header region or from
        buffer segments, never both, so the boundary segment lost bytes.
      - Medium
      - Each egress byte is selected on its own.
-     - ``rlgn`` (every H and H' alignment). The formal byte-conservation
-       proof is not yet run.
+     - ``rlgn`` (every H and H' alignment), ``top_corner`` (a decapsulation
+       leaving a one-byte tail segment). The formal byte-conservation proof
+       is not yet run.
    * - R11
      - The storage table left out the held lookahead, the Benes pipeline and
        the deparser image pipeline.
      - Medium
      - The table was completed.
-     - Synthesis area report of the whole design (``make synth``).
+     - Register count of the whole design against the table
+       (``make synth``), recorded in the architecture notes.
    * - S1
      - A frame received with a bad FCS was stored, returned and sent, and
        the egress MAC appended a fresh, good FCS.
      - High
      - ``rx_err`` at EOP travels through the packet buffer to ``tx_err`` at
        the egress EOP, and the MAC must send the frame with a bad FCS.
-     - ``rlgn`` (err carried to the egress EOP), ``top_edit``.
+     - ``rlgn`` (err carried to the egress EOP), ``top_edit`` (frames with
+       ``rx_err`` leave with ``tx_err``).
    * - S2
      - An edit inside a tunnel (a VXLAN VNI, an inner MAC address) left the
        outer UDP checksum stale, because each role was updated only from its
@@ -124,21 +140,25 @@ Findings
      - The L4 role value covers everything from the L4 header to the end of
        the packet, and the rewrite sums every emitted byte from the L4 slot
        to H', with alignment and the pseudo-header length.
-     - ``phv`` and ``dprs_hdr`` at unit level. A top-level VXLAN edit is not
-       yet covered.
+     - ``phv`` and ``dprs_hdr`` at unit level, ``top_edit_tunnel`` (VNI,
+       inner MAC and inner address edits with the outer UDP checksum
+       validated by tshark). Inner VLAN removal is not covered, because the
+       tunnel graph has no inner VLAN.
    * - S3
      - A cut-through MAC idles inside long packets, and a receiver that took
        the next cycle as the packet's next beat misparsed it.
      - High
      - Idle beats are allowed inside a packet, and a packet continues in its
        next beat with a valid segment 0.
-     - ``seg_hq`` (idle beats inside packets, SOP in segment 3).
+     - ``seg_hq`` and ``top_ingress`` (idle beats inside long packets with
+       the SOP in segment 3).
    * - S4
      - The incremental update turned a valid UDP checksum of 0xFFFF into
        0x0000, which means no checksum.
      - Medium
      - A UDP checksum that comes out as 0x0000 is sent as 0xFFFF.
-     - ``dprs_hdr``.
+     - ``dprs_hdr``, ``top_edit`` (UDP over IPv4 and IPv6 whose checksum
+       must leave as 0xFFFF, with and without edits).
    * - S5
      - After a reset in traffic, old returns or old buffer packets could pair
        with new ones of the same ID.
@@ -150,4 +170,5 @@ Findings
      - Removing a VLAN tag from a minimum frame sent a 56-byte runt.
      - Medium
      - The deparser pads every packet shorter than 60 bytes with zeros.
-     - ``rlgn`` (padding), ``top_edit``.
+     - ``rlgn`` (padding), ``top_edit`` (VLAN pop on minimum frames, padded
+       to 60 bytes).

@@ -71,15 +71,33 @@ Tools and versions are listed in `tools/README.rst`.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Lane entry to PHV valid | one constant, at most 56 cycles | 55 cycles on every packet | `make test` (`top_smoke`, `top_line64`, `lane`) |
-| Receive SOP beat to PHV valid at line rate | at most 72 cycles | 60 to 61 cycles | `make test` (`top_line64`) |
+| Lane entry to PHV valid | one constant, at most 56 cycles | 55 cycles on every packet and error path | `make test` (`top_smoke`, `top_errors`, `lane`) |
+| Receive SOP beat to PHV valid at line rate | at most 72 cycles | 60 to 61 cycles (64-byte frames), at most 67 in the other tests | `make test` (`top_line64`, `top_mix`) |
 | Header queue overflow, 20,000 64-byte frames at 595.2 Mpps | 0, every PHV delivered | 0, 20,000 PHVs | `make test` (`top_line64`) |
 | Header queue overflow, 20,000-packet mix at 400 Gb/s | 0, every PHV delivered | 0, 20,000 PHVs | `make test` (`top_mix`) |
-| Return accepted to first egress segment | at most 32 cycles | 22 cycles | `make test` (`top_smoke`) |
-| Egress utilisation, ready paced at 400 Gb/s, 64 bytes inserted or removed | 400 Gb/s held | 1.00 | `make test` (`rlgn`) |
+| Return accepted to first egress segment | at most 32 cycles | 23 cycles | `make test` (`top_smoke`) |
+| Egress utilisation, ready paced at 400 Gb/s, 64 bytes inserted or removed | 400 Gb/s held | 1.00 | `make test` (`rlgn`, `top_mix`) |
+| Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met | met, worst slack +190.8 ps by ideal clocks, +18 ps by the layout estimate | `make synth` |
+| Stage loop paths (c0 shift, c2 match, c3 next offset) | 3.0 ns met | +829.6, +398.2 and +694.7 ps | `make synth` |
+| Size | none | 3,970,690 cells, 905,127 registers, 726,151 um2 including 206 RAM macros | `make synth` |
+
+The latency and rate figures are printed by the tests named. The synthesis
+figures are from the synthesis tool's own timing before placement, with the
+constraints in `syn/ppu.sdc`. Hold timing is not checked before layout.
 
 ## Known issues
 
-- The full-size timing figures of `make synth` are not yet recorded here.
-- Coverage, formal proofs and mutation tests are not built yet.
-- `make pnr` is not built yet.
+- The mix test draws 90% of its frames at 64 bytes to keep its run time
+  near five minutes, so jumbo frames are a small share of it.
+- The header-queue checker (`ppu_hq_chk`) is bound only in the unit
+  testbench, because it reads an internal count of the queue.
+- Inner VLAN removal inside a tunnel is not tested, because the tunnel
+  graph has no inner VLAN.
+- The formal byte-conservation proof of the realigner and the ordering
+  proof of the header queue are not written yet. Coverage measurement and
+  mutation tests are not built yet.
+- `make pnr` (layout and equivalence) is not built yet, so hold timing and
+  routed timing are unknown.
+- The top-level testbench runs under Verilator only with a hand build at
+  `-O0`, because the default optimised build took longer than the runner's
+  build limit.
