@@ -768,32 +768,45 @@ module tb_cfg;
   endtask
 
   // TESTS
-  task automatic first_cycle_access(logic [31:0] enable_value);
-    logic [31:0] data;
-    @(negedge clk);
-    rst_n       <= 1'b1;
+  // A write and a read offered together from a negative edge, both required
+  // to be accepted at the next edge
+  task automatic write_with_read(logic [15:0] waddr, logic [31:0] wdata, logic [15:0] raddr,
+                                 string refusal, output logic [31:0] rdata);
     axi.awvalid <= 1'b1;
-    axi.awaddr  <= A_IRQ_ENABLE;
+    axi.awaddr  <= waddr;
     axi.wvalid  <= 1'b1;
-    axi.wdata   <= enable_value;
+    axi.wdata   <= wdata;
     axi.wstrb   <= 4'hF;
     axi.arvalid <= 1'b1;
-    axi.araddr  <= A_ID;
+    axi.araddr  <= raddr;
     axi.bready  <= 1'b1;
     axi.rready  <= 1'b1;
     @(posedge clk);
-    if (!(axi.awready && axi.wready && axi.arready)) fail("request refused in the first cycle after reset");
+    if (!(axi.awready && axi.wready && axi.arready)) fail(refusal);
     @(negedge clk);
     axi.awvalid <= 1'b0;
     axi.wvalid  <= 1'b0;
     axi.arvalid <= 1'b0;
     fork
-      begin do @(posedge clk); while (!axi.bvalid); end
-      begin do @(posedge clk); while (!axi.rvalid); end
+      begin
+        do @(posedge clk); while (!axi.rvalid);
+        rdata = axi.rdata;
+      end
+      begin
+        do @(posedge clk); while (!axi.bvalid);
+      end
     join
     @(negedge clk);
     axi.bready <= 1'b0;
     axi.rready <= 1'b0;
+  endtask
+
+  task automatic first_cycle_access(logic [31:0] enable_value);
+    logic [31:0] data;
+    @(negedge clk);
+    rst_n <= 1'b1;
+    write_with_read(A_IRQ_ENABLE, enable_value, A_ID, "request refused in the first cycle after reset",
+                    data);
     axi_read(A_IRQ_ENABLE, data);
   endtask
 
@@ -853,34 +866,8 @@ module tb_cfg;
     logic [31:0] got;
     axi_read(addr, old_value);
     @(negedge clk);
-    axi.awvalid <= 1'b1;
-    axi.awaddr  <= addr;
-    axi.wvalid  <= 1'b1;
-    axi.wdata   <= data;
-    axi.wstrb   <= 4'hF;
-    axi.arvalid <= 1'b1;
-    axi.araddr  <= addr;
-    axi.bready  <= 1'b1;
-    axi.rready  <= 1'b1;
-    @(posedge clk);
-    if (!(axi.awready && axi.wready && axi.arready)) fail("idle port refused a request");
-    @(negedge clk);
-    axi.awvalid <= 1'b0;
-    axi.wvalid  <= 1'b0;
-    axi.arvalid <= 1'b0;
-    fork
-      begin
-        do @(posedge clk); while (!axi.rvalid);
-        got = axi.rdata;
-      end
-      begin
-        do @(posedge clk); while (!axi.bvalid);
-      end
-    join
+    write_with_read(addr, data, addr, "idle port refused a request", got);
     if (got !== old_value) fail($sformatf("same-cycle read of %h gave %h, not the old %h", addr, got, old_value));
-    @(negedge clk);
-    axi.bready <= 1'b0;
-    axi.rready <= 1'b0;
     read_check(addr);
   endtask
 
