@@ -39,12 +39,12 @@ module ppu_dprs_rlgn
   logic                        mismatch_one;
 
   ppu_dprs_rlgn_core #(
-      .RD(pbr.N),
-      .EG(tx.N),
-      .SB(SEG_BYTES),
-      .HB(PHV_BYTES),
-      .OW(OFF_W),
-      .NW(HLEN_W)
+      .READ_SEGS(pbr.N),
+      .EGRESS_SEGS(tx.N),
+      .SEGMENT_BYTES(SEG_BYTES),
+      .HEADER_BYTES(PHV_BYTES),
+      .OFFSET_W(OFF_W),
+      .HEADER_LEN_W(HLEN_W)
   ) u_core (
       .clk         (clk),
       .rst_n       (rst_n),

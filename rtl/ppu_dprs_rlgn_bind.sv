@@ -1,7 +1,7 @@
 // Binds the realigner checkers into ppu_dprs_rlgn, its core and its skid buffer.
 bind ppu_dprs_rlgn ppu_dprs_rlgn_chk #(
-    .RD(pbr.N),
-    .EG(tx.N)
+    .READ_SEGS  (pbr.N),
+    .EGRESS_SEGS(tx.N)
 ) u_chk (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -38,11 +38,11 @@ bind ppu_dprs_rlgn_skid ppu_dprs_rlgn_skid_chk u_chk (
 );
 
 bind ppu_dprs_rlgn_core ppu_dprs_rlgn_core_chk #(
-    .EG  (EG),
+    .EGRESS_SEGS(EGRESS_SEGS),
     .JOBS(JOBS),
-    .AW  (AW),
-    .BW  (BW),
-    .RW  (RW)
+    .SEQUENCE_W(SEQUENCE_W),
+    .SHIFT_W(SHIFT_W),
+    .REMAINING_W(REMAINING_W)
 ) u_chk (
     .clk      (clk),
     .rst_n    (rst_n),

@@ -2,31 +2,31 @@
 module ppu_dprs_rlgn_chk
   import ppu_pkg::*;
 #(
-    parameter int RD = RD_SEGS,
-    parameter int EG = SEGS
+    parameter int READ_SEGS   = RD_SEGS,
+    parameter int EGRESS_SEGS = SEGS
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic     [         1:0]                hdr_valid,
-    input hdr_rec_t [         1:0]                hdr_rec,
-    input logic                                   hdr_ready,
-    input logic     [      RD-1:0]                pbr_valid,
-    input logic     [      RD-1:0]                pbr_sop,
-    input logic     [      RD-1:0]                pbr_eop,
-    input logic     [      RD-1:0][SEG_CNT_W-1:0] pbr_bytes,
-    input logic     [      RD-1:0]                pbr_err,
-    input logic     [      RD-1:0][     ID_W-1:0] pbr_tag,
-    input logic     [RD*SEG_W-1:0]                pbr_data,
-    input logic                                   pbr_ready,
-    input logic     [      EG-1:0]                tx_valid,
-    input logic     [      EG-1:0]                tx_sop,
-    input logic     [      EG-1:0]                tx_eop,
-    input logic     [      EG-1:0][SEG_CNT_W-1:0] tx_bytes,
-    input logic     [      EG-1:0]                tx_err,
-    input logic     [      EG-1:0][     ID_W-1:0] tx_tag,
-    input logic     [      EG-1:0]                tx_discard,
-    input logic     [EG*SEG_W-1:0]                tx_data,
-    input logic                                   tx_ready
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic     [                  1:0]                hdr_valid,
+    input hdr_rec_t [                  1:0]                hdr_rec,
+    input logic                                            hdr_ready,
+    input logic     [        READ_SEGS-1:0]                pbr_valid,
+    input logic     [        READ_SEGS-1:0]                pbr_sop,
+    input logic     [        READ_SEGS-1:0]                pbr_eop,
+    input logic     [        READ_SEGS-1:0][SEG_CNT_W-1:0] pbr_bytes,
+    input logic     [        READ_SEGS-1:0]                pbr_err,
+    input logic     [        READ_SEGS-1:0][     ID_W-1:0] pbr_tag,
+    input logic     [  READ_SEGS*SEG_W-1:0]                pbr_data,
+    input logic                                            pbr_ready,
+    input logic     [      EGRESS_SEGS-1:0]                tx_valid,
+    input logic     [      EGRESS_SEGS-1:0]                tx_sop,
+    input logic     [      EGRESS_SEGS-1:0]                tx_eop,
+    input logic     [      EGRESS_SEGS-1:0][SEG_CNT_W-1:0] tx_bytes,
+    input logic     [      EGRESS_SEGS-1:0]                tx_err,
+    input logic     [      EGRESS_SEGS-1:0][     ID_W-1:0] tx_tag,
+    input logic     [      EGRESS_SEGS-1:0]                tx_discard,
+    input logic     [EGRESS_SEGS*SEG_W-1:0]                tx_data,
+    input logic                                            tx_ready
 );
 
   localparam int MIN_LEN = 60;
@@ -42,23 +42,23 @@ module ppu_dprs_rlgn_chk
 
   // BEATS
   typedef struct packed {
-    logic [RD-1:0]                valid;
-    logic [RD-1:0]                sop;
-    logic [RD-1:0]                eop;
-    logic [RD-1:0][SEG_CNT_W-1:0] bytes;
-    logic [RD-1:0]                err;
-    logic [RD-1:0][ID_W-1:0]      tag;
-    logic [RD*SEG_W-1:0]          data;
+    logic [READ_SEGS-1:0]                valid;
+    logic [READ_SEGS-1:0]                sop;
+    logic [READ_SEGS-1:0]                eop;
+    logic [READ_SEGS-1:0][SEG_CNT_W-1:0] bytes;
+    logic [READ_SEGS-1:0]                err;
+    logic [READ_SEGS-1:0][ID_W-1:0]      tag;
+    logic [READ_SEGS*SEG_W-1:0]          data;
   } pbr_beat_t;
 
   typedef struct packed {
-    logic [EG-1:0]                valid;
-    logic [EG-1:0]                sop;
-    logic [EG-1:0]                eop;
-    logic [EG-1:0][SEG_CNT_W-1:0] bytes;
-    logic [EG-1:0]                err;
-    logic [EG-1:0][ID_W-1:0]      tag;
-    logic [EG*SEG_W-1:0]          data;
+    logic [EGRESS_SEGS-1:0]                valid;
+    logic [EGRESS_SEGS-1:0]                sop;
+    logic [EGRESS_SEGS-1:0]                eop;
+    logic [EGRESS_SEGS-1:0][SEG_CNT_W-1:0] bytes;
+    logic [EGRESS_SEGS-1:0]                err;
+    logic [EGRESS_SEGS-1:0][ID_W-1:0]      tag;
+    logic [EGRESS_SEGS*SEG_W-1:0]          data;
   } tx_beat_t;
 
   logic      hdr_held;
@@ -118,7 +118,7 @@ module ppu_dprs_rlgn_chk
     open_next  = open_q;
     framing_ok = 1'b1;
     bytes_ok   = 1'b1;
-    for (int s = 0; s < EG; s++) begin
+    for (int s = 0; s < EGRESS_SEGS; s++) begin
       if (tx_valid[s]) begin
         if (tx_sop[s]) begin
           if (open_next) framing_ok = 1'b0;
@@ -207,7 +207,7 @@ module ppu_dprs_rlgn_chk
         end
       end
       if (pbr_fire) begin
-        for (int s = 0; s < RD; s++) begin
+        for (int s = 0; s < READ_SEGS; s++) begin
           if (pbr_valid[s]) begin
             if (pbr_sop[s]) begin
               rd_open    = new();
@@ -246,7 +246,7 @@ module ppu_dprs_rlgn_chk
       // Every packet sent must be the next kept pair, carry its egress port
       // and hold max(60, H' + L - H) bytes.
       if (tx_fire) begin
-        for (int s = 0; s < EG; s++) begin
+        for (int s = 0; s < EGRESS_SEGS; s++) begin
           if (tx_valid[s]) begin
             if (tx_sop[s]) begin
               tx_open = null;

@@ -2,111 +2,111 @@
 module ppu_dprs_rlgn_core
   import ppu_pkg::*;
 #(
-    parameter  int RD        = RD_SEGS,                // buffer read segments a beat
-    parameter  int EG        = SEGS,                   // egress segments a beat
-    parameter  int SB        = SEG_BYTES,              // bytes a segment
-    parameter  int HB        = PHV_BYTES,              // header region bytes
-    parameter  int OW        = OFF_W,
-    parameter  int NW        = HLEN_W,
-    parameter  int MIN_BYTES = 60,                     // shorter packets are padded
-    parameter  int PAIRS     = 3,
-    parameter  int RECS      = 8,
-    parameter  int STORE     = 32,
-    parameter  int JOBS      = 16,
-    parameter  int AW        = 16,
-    localparam int CW        = $clog2(SB + 1),
-    localparam int EC_W      = $clog2(EG + 1),
-    localparam int BD_W      = $clog2(EG + PAIRS + 1)
+    parameter  int READ_SEGS      = RD_SEGS,                         // buffer read segments a beat
+    parameter  int EGRESS_SEGS    = SEGS,                            // egress segments a beat
+    parameter  int SEGMENT_BYTES  = SEG_BYTES,                       // bytes a segment
+    parameter  int HEADER_BYTES   = PHV_BYTES,                       // header region bytes
+    parameter  int OFFSET_W       = OFF_W,
+    parameter  int HEADER_LEN_W   = HLEN_W,
+    parameter  int MIN_BYTES      = 60,                              // shorter packets are padded
+    parameter  int PAIRS          = 3,
+    parameter  int RECORDS        = 8,
+    parameter  int STORE          = 32,
+    parameter  int JOBS           = 16,
+    parameter  int SEQUENCE_W     = 16,
+    localparam int BYTE_COUNT_W   = $clog2(SEGMENT_BYTES + 1),
+    localparam int EGRESS_COUNT_W = $clog2(EGRESS_SEGS + 1),
+    localparam int BANK_DONE_W    = $clog2(EGRESS_SEGS + PAIRS + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
     // BUFFER READ
-    input  logic [     RD-1:0]           pbr_valid,
-    input  logic [     RD-1:0]           pbr_sop,
-    input  logic [     RD-1:0]           pbr_eop,
-    input  logic [     RD-1:0][  CW-1:0] pbr_bytes,
-    input  logic [     RD-1:0]           pbr_err,
-    input  logic [     RD-1:0][ID_W-1:0] pbr_id,
-    input  logic [RD*SB*8-1:0]           pbr_data,
-    output logic                         pbr_ready,
+    input  logic [                READ_SEGS-1:0]                   pbr_valid,
+    input  logic [                READ_SEGS-1:0]                   pbr_sop,
+    input  logic [                READ_SEGS-1:0]                   pbr_eop,
+    input  logic [                READ_SEGS-1:0][BYTE_COUNT_W-1:0] pbr_bytes,
+    input  logic [                READ_SEGS-1:0]                   pbr_err,
+    input  logic [                READ_SEGS-1:0][        ID_W-1:0] pbr_id,
+    input  logic [READ_SEGS*SEGMENT_BYTES*8-1:0]                   pbr_data,
+    output logic                                                   pbr_ready,
 
     // HEADER RECORDS
-    input  logic [1:0]             rec_valid,
-    input  logic [1:0][  ID_W-1:0] rec_id,
-    input  logic [1:0][PORT_W-1:0] rec_port,
-    input  logic [1:0]             rec_drop,
-    input  logic [1:0]             rec_err,
-    input  logic [1:0]             rec_bank,
-    input  logic [1:0][    OW-1:0] rec_hlen_old,
-    input  logic [1:0][    NW-1:0] rec_hlen_new,
-    input  logic [1:0][  HB*8-1:0] rec_hdr,
-    output logic                   rec_ready,
+    input  logic [1:0]                     rec_valid,
+    input  logic [1:0][          ID_W-1:0] rec_id,
+    input  logic [1:0][        PORT_W-1:0] rec_port,
+    input  logic [1:0]                     rec_drop,
+    input  logic [1:0]                     rec_err,
+    input  logic [1:0]                     rec_bank,
+    input  logic [1:0][      OFFSET_W-1:0] rec_hlen_old,
+    input  logic [1:0][  HEADER_LEN_W-1:0] rec_hlen_new,
+    input  logic [1:0][HEADER_BYTES*8-1:0] rec_hdr,
+    output logic                           rec_ready,
 
     // EGRESS
-    output logic [     EG-1:0]             tx_valid,
-    output logic [     EG-1:0]             tx_sop,
-    output logic [     EG-1:0]             tx_eop,
-    output logic [     EG-1:0][    CW-1:0] tx_bytes,
-    output logic [     EG-1:0]             tx_err,
-    output logic [     EG-1:0][PORT_W-1:0] tx_port,
-    output logic [EG*SB*8-1:0]             tx_data,
-    input  logic                           tx_ready,
+    output logic [                EGRESS_SEGS-1:0]                   tx_valid,
+    output logic [                EGRESS_SEGS-1:0]                   tx_sop,
+    output logic [                EGRESS_SEGS-1:0]                   tx_eop,
+    output logic [                EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] tx_bytes,
+    output logic [                EGRESS_SEGS-1:0]                   tx_err,
+    output logic [                EGRESS_SEGS-1:0][      PORT_W-1:0] tx_port,
+    output logic [EGRESS_SEGS*SEGMENT_BYTES*8-1:0]                   tx_data,
+    input  logic                                                     tx_ready,
 
     // EVENTS
-    output logic [EC_W-1:0]           pkts_out,
-    output logic                      mismatch,
-    output logic [     1:0][BD_W-1:0] bank_done
+    output logic [EGRESS_COUNT_W-1:0]                  pkts_out,
+    output logic                                       mismatch,
+    output logic [               1:0][BANK_DONE_W-1:0] bank_done
 );
 
-  localparam int BW = $clog2(SB);
-  localparam int DLW = ((OW > NW) ? OW : NW) + 1;
-  localparam int QW = DLW - BW;
-  localparam int JW = $clog2(JOBS);
-  localparam int DW = $clog2(STORE);
-  localparam int GW = $clog2(PAIRS + 1);
-  localparam int RANK_W = $clog2(RD + 1);
-  localparam int CHUNKS = HB / SB;  // egress segments a header region can fill
-  localparam int SEG_W_L = SB * 8;
+  localparam int SHIFT_W = $clog2(SEGMENT_BYTES);
+  localparam int DELTA_W = ((OFFSET_W > HEADER_LEN_W) ? OFFSET_W : HEADER_LEN_W) + 1;
+  localparam int SEGMENT_DELTA_W = DELTA_W - SHIFT_W;
+  localparam int JOB_W = $clog2(JOBS);
+  localparam int STORE_ADDR_W = $clog2(STORE);
+  localparam int GROUP_W = $clog2(PAIRS + 1);
+  localparam int RANK_W = $clog2(READ_SEGS + 1);
+  localparam int CHUNKS = HEADER_BYTES / SEGMENT_BYTES;  // egress segments a header region can fill
+  localparam int SEGMENT_W = SEGMENT_BYTES * 8;
 
   // PAIRING AND INPUT SPLIT
-  logic [     AW-1:0]             wr_q;  // segments written to the store
-  logic [     AW-1:0]             rel_seg_q;  // oldest segment still needed
-  logic [       JW:0]             rel_job_q;  // oldest job still needed
-  logic [       JW:0]             job_tail;
-  logic [  PAIRS-1:0]             alloc_valid;
-  logic [  PAIRS-1:0]             fill_valid;
-  logic [  PAIRS-1:0][    JW-1:0] fill_job;
-  logic [  PAIRS-1:0][PORT_W-1:0] fill_port;
-  logic [  PAIRS-1:0]             fill_bank;
-  logic [  PAIRS-1:0][    NW-1:0] fill_hlen_new;
-  logic [  PAIRS-1:0][    BW-1:0] fill_shift;
-  logic [  PAIRS-1:0][  HB*8-1:0] fill_hdr;
-  logic [     RD-1:0]             step_wr;
-  logic [     RD-1:0]             step_new;
-  logic [     RD-1:0]             step_eop;
-  logic [     RD-1:0][    GW-1:0] step_job;
-  logic [     RD-1:0]             step_gt;
-  logic [     RD-1:0][    CW-1:0] step_last;
-  logic [     RD-1:0]             step_err;
-  logic [     RD-1:0][    QW-1:0] step_qd;
-  logic [RD*SB*8-1:0]             step_data;
-  logic [       JW:0]             step_jt;
-  logic [       JW:0]             step_jv;
-  logic                           ev_mismatch;
-  logic [        1:0][    GW-1:0] ev_discard;
+  logic [SEQUENCE_W-1:0] wr_q;  // segments written to the store
+  logic [SEQUENCE_W-1:0] rel_seg_q;  // oldest segment still needed
+  logic [JOB_W:0] rel_job_q;  // oldest job still needed
+  logic [JOB_W:0] job_tail;
+  logic [PAIRS-1:0] alloc_valid;
+  logic [PAIRS-1:0] fill_valid;
+  logic [PAIRS-1:0][JOB_W-1:0] fill_job;
+  logic [PAIRS-1:0][PORT_W-1:0] fill_port;
+  logic [PAIRS-1:0] fill_bank;
+  logic [PAIRS-1:0][HEADER_LEN_W-1:0] fill_hlen_new;
+  logic [PAIRS-1:0][SHIFT_W-1:0] fill_shift;
+  logic [PAIRS-1:0][HEADER_BYTES*8-1:0] fill_hdr;
+  logic [READ_SEGS-1:0] step_wr;
+  logic [READ_SEGS-1:0] step_new;
+  logic [READ_SEGS-1:0] step_eop;
+  logic [READ_SEGS-1:0][GROUP_W-1:0] step_job;
+  logic [READ_SEGS-1:0] step_gt;
+  logic [READ_SEGS-1:0][BYTE_COUNT_W-1:0] step_last;
+  logic [READ_SEGS-1:0] step_err;
+  logic [READ_SEGS-1:0][SEGMENT_DELTA_W-1:0] step_qd;
+  logic [READ_SEGS*SEGMENT_BYTES*8-1:0] step_data;
+  logic [JOB_W:0] step_jt;
+  logic [JOB_W:0] step_jv;
+  logic ev_mismatch;
+  logic [1:0][GROUP_W-1:0] ev_discard;
 
   ppu_dprs_pair #(
-      .RD   (RD),
-      .SB   (SB),
-      .HB   (HB),
-      .OW   (OW),
-      .NW   (NW),
+      .READ_SEGS   (READ_SEGS),
+      .SEGMENT_BYTES   (SEGMENT_BYTES),
+      .HEADER_BYTES   (HEADER_BYTES),
+      .OFFSET_W   (OFFSET_W),
+      .HEADER_LEN_W   (HEADER_LEN_W),
       .PAIRS(PAIRS),
-      .RECS (RECS),
+      .RECORDS (RECORDS),
       .STORE(STORE),
       .JOBS (JOBS),
-      .AW   (AW)
+      .SEQUENCE_W   (SEQUENCE_W)
   ) u_pair (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -157,38 +157,38 @@ module ppu_dprs_rlgn_core
 
   // SEGMENT STORE AND JOB TABLE
   // Flops, not RAM, because every cycle reads eight segments and four regions
-  logic [STORE-1:0][SEG_W_L-1:0] store_q;
+  logic [STORE-1:0][SEGMENT_W-1:0] store_q;
 
   logic [PORT_W-1:0] job_port[JOBS];
   logic job_bank[JOBS];
-  logic [NW-1:0] job_hlen_new[JOBS];
-  logic [BW-1:0] job_shift[JOBS];
-  logic [JOBS-1:0][HB*8-1:0] job_hdr;
-  logic [AW-1:0] job_base[JOBS];  // first segment of the packet
-  logic [AW-1:0] job_start[JOBS];  // segment under egress chunk 0
-  logic [AW-1:0] job_end[JOBS];  // chunk count bound once the EOP is in
-  logic [CW-1:0] job_last[JOBS];  // bytes of the last chunk
+  logic [HEADER_LEN_W-1:0] job_hlen_new[JOBS];
+  logic [SHIFT_W-1:0] job_shift[JOBS];
+  logic [JOBS-1:0][HEADER_BYTES*8-1:0] job_hdr;
+  logic [SEQUENCE_W-1:0] job_base[JOBS];  // first segment of the packet
+  logic [SEQUENCE_W-1:0] job_start[JOBS];  // segment under egress chunk 0
+  logic [SEQUENCE_W-1:0] job_end[JOBS];  // chunk count bound once the EOP is in
+  logic [BYTE_COUNT_W-1:0] job_last[JOBS];  // bytes of the last chunk
   logic job_err[JOBS];
   logic [JOBS-1:0] job_full_q;  // EOP written
-  logic [JW:0] job_vis_q;  // jobs whose first segment is written
+  logic [JOB_W:0] job_vis_q;  // jobs whose first segment is written
 
   // Step write positions
-  logic [RD-1:0][AW-1:0] wr_pos;
-  logic [RD-1:0][JW:0] wr_job;
+  logic [READ_SEGS-1:0][SEQUENCE_W-1:0] wr_pos;
+  logic [READ_SEGS-1:0][JOB_W:0] wr_job;
   logic [RANK_W-1:0] wr_n;
 
   always_comb begin
     wr_n = '0;
-    for (int s = 0; s < RD; s++) begin
-      wr_pos[s] = wr_q + AW'(wr_n);
-      wr_job[s] = step_jt + (JW + 1)'(step_job[s]) - (JW + 1)'(1);
+    for (int s = 0; s < READ_SEGS; s++) begin
+      wr_pos[s] = wr_q + SEQUENCE_W'(wr_n);
+      wr_job[s] = step_jt + (JOB_W + 1)'(step_job[s]) - (JOB_W + 1)'(1);
       wr_n += RANK_W'(step_wr[s]);
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < RD; s++) begin
-      if (step_wr[s]) store_q[wr_pos[s][DW-1:0]] <= step_data[s*SEG_W_L+:SEG_W_L];
+    for (int s = 0; s < READ_SEGS; s++) begin
+      if (step_wr[s]) store_q[wr_pos[s][STORE_ADDR_W-1:0]] <= step_data[s*SEGMENT_W+:SEGMENT_W];
     end
   end
 
@@ -202,15 +202,15 @@ module ppu_dprs_rlgn_core
         job_hdr[fill_job[i]]      <= fill_hdr[i];
       end
     end
-    for (int s = 0; s < RD; s++) begin
+    for (int s = 0; s < READ_SEGS; s++) begin
       if (step_wr[s] && step_new[s]) begin
-        job_base[JW'(wr_job[s])]  <= wr_pos[s];
-        job_start[JW'(wr_job[s])] <= wr_pos[s] + AW'(signed'(step_qd[s]));
+        job_base[JOB_W'(wr_job[s])]  <= wr_pos[s];
+        job_start[JOB_W'(wr_job[s])] <= wr_pos[s] + SEQUENCE_W'(signed'(step_qd[s]));
       end
       if (step_wr[s] && step_eop[s]) begin
-        job_end[JW'(wr_job[s])]  <= wr_pos[s] + AW'(step_gt[s]);
-        job_last[JW'(wr_job[s])] <= step_last[s];
-        job_err[JW'(wr_job[s])]  <= step_err[s];
+        job_end[JOB_W'(wr_job[s])]  <= wr_pos[s] + SEQUENCE_W'(step_gt[s]);
+        job_last[JOB_W'(wr_job[s])] <= step_last[s];
+        job_err[JOB_W'(wr_job[s])]  <= step_err[s];
       end
     end
   end
@@ -221,13 +221,13 @@ module ppu_dprs_rlgn_core
       job_vis_q  <= '0;
       job_full_q <= '0;
     end else begin
-      wr_q      <= wr_q + AW'(wr_n);
+      wr_q      <= wr_q + SEQUENCE_W'(wr_n);
       job_vis_q <= step_jv;
       for (int i = 0; i < PAIRS; i++) begin
-        if (alloc_valid[i]) job_full_q[JW'(job_tail+(JW+1)'(i))] <= 1'b0;
+        if (alloc_valid[i]) job_full_q[JOB_W'(job_tail+(JOB_W+1)'(i))] <= 1'b0;
       end
-      for (int s = 0; s < RD; s++) begin
-        if (step_wr[s] && step_eop[s]) job_full_q[JW'(wr_job[s])] <= 1'b1;
+      for (int s = 0; s < READ_SEGS; s++) begin
+        if (step_wr[s] && step_eop[s]) job_full_q[JOB_W'(wr_job[s])] <= 1'b1;
       end
     end
   end
@@ -244,63 +244,63 @@ module ppu_dprs_rlgn_core
   //
   // A job in the window has its segments in the store or on their way, so
   // its remaining chunk count lies within a store length and a header
-  // region of zero. The counts are taken from the low RW bits of the
+  // region of zero. The counts are taken from the low REMAINING_W bits of the
   // segment numbers, which keeps the subtracts short.
-  localparam int WIN = 2 * EG;
-  localparam int GT_N = 2 * EG + 1;
-  localparam int RW = $clog2(STORE + CHUNKS + 2) + 1;
+  localparam int WINDOW_JOBS = 2 * EGRESS_SEGS;
+  localparam int ABOVE_W = 2 * EGRESS_SEGS + 1;
+  localparam int REMAINING_W = $clog2(STORE + CHUNKS + 2) + 1;
 
   // Bit c is set when a remaining chunk count is above c
-  function automatic logic [GT_N-1:0] above(logic [RW-1:0] rem);
-    for (int c = 0; c < GT_N; c++) above[c] = !rem[RW-1] && (rem > RW'(c));
+  function automatic logic [ABOVE_W-1:0] above(logic [REMAINING_W-1:0] rem);
+    for (int c = 0; c < ABOVE_W; c++) above[c] = !rem[REMAINING_W-1] && (rem > REMAINING_W'(c));
   endfunction
 
   // Count thermometer of a job once a more of its chunks are sent. Bit i is
   // set when it can send more than i chunks in one beat. A complete job sends
   // at least one, the blank chunk of an empty packet included, and only a
   // complete job that cannot end in this beat sets the top bit.
-  function automatic logic [EG:0] count_therm(logic full, logic [GT_N-1:0] gt, int a);
-    for (int i = 0; i <= EG; i++) count_therm[i] = gt[i+a];
-    count_therm[0]  = count_therm[0] || full;
-    count_therm[EG] = count_therm[EG] && full;
+  function automatic logic [EGRESS_SEGS:0] count_therm(logic full, logic [ABOVE_W-1:0] gt, int a);
+    for (int i = 0; i <= EGRESS_SEGS; i++) count_therm[i] = gt[i+a];
+    count_therm[0] = count_therm[0] || full;
+    count_therm[EGRESS_SEGS] = count_therm[EGRESS_SEGS] && full;
   endfunction
 
-  logic                      adv;
-  logic [    JW:0]           head_q;
-  logic                      started_q;
-  logic [  AW-1:0]           chunk_q;
-  logic [  AW-1:0]           seg_q;
-  logic [  AW-1:0]           win_wr_q;
+  logic adv;
+  logic [JOB_W:0] head_q;
+  logic started_q;
+  logic [SEQUENCE_W-1:0] chunk_q;
+  logic [SEQUENCE_W-1:0] seg_q;
+  logic [SEQUENCE_W-1:0] win_wr_q;
 
-  logic [    JW:0]           vis_n;
-  logic [ WIN-1:0][  JW-1:0] win_job;
-  logic [ WIN-1:0]           win_pres;
-  logic [ WIN-1:0]           win_full;
-  logic [ WIN-1:0]           win_shift;  // body shift not zero
-  logic [ WIN-1:0][  AW-1:0] win_start;
-  logic [ WIN-1:0][  AW-1:0] win_base;
-  logic [ WIN-1:0][  RW-1:0] win_end;
-  logic [ WIN-1:0][  RW-1:0] win_lim;  // chunks of the packet, or chunks whose segments are in
-  logic [ WIN-1:0][GT_N-1:0] win_gt;
-  logic [  RW-1:0]           head_rem;
-  logic [GT_N-1:0]           head_gt;
+  logic [JOB_W:0] vis_n;
+  logic [WINDOW_JOBS-1:0][JOB_W-1:0] win_job;
+  logic [WINDOW_JOBS-1:0] win_pres;
+  logic [WINDOW_JOBS-1:0] win_full;
+  logic [WINDOW_JOBS-1:0] win_shift;  // body shift not zero
+  logic [WINDOW_JOBS-1:0][SEQUENCE_W-1:0] win_start;
+  logic [WINDOW_JOBS-1:0][SEQUENCE_W-1:0] win_base;
+  logic [WINDOW_JOBS-1:0][REMAINING_W-1:0] win_end;
+  logic [ WINDOW_JOBS-1:0][  REMAINING_W-1:0] win_lim;  // chunks of the packet, or chunks whose segments are in
+  logic [WINDOW_JOBS-1:0][ABOVE_W-1:0] win_gt;
+  logic [REMAINING_W-1:0] head_rem;
+  logic [ABOVE_W-1:0] head_gt;
 
   always_comb begin
     vis_n = job_vis_q - head_q;
-    for (int k = 0; k < WIN; k++) begin
-      win_job[k]   = JW'(head_q + (JW + 1)'(k));
-      win_pres[k]  = (vis_n > (JW + 1)'(k));
+    for (int k = 0; k < WINDOW_JOBS; k++) begin
+      win_job[k]   = JOB_W'(head_q + (JOB_W + 1)'(k));
+      win_pres[k]  = (vis_n > (JOB_W + 1)'(k));
       win_full[k]  = job_full_q[win_job[k]];
       win_shift[k] = (job_shift[win_job[k]] != '0);
       win_start[k] = job_start[win_job[k]];
       win_base[k]  = job_base[win_job[k]];
-      win_end[k]   = RW'(job_end[win_job[k]]);
+      win_end[k]   = REMAINING_W'(job_end[win_job[k]]);
       // An open job sends only chunks whose segments are written, and a
       // shifted chunk also reads the segment after its own.
       if (win_full[k]) begin
-        win_lim[k] = win_end[k] - RW'(win_start[k]);
+        win_lim[k] = win_end[k] - REMAINING_W'(win_start[k]);
       end else begin
-        win_lim[k] = RW'(wr_q) + ~RW'(win_start[k]) + RW'(!win_shift[k]);
+        win_lim[k] = REMAINING_W'(wr_q) + ~REMAINING_W'(win_start[k]) + REMAINING_W'(!win_shift[k]);
       end
       win_gt[k] = above(win_lim[k]);
     end
@@ -309,120 +309,124 @@ module ppu_dprs_rlgn_core
     if (!started_q) begin
       head_rem = win_lim[0];
     end else if (win_full[0]) begin
-      head_rem = win_end[0] - RW'(seg_q);
+      head_rem = win_end[0] - REMAINING_W'(seg_q);
     end else begin
-      head_rem = RW'(wr_q) + ~RW'(seg_q) + RW'(!win_shift[0]);
+      head_rem = REMAINING_W'(wr_q) + ~REMAINING_W'(seg_q) + REMAINING_W'(!win_shift[0]);
     end
     head_gt = above(head_rem);
   end
 
   // PLAN POSITIONS
-  logic [  EG-1:0]         pos_pres_q;
-  logic [  EG-1:0]         pos_full_q;
-  logic [  EG-1:0]         pos_blank_q;
-  logic [  EG-1:0][  EG:0] pos_cnt_q;
-  logic [  EG-1:0][AW-1:0] pos_start_q;
-  logic [  AW-1:0]         head_base_q;
+  logic [EGRESS_SEGS-1:0] pos_pres_q;
+  logic [EGRESS_SEGS-1:0] pos_full_q;
+  logic [EGRESS_SEGS-1:0] pos_blank_q;
+  logic [EGRESS_SEGS-1:0][EGRESS_SEGS:0] pos_cnt_q;
+  logic [EGRESS_SEGS-1:0][SEQUENCE_W-1:0] pos_start_q;
+  logic [SEQUENCE_W-1:0] head_base_q;
 
   // EGRESS PLAN
   // Slots go to the packets in order, and a packet follows only one that
   // ends. Counts and free slots are thermometers, so each step of the chain
   // is a few gates.
-  logic [    EG:0][EG-1:0] left;  // left[j][i]: more than i slots free ahead of position j
-  logic [  EG-1:0]         elig;
-  logic [  EG-1:0]         fin;
-  logic [  EG-1:0][EG-1:0] cnt_oh;  // counts below EG, one-hot
-  logic [  EG-1:0][EG-1:0] take_th;
-  logic [  EG-1:0][  EG:0] take_oh;
-  logic [    EG:0]         fin_oh;
-  logic [EC_W-1:0]         fin_n;
+  logic [    EGRESS_SEGS:0][EGRESS_SEGS-1:0] left;  // left[j][i]: more than i slots free ahead of position j
+  logic [EGRESS_SEGS-1:0] elig;
+  logic [EGRESS_SEGS-1:0] fin;
+  logic [EGRESS_SEGS-1:0][EGRESS_SEGS-1:0] cnt_oh;  // counts below EGRESS_SEGS, one-hot
+  logic [EGRESS_SEGS-1:0][EGRESS_SEGS-1:0] take_th;
+  logic [EGRESS_SEGS-1:0][EGRESS_SEGS:0] take_oh;
+  logic [EGRESS_SEGS:0] fin_oh;
+  logic [EGRESS_COUNT_W-1:0] fin_n;
 
   always_comb begin
     automatic logic go = 1'b1;
-    automatic logic [EG-1:0] free = '1;
+    automatic logic [EGRESS_SEGS-1:0] free = '1;
     fin_n = '0;
-    for (int j = 0; j < EG; j++) begin
+    for (int j = 0; j < EGRESS_SEGS; j++) begin
       left[j] = free;
       elig[j] = go && pos_pres_q[j] && pos_cnt_q[j][0] && (j == 0 || pos_full_q[j]);
 
       cnt_oh[j][0] = !pos_cnt_q[j][0];
-      for (int a = 1; a < EG; a++) cnt_oh[j][a] = pos_cnt_q[j][a-1] && !pos_cnt_q[j][a];
+      for (int a = 1; a < EGRESS_SEGS; a++) cnt_oh[j][a] = pos_cnt_q[j][a-1] && !pos_cnt_q[j][a];
 
-      for (int i = 0; i < EG; i++) begin
+      for (int i = 0; i < EGRESS_SEGS; i++) begin
         take_th[j][i] = elig[j] && pos_cnt_q[j][i] && left[j][i];
         free[i] = 1'b0;
-        for (int a = 0; i + a < EG; a++) free[i] = free[i] || (cnt_oh[j][a] && left[j][i+a]);
+        for (int a = 0; i + a < EGRESS_SEGS; a++) begin
+          free[i] = free[i] || (cnt_oh[j][a] && left[j][i+a]);
+        end
         if (!elig[j]) free[i] = left[j][i];
       end
 
       fin[j]        = elig[j] && pos_full_q[j] && ((pos_cnt_q[j] & ~{1'b0, left[j]}) == '0);
       go            = fin[j];
-      fin_n         = fin_n + EC_W'(fin[j]);
+      fin_n         = fin_n + EGRESS_COUNT_W'(fin[j]);
 
       take_oh[j][0] = !take_th[j][0];
-      for (int a = 1; a < EG; a++) take_oh[j][a] = take_th[j][a-1] && !take_th[j][a];
-      take_oh[j][EG] = take_th[j][EG-1];
+      for (int a = 1; a < EGRESS_SEGS; a++) take_oh[j][a] = take_th[j][a-1] && !take_th[j][a];
+      take_oh[j][EGRESS_SEGS] = take_th[j][EGRESS_SEGS-1];
     end
 
-    left[EG]  = free;
+    left[EGRESS_SEGS] = free;
 
     fin_oh[0] = !fin[0];
-    for (int f = 1; f < EG; f++) fin_oh[f] = fin[f-1] && !fin[f];
-    fin_oh[EG] = fin[EG-1];
+    for (int f = 1; f < EGRESS_SEGS; f++) fin_oh[f] = fin[f-1] && !fin[f];
+    fin_oh[EGRESS_SEGS] = fin[EGRESS_SEGS-1];
   end
 
   // SLOTS
-  logic [  EG:0][EG-1:0]      own;  // own[s][j]: slot s goes to position j
-  logic [EG-1:0][EG-1:0][1:0] offset;  // slots of position j ahead of slot s
-  logic [AW-1:0]              head_seg;
-  logic [  EG:0][AW-1:0]      chunk_step;
-  logic [  EG:0][AW-1:0]      seg_step;
-  logic [EG-1:0]              slot_valid;
-  logic [EG-1:0][JW-1:0]      slot_job;
-  logic [EG-1:0][AW-1:0]      slot_chunk;
-  logic [EG-1:0][DW-1:0]      slot_seg;
-  logic [EG-1:0]              slot_last;
-  logic [EG-1:0]              slot_blank;
+  logic [  EGRESS_SEGS:0][ EGRESS_SEGS-1:0]      own;  // own[s][j]: slot s goes to position j
+  logic [EGRESS_SEGS-1:0][ EGRESS_SEGS-1:0][1:0] offset;  // slots of position j ahead of slot s
+  logic [ SEQUENCE_W-1:0]                        head_seg;
+  logic [  EGRESS_SEGS:0][  SEQUENCE_W-1:0]      chunk_step;
+  logic [  EGRESS_SEGS:0][  SEQUENCE_W-1:0]      seg_step;
+  logic [EGRESS_SEGS-1:0]                        slot_valid;
+  logic [EGRESS_SEGS-1:0][       JOB_W-1:0]      slot_job;
+  logic [EGRESS_SEGS-1:0][  SEQUENCE_W-1:0]      slot_chunk;
+  logic [EGRESS_SEGS-1:0][STORE_ADDR_W-1:0]      slot_seg;
+  logic [EGRESS_SEGS-1:0]                        slot_last;
+  logic [EGRESS_SEGS-1:0]                        slot_blank;
 
   // Chunk and segment after each take are added ahead, off the slot chain
   always_comb begin
     head_seg = started_q ? seg_q : pos_start_q[0];
-    for (int a = 0; a <= EG; a++) begin
-      chunk_step[a] = chunk_q + AW'(a);
-      seg_step[a]   = head_seg + AW'(a);
+    for (int a = 0; a <= EGRESS_SEGS; a++) begin
+      chunk_step[a] = chunk_q + SEQUENCE_W'(a);
+      seg_step[a]   = head_seg + SEQUENCE_W'(a);
     end
   end
 
   always_comb begin
     automatic logic [1:0] ahead;
-    own[EG] = '0;
-    for (int s = 0; s < EG; s++) begin
-      for (int j = 0; j < EG; j++) own[s][j] = left[j][EG-1-s] && !left[j+1][EG-1-s];
+    own[EGRESS_SEGS] = '0;
+    for (int s = 0; s < EGRESS_SEGS; s++) begin
+      for (int j = 0; j < EGRESS_SEGS; j++) begin
+        own[s][j] = left[j][EGRESS_SEGS-1-s] && !left[j+1][EGRESS_SEGS-1-s];
+      end
     end
-    for (int j = 0; j < EG; j++) begin
+    for (int j = 0; j < EGRESS_SEGS; j++) begin
       ahead = '0;
-      for (int s = 0; s < EG; s++) begin
+      for (int s = 0; s < EGRESS_SEGS; s++) begin
         offset[s][j] = ahead;
         ahead        = ahead + 2'(own[s][j]);
       end
     end
 
-    for (int s = 0; s < EG; s++) begin
+    for (int s = 0; s < EGRESS_SEGS; s++) begin
       slot_valid[s] = |own[s];
       slot_job[s]   = '0;
       slot_chunk[s] = '0;
       slot_seg[s]   = '0;
       slot_last[s]  = 1'b0;
       slot_blank[s] = 1'b0;
-      for (int j = 0; j < EG; j++) begin
+      for (int j = 0; j < EGRESS_SEGS; j++) begin
         if (own[s][j]) begin
-          slot_job[s] = JW'(head_q + (JW + 1)'(j));
+          slot_job[s] = JOB_W'(head_q + (JOB_W + 1)'(j));
           if (j == 0) begin
             slot_chunk[s] = chunk_step[s];
-            slot_seg[s]   = DW'(seg_step[s]);
+            slot_seg[s]   = STORE_ADDR_W'(seg_step[s]);
           end else begin
-            slot_chunk[s] = AW'(offset[s][j]);
-            slot_seg[s]   = DW'(pos_start_q[j]) + DW'(offset[s][j]);
+            slot_chunk[s] = SEQUENCE_W'(offset[s][j]);
+            slot_seg[s]   = STORE_ADDR_W'(pos_start_q[j]) + STORE_ADDR_W'(offset[s][j]);
           end
           slot_last[s]  = fin[j] && !own[s+1][j];
           slot_blank[s] = fin[j] && pos_blank_q[j];
@@ -434,27 +438,27 @@ module ppu_dprs_rlgn_core
   // NEXT POSITIONS
   // The jobs that finish in this beat leave the positions. The new head
   // takes its count after the chunks it sends in this beat.
-  logic [  EG:0]         move_oh;
-  logic [  EG:0]         head_take_oh;
-  logic [EG-1:0]         pos_pres;
-  logic [EG-1:0]         pos_full;
-  logic [EG-1:0]         pos_blank;
-  logic [EG-1:0][  EG:0] pos_cnt;
-  logic [EG-1:0][AW-1:0] pos_start;
-  logic [AW-1:0]         head_base;
+  logic [  EGRESS_SEGS:0]                 move_oh;
+  logic [  EGRESS_SEGS:0]                 head_take_oh;
+  logic [EGRESS_SEGS-1:0]                 pos_pres;
+  logic [EGRESS_SEGS-1:0]                 pos_full;
+  logic [EGRESS_SEGS-1:0]                 pos_blank;
+  logic [EGRESS_SEGS-1:0][ EGRESS_SEGS:0] pos_cnt;
+  logic [EGRESS_SEGS-1:0][SEQUENCE_W-1:0] pos_start;
+  logic [ SEQUENCE_W-1:0]                 head_base;
 
   always_comb begin
-    move_oh      = adv ? fin_oh : (EG + 1)'(1);
-    head_take_oh = adv ? take_oh[0] : (EG + 1)'(1);
+    move_oh      = adv ? fin_oh : (EGRESS_SEGS + 1)'(1);
+    head_take_oh = adv ? take_oh[0] : (EGRESS_SEGS + 1)'(1);
     pos_pres     = '0;
     pos_full     = '0;
     pos_blank    = '0;
     pos_cnt      = '0;
     pos_start    = '0;
     head_base    = '0;
-    for (int f = 0; f <= EG; f++) begin
+    for (int f = 0; f <= EGRESS_SEGS; f++) begin
       if (move_oh[f]) begin
-        for (int j = 0; j < EG; j++) begin
+        for (int j = 0; j < EGRESS_SEGS; j++) begin
           pos_pres[j]  = win_pres[f+j];
           pos_full[j]  = win_full[f+j];
           pos_start[j] = win_start[f+j];
@@ -465,14 +469,14 @@ module ppu_dprs_rlgn_core
       end
     end
 
-    for (int a = 0; a <= EG; a++) begin
+    for (int a = 0; a <= EGRESS_SEGS; a++) begin
       if (move_oh[0] && head_take_oh[a]) begin
         pos_cnt[0]   = count_therm(win_full[0], head_gt, a);
         pos_blank[0] = !head_gt[a];
       end
     end
-    for (int f = 1; f < EG; f++) begin
-      for (int a = 0; a <= EG - f; a++) begin
+    for (int f = 1; f < EGRESS_SEGS; f++) begin
+      for (int a = 0; a <= EGRESS_SEGS - f; a++) begin
         if (move_oh[f] && take_oh[f][a]) begin
           pos_cnt[0]   = count_therm(win_full[f], win_gt[f], a);
           pos_blank[0] = !win_gt[f][a];
@@ -501,14 +505,14 @@ module ppu_dprs_rlgn_core
 
   // PLAN STATE
   // Oldest store segment and job that the plan can still read
-  logic [AW-1:0] head_skip;
-  logic [AW-1:0] rel_seg_now;
+  logic [SEQUENCE_W-1:0] head_skip;
+  logic [SEQUENCE_W-1:0] rel_seg_now;
 
   always_comb begin
     head_skip = head_seg - head_base_q;
     if (!pos_pres_q[0]) begin
       rel_seg_now = win_wr_q;
-    end else if (started_q && !head_skip[AW-1]) begin
+    end else if (started_q && !head_skip[SEQUENCE_W-1]) begin
       rel_seg_now = head_seg;
     end else begin
       rel_seg_now = head_base_q;
@@ -526,9 +530,9 @@ module ppu_dprs_rlgn_core
     end else if (adv) begin
       rel_seg_q <= rel_seg_now;
       rel_job_q <= head_q;
-      head_q    <= head_q + (JW+1)'(fin_n);
+      head_q    <= head_q + (JOB_W+1)'(fin_n);
       if (fin_oh[0]) begin
-        for (int a = 1; a <= EG; a++) begin
+        for (int a = 1; a <= EGRESS_SEGS; a++) begin
           if (take_oh[0][a]) begin
             started_q <= 1'b1;
             chunk_q   <= chunk_step[a];
@@ -538,12 +542,12 @@ module ppu_dprs_rlgn_core
       end else begin
         started_q <= 1'b0;
         chunk_q   <= '0;
-        for (int f = 1; f < EG; f++) begin
-          for (int a = 1; a <= EG - f; a++) begin
+        for (int f = 1; f < EGRESS_SEGS; f++) begin
+          for (int a = 1; a <= EGRESS_SEGS - f; a++) begin
             if (fin_oh[f] && take_oh[f][a]) begin
               started_q <= 1'b1;
-              chunk_q   <= AW'(a);
-              seg_q     <= pos_start_q[f] + AW'(a);
+              chunk_q   <= SEQUENCE_W'(a);
+              seg_q     <= pos_start_q[f] + SEQUENCE_W'(a);
             end
           end
         end
@@ -552,12 +556,12 @@ module ppu_dprs_rlgn_core
   end
 
   // PLAN REGISTER
-  logic [EG-1:0]         p_valid;
-  logic [EG-1:0][JW-1:0] p_job;
-  logic [EG-1:0][AW-1:0] p_chunk;
-  logic [EG-1:0][DW-1:0] p_seg;
-  logic [EG-1:0]         p_last;
-  logic [EG-1:0]         p_blank;
+  logic [EGRESS_SEGS-1:0]                   p_valid;
+  logic [EGRESS_SEGS-1:0][       JOB_W-1:0] p_job;
+  logic [EGRESS_SEGS-1:0][  SEQUENCE_W-1:0] p_chunk;
+  logic [EGRESS_SEGS-1:0][STORE_ADDR_W-1:0] p_seg;
+  logic [EGRESS_SEGS-1:0]                   p_last;
+  logic [EGRESS_SEGS-1:0]                   p_blank;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -578,64 +582,65 @@ module ppu_dprs_rlgn_core
   end
 
   // STORE READ AND FUNNEL
-  logic [EG-1:0][SEG_W_L-1:0] body;
-  logic [EG-1:0][SEG_W_L-1:0] head_bytes;
-  logic [EG-1:0][     CW-1:0] head_n;
-  logic [EG-1:0][     CW-1:0] data_n;
-  logic [EG-1:0][     CW-1:0] out_bytes;
-  logic [EG-1:0][       NW:0] chunk_base;
-  logic [EG-1:0][       NW:0] head_left;
-  logic [EG-1:0]              low_chunk;
+  logic [EGRESS_SEGS-1:0][   SEGMENT_W-1:0] body;
+  logic [EGRESS_SEGS-1:0][   SEGMENT_W-1:0] head_bytes;
+  logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] head_n;
+  logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] data_n;
+  logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] out_bytes;
+  logic [EGRESS_SEGS-1:0][  HEADER_LEN_W:0] chunk_base;
+  logic [EGRESS_SEGS-1:0][  HEADER_LEN_W:0] head_left;
+  logic [EGRESS_SEGS-1:0]                   low_chunk;
 
-  for (genvar s = 0; s < EG; s++) begin : g_fnl
+  for (genvar s = 0; s < EGRESS_SEGS; s++) begin : g_fnl
     ppu_dprs_fnl #(
-        .SB(SB)
+        .SEGMENT_BYTES(SEGMENT_BYTES)
     ) u_fnl (
-        .pair ({store_q[p_seg[s]+DW'(1)], store_q[p_seg[s]]}),
+        .pair ({store_q[p_seg[s]+STORE_ADDR_W'(1)], store_q[p_seg[s]]}),
         .shift(job_shift[p_job[s]]),
         .seg  (body[s])
     );
   end
 
   always_comb begin
-    for (int s = 0; s < EG; s++) begin
-      low_chunk[s]  = (p_chunk[s] < AW'(CHUNKS));
-      chunk_base[s] = (NW + 1)'(p_chunk[s][$clog2(CHUNKS+1)-1:0]) * (NW + 1)'(SB);
-      head_left[s]  = (NW + 1)'(job_hlen_new[p_job[s]]) - chunk_base[s];
+    for (int s = 0; s < EGRESS_SEGS; s++) begin
+      low_chunk[s] = (p_chunk[s] < SEQUENCE_W'(CHUNKS));
+      chunk_base[s] = (HEADER_LEN_W + 1)'(p_chunk[s][$clog2(CHUNKS+1)-1:0]) *
+          (HEADER_LEN_W + 1)'(SEGMENT_BYTES);
+      head_left[s] = (HEADER_LEN_W + 1)'(job_hlen_new[p_job[s]]) - chunk_base[s];
       head_bytes[s] = '0;
-      head_n[s]     = '0;
+      head_n[s] = '0;
       for (int c = 0; c < CHUNKS; c++) begin
-        if (low_chunk[s] && p_chunk[s] == AW'(c))
-          head_bytes[s] = job_hdr[p_job[s]][c*SEG_W_L+:SEG_W_L];
+        if (low_chunk[s] && p_chunk[s] == SEQUENCE_W'(c))
+          head_bytes[s] = job_hdr[p_job[s]][c*SEGMENT_W+:SEGMENT_W];
       end
-      if (low_chunk[s] && !head_left[s][NW]) begin
-        head_n[s] = (head_left[s] >= (NW + 1)'(SB)) ? CW'(SB) : CW'(head_left[s]);
+      if (low_chunk[s] && !head_left[s][HEADER_LEN_W]) begin
+        head_n[s] = (head_left[s] >= (HEADER_LEN_W + 1)'(SEGMENT_BYTES)) ? BYTE_COUNT_W'(SEGMENT_BYTES) : BYTE_COUNT_W'(head_left[s]);
       end
       if (!p_last[s]) begin
-        data_n[s] = CW'(SB);
+        data_n[s] = BYTE_COUNT_W'(SEGMENT_BYTES);
       end else if (p_blank[s]) begin
         data_n[s] = '0;
       end else begin
         data_n[s] = job_last[p_job[s]];
       end
       out_bytes[s] = data_n[s];
-      if (p_last[s] && p_chunk[s] == '0 && data_n[s] < CW'(MIN_BYTES))
-        out_bytes[s] = CW'(MIN_BYTES);
+      if (p_last[s] && p_chunk[s] == '0 && data_n[s] < BYTE_COUNT_W'(MIN_BYTES))
+        out_bytes[s] = BYTE_COUNT_W'(MIN_BYTES);
     end
   end
 
   // FUNNEL REGISTER
-  logic [EG-1:0]              f_valid;
-  logic [EG-1:0]              f_sop;
-  logic [EG-1:0]              f_eop;
-  logic [EG-1:0][     CW-1:0] f_bytes;
-  logic [EG-1:0]              f_err;
-  logic [EG-1:0][ PORT_W-1:0] f_port;
-  logic [EG-1:0]              f_bank;
-  logic [EG-1:0][SEG_W_L-1:0] f_body;
-  logic [EG-1:0][SEG_W_L-1:0] f_head;
-  logic [EG-1:0][     CW-1:0] f_head_n;
-  logic [EG-1:0][     CW-1:0] f_data_n;
+  logic [EGRESS_SEGS-1:0]                   f_valid;
+  logic [EGRESS_SEGS-1:0]                   f_sop;
+  logic [EGRESS_SEGS-1:0]                   f_eop;
+  logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] f_bytes;
+  logic [EGRESS_SEGS-1:0]                   f_err;
+  logic [EGRESS_SEGS-1:0][      PORT_W-1:0] f_port;
+  logic [EGRESS_SEGS-1:0]                   f_bank;
+  logic [EGRESS_SEGS-1:0][   SEGMENT_W-1:0] f_body;
+  logic [EGRESS_SEGS-1:0][   SEGMENT_W-1:0] f_head;
+  logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] f_head_n;
+  logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] f_data_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -652,7 +657,7 @@ module ppu_dprs_rlgn_core
       f_head_n <= head_n;
       f_data_n <= data_n;
       f_bytes  <= out_bytes;
-      for (int s = 0; s < EG; s++) begin
+      for (int s = 0; s < EGRESS_SEGS; s++) begin
         f_sop[s]  <= (p_chunk[s] == '0);
         f_eop[s]  <= p_last[s];
         f_err[s]  <= p_last[s] && job_err[p_job[s]];
@@ -664,14 +669,14 @@ module ppu_dprs_rlgn_core
 
   // BYTE SELECT
   typedef struct packed {
-    logic [EG-1:0]              valid;
-    logic [EG-1:0]              sop;
-    logic [EG-1:0]              eop;
-    logic [EG-1:0][CW-1:0]      bytes;
-    logic [EG-1:0]              err;
-    logic [EG-1:0][PORT_W-1:0]  port;
-    logic [EG-1:0]              bank;
-    logic [EG-1:0][SEG_W_L-1:0] data;
+    logic [EGRESS_SEGS-1:0]                   valid;
+    logic [EGRESS_SEGS-1:0]                   sop;
+    logic [EGRESS_SEGS-1:0]                   eop;
+    logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] bytes;
+    logic [EGRESS_SEGS-1:0]                   err;
+    logic [EGRESS_SEGS-1:0][PORT_W-1:0]       port;
+    logic [EGRESS_SEGS-1:0]                   bank;
+    logic [EGRESS_SEGS-1:0][SEGMENT_W-1:0]    data;
   } beat_t;
 
   beat_t merged;
@@ -683,12 +688,12 @@ module ppu_dprs_rlgn_core
     merged.bytes = f_bytes;
     merged.err   = f_err;
     merged.bank  = f_bank;
-    for (int s = 0; s < EG; s++) begin
+    for (int s = 0; s < EGRESS_SEGS; s++) begin
       merged.port[s] = f_sop[s] ? f_port[s] : '0;
-      for (int b = 0; b < SB; b++) begin
-        if (CW'(b) < f_head_n[s]) begin
+      for (int b = 0; b < SEGMENT_BYTES; b++) begin
+        if (BYTE_COUNT_W'(b) < f_head_n[s]) begin
           merged.data[s][8*b+:8] = f_head[s][8*b+:8];
-        end else if (CW'(b) < f_data_n[s]) begin
+        end else if (BYTE_COUNT_W'(b) < f_data_n[s]) begin
           merged.data[s][8*b+:8] = f_body[s][8*b+:8];
         end else begin
           merged.data[s][8*b+:8] = 8'h00;
@@ -707,7 +712,7 @@ module ppu_dprs_rlgn_core
   assign adv = !skid_full;
 
   ppu_dprs_rlgn_skid #(
-      .W($bits(beat_t))
+      .WIDTH($bits(beat_t))
   ) u_skid (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -733,12 +738,12 @@ module ppu_dprs_rlgn_core
   always_comb begin
     pkts_out  = '0;
     bank_done = '0;
-    for (int b = 0; b < 2; b++) bank_done[b] = BD_W'(ev_discard[b]);
+    for (int b = 0; b < 2; b++) bank_done[b] = BANK_DONE_W'(ev_discard[b]);
     if (tx_ready) begin
-      for (int s = 0; s < EG; s++) begin
-        pkts_out = pkts_out + EC_W'(tx_valid[s] && tx_sop[s]);
+      for (int s = 0; s < EGRESS_SEGS; s++) begin
+        pkts_out = pkts_out + EGRESS_COUNT_W'(tx_valid[s] && tx_sop[s]);
         if (tx_valid[s] && tx_eop[s])
-          bank_done[skid_beat.bank[s]] = bank_done[skid_beat.bank[s]] + BD_W'(1);
+          bank_done[skid_beat.bank[s]] = bank_done[skid_beat.bank[s]] + BANK_DONE_W'(1);
       end
     end
     mismatch = ev_mismatch;

@@ -1,43 +1,44 @@
 // Assertions inside the realigner core, bound into ppu_dprs_rlgn_core.
 module ppu_dprs_rlgn_core_chk #(
-    parameter  int EG   = 4,
-    parameter  int JOBS = 16,
-    parameter  int AW   = 16,
-    parameter  int BW   = 6,
-    parameter  int RW   = 7,
-    localparam int JW   = $clog2(JOBS)
+    parameter int EGRESS_SEGS = 4,
+    parameter int JOBS = 16,
+    parameter int SEQUENCE_W = 16,
+    parameter int SHIFT_W = 6,
+    parameter int REMAINING_W = 7,
+    localparam int JOB_W = $clog2(JOBS)
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic [    JW:0] head,
-    input logic [    JW:0] vis,
-    input logic            started,
-    input logic [  AW-1:0] seg,
-    input logic [  AW-1:0] wr,
-    input logic [JOBS-1:0] job_full,
-    input logic [  AW-1:0] job_start[JOBS],
-    input logic [  AW-1:0] job_end  [JOBS],
-    input logic [  BW-1:0] job_shift[JOBS]
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [       JOB_W:0] head,
+    input logic [       JOB_W:0] vis,
+    input logic                  started,
+    input logic [SEQUENCE_W-1:0] seg,
+    input logic [SEQUENCE_W-1:0] wr,
+    input logic [      JOBS-1:0] job_full,
+    input logic [SEQUENCE_W-1:0] job_start[JOBS],
+    input logic [SEQUENCE_W-1:0] job_end  [JOBS],
+    input logic [   SHIFT_W-1:0] job_shift[JOBS]
 );
 
   // REMAINING COUNT REACH
-  // The plan takes remaining chunk counts from the low RW bits of segment
+  // The plan takes remaining chunk counts from the low REMAINING_W bits of segment
   // numbers. Every count it can use must fit there at full width.
   logic reach_ok;
 
   always_comb begin
     reach_ok = 1'b1;
-    for (int k = 0; k < 2 * EG; k++) begin
-      automatic logic [JW-1:0] job = JW'(head + (JW + 1)'(k));
-      automatic logic [AW-1:0] base = (k == 0 && started) ? seg : job_start[job];
-      automatic logic [AW-1:0] rem;
+    for (int k = 0; k < 2 * EGRESS_SEGS; k++) begin
+      automatic logic [JOB_W-1:0] job = JOB_W'(head + (JOB_W + 1)'(k));
+      automatic logic [SEQUENCE_W-1:0] base = (k == 0 && started) ? seg : job_start[job];
+      automatic logic [SEQUENCE_W-1:0] rem;
       if (job_full[job]) begin
         rem = job_end[job] - base;
       end else begin
-        rem = wr - base - AW'(job_shift[job] != '0);
+        rem = wr - base - SEQUENCE_W'(job_shift[job] != '0);
       end
       if (int'(vis - head) > k) begin
-        if ($signed(rem) >= 2 ** (RW - 1) || $signed(rem) < -(2 ** (RW - 1))) reach_ok = 1'b0;
+        if ($signed(rem) >= 2 ** (REMAINING_W - 1) || $signed(rem) < -(2 ** (REMAINING_W - 1)))
+          reach_ok = 1'b0;
       end
     end
   end

@@ -1,22 +1,22 @@
 // Two-beat skid buffer between the realigner pipeline and the egress bus.
 module ppu_dprs_rlgn_skid #(
-    parameter int W = 8
+    parameter int WIDTH = 8
 ) (
-    input  logic         clk,
-    input  logic         rst_n,
-    input  logic         push,
-    input  logic [W-1:0] push_data,
-    output logic         full,       // no push this cycle
-    output logic         valid,
-    output logic [W-1:0] data,
-    input  logic         ready
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             push,
+    input  logic [WIDTH-1:0] push_data,
+    output logic             full,       // no push this cycle
+    output logic             valid,
+    output logic [WIDTH-1:0] data,
+    input  logic             ready
 );
 
-  logic [1:0][W-1:0] entry_q;
-  logic              wr_q;
-  logic              rd_q;
-  logic [1:0]        count_q;
-  logic              pop;
+  logic [1:0][WIDTH-1:0] entry_q;
+  logic                  wr_q;
+  logic                  rd_q;
+  logic [1:0]            count_q;
+  logic                  pop;
 
   // HEAD AND ROOM
   // Room is judged before this cycle's pop, so full never depends on ready.
