@@ -1,31 +1,31 @@
 // Pipelined byte Benes network, a butterfly and an inverse butterfly back to back.
 module ppu_benes #(
-    parameter int N              = 64,
-    parameter int W              = 8,
+    parameter int PORTS          = 64,
+    parameter int WIDTH          = 8,
     parameter int COLS_PER_STAGE = 4
 ) (
-    input  logic                             clk,
-    input  logic [                  N*W-1:0] din,
-    input  logic [(2*$clog2(N)-1)*(N/2)-1:0] ctl,
-    output logic [                  N*W-1:0] dout
+    input  logic                                     clk,
+    input  logic [                  PORTS*WIDTH-1:0] din,
+    input  logic [(2*$clog2(PORTS)-1)*(PORTS/2)-1:0] ctl,
+    output logic [                  PORTS*WIDTH-1:0] dout
 );
 
-  localparam int LOG_N = $clog2(N);
-  localparam int COLS = 2 * LOG_N - 1;
-  localparam int HALF = N / 2;
+  localparam int LEVELS = $clog2(PORTS);
+  localparam int COLS = 2 * LEVELS - 1;
+  localparam int HALF = PORTS / 2;
   localparam int PIPES = (COLS + COLS_PER_STAGE - 1) / COLS_PER_STAGE;
   localparam int CTL_W = COLS * HALF;
 
   // Column dimensions, down to 0 and back up
   function automatic int col_dim(int c);
-    return (c < LOG_N) ? (LOG_N - 1 - c) : (c - LOG_N + 1);
+    return (c < LEVELS) ? (LEVELS - 1 - c) : (c - LEVELS + 1);
   endfunction
 
   // PIPELINE STAGES
   // The control of columns already passed is not carried further, and its
   // bits in stage_ctl read as zero.
-  logic [  N*W-1:0] stage_din[PIPES+1];
-  logic [CTL_W-1:0] stage_ctl[  PIPES];
+  logic [PORTS*WIDTH-1:0] stage_din[PIPES+1];
+  logic [CTL_W-1:0] stage_ctl[PIPES];
 
   assign stage_din[0] = din;
   assign stage_ctl[0] = ctl;
@@ -34,15 +34,15 @@ module ppu_benes #(
     localparam int FIRST = s * COLS_PER_STAGE;
     localparam int LAST = ((FIRST + COLS_PER_STAGE) < COLS) ? (FIRST + COLS_PER_STAGE) : COLS;
 
-    logic [N*W-1:0] col_data[LAST-FIRST+1];
+    logic [PORTS*WIDTH-1:0] col_data[LAST-FIRST+1];
 
     assign col_data[0] = stage_din[s];
 
     for (genvar c = FIRST; c < LAST; c++) begin : g_col
       ppu_benes_col #(
-          .N  (N),
-          .W  (W),
-          .DIM(col_dim(c))
+          .PORTS(PORTS),
+          .WIDTH(WIDTH),
+          .DIMENSION(col_dim(c))
       ) u_col (
           .din (col_data[c-FIRST]),
           .ctl (stage_ctl[s][c*HALF+:HALF]),

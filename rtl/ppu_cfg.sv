@@ -17,7 +17,7 @@ module ppu_cfg
   localparam logic [1:0] RESP_SLVERR = 2'd2;
   localparam int IRQ_BITS = 6;
   localparam int WORD_SEL_W = $clog2(STAGE_WORDS);
-  localparam int CNT_SEL_W = $clog2(COUNTERS);
+  localparam int COUNTER_SELECT_W = $clog2(COUNTERS);
   localparam int OPEN_W = 3;  // four readbacks in the lanes and one waiting
 
   // Staging layout, in words
@@ -345,7 +345,7 @@ module ppu_cfg
       REG_PARITY_INFO: rd_word = parity_info;
       REG_STAGE: rd_word = stage_q[rd_addr_q[2+:WORD_SEL_W]];
       REG_RDBK: rd_word = rdbk_q[rd_addr_q[2+:WORD_SEL_W]];
-      REG_COUNT: rd_word = counters[rd_addr_q[2+:CNT_SEL_W]];
+      REG_COUNT: rd_word = counters[rd_addr_q[2+:COUNTER_SELECT_W]];
       default: rd_word = '0;
     endcase
   end

@@ -25,7 +25,7 @@ module ppu_cfg_cmd
   localparam int SACT_LSB = 3 * 32;
   localparam int WACT_LSB = 4 * 32;
   localparam int GAP_W = $clog2(SLOT_GAP);
-  localparam int GROUP_CNT_W = 4;
+  localparam int GROUP_COUNT_W = 4;
 
   // STAGED PARTS
   tcam_word_t staged_tcam;
@@ -39,12 +39,12 @@ module ppu_cfg_cmd
   // BYTE MASK POPCOUNT
   // The staging buffer cannot change during a command, and the count is
   // two cycles deep, so it is settled by the check cycle.
-  logic [3:0][GROUP_CNT_W-1:0] group_count_q;
-  logic                        mask_over_q;
+  logic [3:0][GROUP_COUNT_W-1:0] group_count_q;
+  logic                          mask_over_q;
 
   always_ff @(posedge clk) begin
     for (int g = 0; g < 4; g++) begin
-      group_count_q[g] <= GROUP_CNT_W'($countones(staged_wact.xctl.byte_mask[8*g+:8]));
+      group_count_q[g] <= GROUP_COUNT_W'($countones(staged_wact.xctl.byte_mask[8*g+:8]));
     end
     mask_over_q <= (6'(group_count_q[0]) + 6'(group_count_q[1]) + 6'(group_count_q[2])
                     + 6'(group_count_q[3])) > 6'(XTR_MAX_BYTES);

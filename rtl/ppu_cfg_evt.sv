@@ -23,7 +23,7 @@ module ppu_cfg_evt
   localparam int IRQ_BUS_FAULT = 3;
   localparam int IRQ_HQ_OVERFLOW = 4;
   localparam int IRQ_RDBK_DONE = 5;
-  localparam int INC_W = evt.TBL_PARITY_W;  // widest increment
+  localparam int INC_W = evt.TABLE_PARITY_W;  // widest increment
 
   // INPUT REGISTERS
   // Events arrive from across the block and are registered first. Clears

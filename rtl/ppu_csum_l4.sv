@@ -21,8 +21,8 @@ module ppu_csum_l4
   localparam int HALF_W = 15;  // one byte of every word in the window
   localparam int POS_W = OFF_W + 1;
   localparam int SUM_W = 24;
-  localparam int UDP_CK = 6;  // checksum word offset in the header
-  localparam int TCP_CK = 16;
+  localparam int UDP_CSUM_WORD = 6;  // checksum word offset in the header
+  localparam int TCP_CSUM_WORD = 16;
   localparam int ROW_BYTES = 16;  // window bytes of one decode row
   localparam int ROW_SHIFT = $clog2(ROW_BYTES);
   localparam int ROWS = WIN_BYTES / ROW_BYTES;
@@ -86,7 +86,7 @@ module ppu_csum_l4
 
   assign is_udp    = (l4kind == L4_UDP);
   assign start_hot = one_hot(l4start);
-  assign ck_first  = is_udp ? (start_hot << UDP_CK) : (start_hot << TCP_CK);
+  assign ck_first  = is_udp ? (start_hot << UDP_CSUM_WORD) : (start_hot << TCP_CSUM_WORD);
   assign ck_second = ck_first << 1;
   assign in_window = below(wlen);
   assign take      = ~below(l4start) & below(pay_off) & in_window;
@@ -145,7 +145,7 @@ module ppu_csum_l4
   logic  [ POS_W-1:0]             ck_pos;
   logic                           high_below;
 
-  assign ck_pos     = POS_W'(l4start) + POS_W'(is_udp ? UDP_CK : TCP_CK);
+  assign ck_pos     = POS_W'(l4start) + POS_W'(is_udp ? UDP_CSUM_WORD : TCP_CSUM_WORD);
   assign high_below = (ck_pos < POS_W'(pay_off));
 
   always_comb begin

@@ -16,10 +16,10 @@ module ppu_csum_parse
 
   localparam int IHL_MIN = 5;
   localparam int IHL_MAX = 15;
-  localparam int HC_WORD = 5;  // header checksum, bytes 10 and 11
-  localparam int HC_ROW = HC_WORD / 2;
+  localparam int HEADER_CSUM_WORD = 5;  // header checksum, bytes 10 and 11
+  localparam int HEADER_CSUM_ROW = HEADER_CSUM_WORD / 2;
   localparam int BASE_W = 20;  // IHL_MIN rows of two words
-  localparam int OPT_ROWS = IHL_MAX - IHL_MIN;
+  localparam int OPTION_ROWS = IHL_MAX - IHL_MIN;
   localparam int SUM_W = 24;
 
   // ONES' COMPLEMENT ARITHMETIC
@@ -67,19 +67,19 @@ module ppu_csum_parse
   endfunction
 
   typedef struct packed {
-    logic [BASE_W-1:0]         ip4_base;   // rows below IHL_MIN, checksum included
-    logic                      base_rest;  // a header word other than the checksum is set
-    logic [OPT_ROWS-1:0][15:0] opt_rows;   // option rows, folded, not yet masked
-    logic [OPT_ROWS-1:0]       opt_take;   // option row lies below IHL
-    logic                      hc_ones;    // checksum field is 0xFFFF
-    logic                      ihl_ok;
-    logic [SUM_W-1:0]          pseudo;
-    logic [15:0]               plen;
-    logic [OFF_W-1:0]          pend;
-    logic [15:0]               l4len;
-    logic [OFF_W-1:0]          off;
-    csum_kind_e                kind;
-    logic                      v4_verify;
+    logic [BASE_W-1:0]            ip4_base;   // rows below IHL_MIN, checksum included
+    logic                         base_rest;  // a header word other than the checksum is set
+    logic [OPTION_ROWS-1:0][15:0] opt_rows;   // option rows, folded, not yet masked
+    logic [OPTION_ROWS-1:0]       opt_take;   // option row lies below IHL
+    logic                         hc_ones;    // checksum field is 0xFFFF
+    logic                         ihl_ok;
+    logic [SUM_W-1:0]             pseudo;
+    logic [15:0]                  plen;
+    logic [OFF_W-1:0]             pend;
+    logic [15:0]                  l4len;
+    logic [OFF_W-1:0]             off;
+    csum_kind_e                   kind;
+    logic                         v4_verify;
   } early_t;
 
   // HEADER SUMS
@@ -113,22 +113,22 @@ module ppu_csum_parse
       base_full += BASE_W'(word_at(la, w));
       if (w < 2 * (IHL_MIN - 1) && w / 2 < int'(ihl)) begin
         base_short += BASE_W'(word_at(la, w));
-        if (w != HC_WORD) rest_short |= (word_at(la, w) != '0);
+        if (w != HEADER_CSUM_WORD) rest_short |= (word_at(la, w) != '0);
       end
     end
-    if (int'(ihl) <= HC_ROW) base_short += BASE_W'(word_at(la, HC_WORD));
+    if (int'(ihl) <= HEADER_CSUM_ROW) base_short += BASE_W'(word_at(la, HEADER_CSUM_WORD));
   end
 
   always_comb begin
     early.ihl_ok    = (ihl >= 4'(IHL_MIN));
     early.ip4_base  = early.ihl_ok ? base_full : base_short;
     early.base_rest = early.ihl_ok || rest_short;  // word 0 holds IHL
-    for (int r = 0; r < OPT_ROWS; r++) begin
+    for (int r = 0; r < OPTION_ROWS; r++) begin
       early.opt_rows[r] =
           eac_add(word_at(la, 2 * (IHL_MIN + r)), word_at(la, 2 * (IHL_MIN + r) + 1));
       early.opt_take[r] = (int'(ihl) > IHL_MIN + r);
     end
-    early.hc_ones = (word_at(la, HC_WORD) == 16'hffff);
+    early.hc_ones = (word_at(la, HEADER_CSUM_WORD) == 16'hffff);
 
     early.pseudo  = '0;
     if (kind == CK_OUTER_IPV4 || kind == CK_INNER_IPV4) begin
@@ -165,7 +165,7 @@ module ppu_csum_parse
   // OPTION ROWS AND FOLD
   // The header sum is reduced modulo 0xFFFF in carry-save form and ends in
   // one end-around-carry add, which gives its fold without a wide adder.
-  localparam int TERMS = 2 + OPT_ROWS;
+  localparam int TERMS = 2 + OPTION_ROWS;
 
   logic      [TERMS-1:0][15:0] term;
   logic      [      7:0][15:0] tier1;
@@ -183,7 +183,9 @@ module ppu_csum_parse
   always_comb begin
     term[0] = early_q.ip4_base[15:0];
     term[1] = 16'(early_q.ip4_base[BASE_W-1:16]);
-    for (int r = 0; r < OPT_ROWS; r++) term[2+r] = early_q.opt_take[r] ? early_q.opt_rows[r] : '0;
+    for (int r = 0; r < OPTION_ROWS; r++) begin
+      term[2+r] = early_q.opt_take[r] ? early_q.opt_rows[r] : '0;
+    end
   end
 
   // twelve terms to two in five levels

@@ -28,12 +28,12 @@ module ppu_csum_upd
   output logic [ROLES-1:0][15:0]    patch_value
 );
 
-  localparam int BYTES  = PHV_BYTES;
-  localparam int WORDS  = BYTES / 2;
-  localparam int GROUPS = 16;
-  localparam int GWORDS = WORDS / GROUPS;
-  localparam int UNITS  = 4;                // outer IPv4, inner IPv4, outer L4, inner L4
-  localparam int SUM_W  = 26;
+  localparam int BYTES       = PHV_BYTES;
+  localparam int WORDS       = BYTES / 2;
+  localparam int GROUPS      = 16;
+  localparam int GROUP_WORDS = WORDS / GROUPS;
+  localparam int UNITS       = 4;           // outer IPv4, inner IPv4, outer L4, inner L4
+  localparam int SUM_W       = 26;
 
   typedef logic [SUM_W-1:0] sum_t;
 
@@ -202,7 +202,7 @@ module ppu_csum_upd
     for (int u = 0; u < UNITS; u++) begin
       for (int g = 0; g < GROUPS; g++) begin
         group_sum[u][g] = '0;
-        for (int i = g * GWORDS; i < (g + 1) * GWORDS; i++) begin
+        for (int i = g * GROUP_WORDS; i < (g + 1) * GROUP_WORDS; i++) begin
           logic [7:0] b0;
           logic [7:0] b1;
           b0 = region[16*i +: 8];

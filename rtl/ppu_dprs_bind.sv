@@ -1,7 +1,7 @@
 // Binding of the deparser checker into the header unit.
 bind ppu_dprs_hdr ppu_dprs_chk #(
     .DEPTH(DEPTH),
-    .OCC_W(OCC_W),
+    .OCCUPANCY_W(OCCUPANCY_W),
     .USE_W(USE_W)
 ) u_chk (
     .clk      (clk),

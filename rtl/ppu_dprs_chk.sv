@@ -3,24 +3,24 @@ module ppu_dprs_chk
   import ppu_pkg::*;
 #(
     parameter int DEPTH = 18,
-    parameter int OCC_W = 6,
+    parameter int OCCUPANCY_W = 6,
     parameter int USE_W = 10
 ) (
-    input logic                             clk,
-    input logic                             rst_n,
-    input logic      [      1:0]            rtn_valid,
-    input logic                             rtn_ready,
-    input logic      [      1:0][PHV_W-1:0] rtn_data,
-    input phv_meta_t [      1:0]            rtn_meta,
-    input logic      [      1:0]            hdr_valid,
-    input logic                             hdr_ready,
-    input hdr_rec_t  [      1:0]            hdr_rec,
-    input logic      [      1:0][      2:0] bank_done,
-    input logic                             active,
-    input logic      [      1:0]            take,
-    input logic      [      1:0][USE_W-1:0] in_use,
-    input logic      [OCC_W-1:0]            count,
-    input logic      [OCC_W-1:0]            in_flight
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic      [            1:0]            rtn_valid,
+    input logic                                   rtn_ready,
+    input logic      [            1:0][PHV_W-1:0] rtn_data,
+    input phv_meta_t [            1:0]            rtn_meta,
+    input logic      [            1:0]            hdr_valid,
+    input logic                                   hdr_ready,
+    input hdr_rec_t  [            1:0]            hdr_rec,
+    input logic      [            1:0][      2:0] bank_done,
+    input logic                                   active,
+    input logic      [            1:0]            take,
+    input logic      [            1:0][USE_W-1:0] in_use,
+    input logic      [OCCUPANCY_W-1:0]            count,
+    input logic      [OCCUPANCY_W-1:0]            in_flight
 );
 
   // RETURN PORT
@@ -53,13 +53,13 @@ module ppu_dprs_chk
   ));
 
   a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= OCC_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) count <= OCCUPANCY_W'(DEPTH));
 
   // The record RAMs are written before the push, so a ring slot is free
   // only while every accepted pair fits the queue.
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (OCC_W + 1)'(count) + (OCC_W + 1)'(in_flight) <= (OCC_W + 1)'(DEPTH));
+    (OCCUPANCY_W + 1)'(count) + (OCCUPANCY_W + 1)'(in_flight) <= (OCCUPANCY_W + 1)'(DEPTH));
 
   // BANK USE
   for (genvar b = 0; b < 2; b++) begin : g_bank

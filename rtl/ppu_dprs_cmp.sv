@@ -13,7 +13,7 @@ module ppu_dprs_cmp
   localparam int GROUPS = BYTES / GROUP;
   localparam int SHIFT_W = $clog2(BYTES);
   localparam int LOCAL_W = $clog2(GROUP);
-  localparam int LOG_GRP = $clog2(GROUPS);
+  localparam int GROUP_LEVELS = $clog2(GROUPS);
   localparam int SPLIT = 3;  // group prefix levels in the first cycle
   localparam int EARLY = 5;  // shift bits resolved in the first network cycle
 
@@ -99,7 +99,7 @@ module ppu_dprs_cmp
     count_t [GROUPS-1:0] acc;
     elem_t  [ BYTES-1:0] group_elem;
     acc = prefix_q;
-    for (int l = SPLIT; l < LOG_GRP; l++) begin
+    for (int l = SPLIT; l < GROUP_LEVELS; l++) begin
       for (int g = GROUPS - 1; g >= (1 << l); g--) begin
         acc[g] = acc[g] + acc[g-(1<<l)];
       end

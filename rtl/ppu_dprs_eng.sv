@@ -40,16 +40,16 @@ module ppu_dprs_eng
     output logic    [ ROLES-1:0][      15:0] out_patch_value
 );
 
-  localparam int LAT = 13;  // stages after the input register
+  localparam int LATENCY = 13;  // stages after the input register
   localparam int HALF = DP_BENES_N / 2;
-  localparam int LOG_N = $clog2(DP_BENES_N);
+  localparam int LEVELS = $clog2(DP_BENES_N);
   localparam int SUM_W = 14;  // sums of up to 32 slot lengths
   localparam int SLOT_IDX_W = $clog2(DP_SLOTS);
 
   // Checksum units picked from the program, outer level first
-  localparam int U_V4 = 0;
-  localparam int U_L4 = 2;
-  localparam int U_IP = 4;
+  localparam int UNIT_IPV4 = 0;
+  localparam int UNIT_L4 = 2;
+  localparam int UNIT_PSEUDO = 4;
   localparam int UNITS = 6;
 
   typedef struct packed {
@@ -65,7 +65,7 @@ module ppu_dprs_eng
   typedef logic [SUM_W-1:0] sum_t;
 
   // CONTROL PIPELINE
-  carry_t [LAT:0] carry;
+  carry_t [LATENCY:0] carry;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -81,7 +81,7 @@ module ppu_dprs_eng
     carry[0].pay_off  <= in_pay_off;
   end
 
-  for (genvar s = 1; s <= LAT; s++) begin : g_carry
+  for (genvar s = 1; s <= LATENCY; s++) begin : g_carry
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         carry[s].valid <= 1'b0;
@@ -127,7 +127,7 @@ module ppu_dprs_eng
   localparam int PIPE_COLS[6] = '{0, 4, 8, 12, 16, 17};
 
   function automatic int col_dim(int c);
-    return (c < LOG_N) ? (LOG_N - 1 - c) : (c - LOG_N + 1);
+    return (c < LEVELS) ? (LEVELS - 1 - c) : (c - LEVELS + 1);
   endfunction
 
   logic [PHV_W-1:0] image[0:5];
@@ -148,9 +148,9 @@ module ppu_dprs_eng
       assign ctl = carry[p].bank ? benes[1][c*HALF+:HALF] : benes[0][c*HALF+:HALF];
 
       ppu_benes_col #(
-          .N  (DP_BENES_N),
-          .W  (8),
-          .DIM(col_dim(c))
+          .PORTS(DP_BENES_N),
+          .WIDTH(8),
+          .DIMENSION(col_dim(c))
       ) u_col (
           .din (col_data[c-FIRST]),
           .ctl (ctl),
@@ -302,12 +302,12 @@ module ppu_dprs_eng
   // The first emitted slot of each kind serves its role.
   function automatic logic kind_match(int unit, csum_kind_e kind);
     case (unit)
-      U_V4:     return kind == CK_OUTER_IPV4;
-      U_V4 + 1: return kind == CK_INNER_IPV4;
-      U_L4:     return kind == CK_OUTER_UDP || kind == CK_OUTER_TCP;
-      U_L4 + 1: return kind == CK_INNER_UDP || kind == CK_INNER_TCP;
-      U_IP:     return kind == CK_OUTER_IPV4 || kind == CK_OUTER_IPV6;
-      default:  return kind == CK_INNER_IPV4 || kind == CK_INNER_IPV6;
+      UNIT_IPV4:     return kind == CK_OUTER_IPV4;
+      UNIT_IPV4 + 1: return kind == CK_INNER_IPV4;
+      UNIT_L4:       return kind == CK_OUTER_UDP || kind == CK_OUTER_TCP;
+      UNIT_L4 + 1:   return kind == CK_INNER_UDP || kind == CK_INNER_TCP;
+      UNIT_PSEUDO:   return kind == CK_OUTER_IPV4 || kind == CK_OUTER_IPV6;
+      default:       return kind == CK_INNER_IPV4 || kind == CK_INNER_IPV6;
     endcase
   endfunction
 
@@ -336,21 +336,21 @@ module ppu_dprs_eng
   end
 
   // CHECKSUM POSITIONS
-  logic    [HLEN_W-1:0]             hlen_q      [  5:7];
-  logic    [       1:0]             v4_act_q    [  5:7];
-  logic    [       1:0][HLEN_W-1:0] v4_start_q  [  5:7];
-  logic    [       1:0][       8:0] v4_len_q    [  5:7];
-  logic    [       1:0]             v4_update_q [  5:7];
-  logic    [       1:0][      15:0] v4_residue_q[  5:7];
-  logic    [       1:0]             l4_act_q    [  5:7];
-  logic    [       1:0][HLEN_W-1:0] l4_start_q  [  5:7];
-  logic    [       1:0]             l4_udp_q    [  5:7];
-  logic    [       1:0][      15:0] l4_len_q    [  5:7];
-  logic    [       1:0][      15:0] l4_body_q   [  5:7];
-  logic    [       1:0]             ps_act_q    [  5:7];
-  logic    [       1:0][HLEN_W-1:0] ps_start_q  [  5:7];
-  logic    [       1:0]             ps_v6_q     [  5:7];
-  dp_err_e                          err_q       [5:LAT];
+  logic    [HLEN_W-1:0]             hlen_q      [      5:7];
+  logic    [       1:0]             v4_act_q    [      5:7];
+  logic    [       1:0][HLEN_W-1:0] v4_start_q  [      5:7];
+  logic    [       1:0][       8:0] v4_len_q    [      5:7];
+  logic    [       1:0]             v4_update_q [      5:7];
+  logic    [       1:0][      15:0] v4_residue_q[      5:7];
+  logic    [       1:0]             l4_act_q    [      5:7];
+  logic    [       1:0][HLEN_W-1:0] l4_start_q  [      5:7];
+  logic    [       1:0]             l4_udp_q    [      5:7];
+  logic    [       1:0][      15:0] l4_len_q    [      5:7];
+  logic    [       1:0][      15:0] l4_body_q   [      5:7];
+  logic    [       1:0]             ps_act_q    [      5:7];
+  logic    [       1:0][HLEN_W-1:0] ps_start_q  [      5:7];
+  logic    [       1:0]             ps_v6_q     [      5:7];
+  dp_err_e                          err_q       [5:LATENCY];
 
   function automatic logic [HLEN_W-1:0] slot_start(
       sum_t [DP_SLOTS-1:0] prefix, logic [DP_SLOTS-1:0][8:0] len, logic [SLOT_IDX_W-1:0] k);
@@ -364,11 +364,11 @@ module ppu_dprs_eng
       logic [SLOT_IDX_W-1:0] kp;
       logic                  udp;
       logic [      HLEN_W:0] word_end;
-      k4 = pick_q4[U_V4+v];
-      kl = pick_q4[U_L4+v];
-      kp = pick_q4[U_IP+v];
+      k4 = pick_q4[UNIT_IPV4+v];
+      kl = pick_q4[UNIT_L4+v];
+      kp = pick_q4[UNIT_PSEUDO+v];
 
-      v4_act_q[5][v]     <= found_q4[U_V4+v] && len_q4[k4] >= 9'd12;
+      v4_act_q[5][v]     <= found_q4[UNIT_IPV4+v] && len_q4[k4] >= 9'd12;
       v4_start_q[5][v]   <= slot_start(prefix_q4, len_q4, k4);
       v4_len_q[5][v]     <= len_q4[k4];
       v4_update_q[5][v]  <= hv_parse_q[4][slot[4][k4].hv_idx] && csum_q[4].valid[ROLE_OUTER_IPV4+v];
@@ -376,14 +376,14 @@ module ppu_dprs_eng
 
       udp = slot[4][kl].csum_kind == CK_OUTER_UDP || slot[4][kl].csum_kind == CK_INNER_UDP;
       word_end = (HLEN_W + 1)'(slot_start(prefix_q4, len_q4, kl)) + (udp ? 11'd8 : 11'd18);
-      l4_act_q[5][v]   <= found_q4[U_L4+v] && hv_parse_q[4][slot[4][kl].hv_idx]
+      l4_act_q[5][v]   <= found_q4[UNIT_L4+v] && hv_parse_q[4][slot[4][kl].hv_idx]
                           && csum_q[4].valid[ROLE_OUTER_L4+v] && word_end <= (HLEN_W+1)'(hlen_q4);
       l4_start_q[5][v] <= slot_start(prefix_q4, len_q4, kl);
       l4_udp_q[5][v] <= udp;
       l4_len_q[5][v] <= csum_q[4].l4len[v];
       l4_body_q[5][v] <= role_sum_q4[ROLE_OUTER_L4+v];
 
-      ps_act_q[5][v] <= found_q4[U_IP+v];
+      ps_act_q[5][v] <= found_q4[UNIT_PSEUDO+v];
       ps_start_q[5][v] <= slot_start(prefix_q4, len_q4, kp);
       ps_v6_q[5][v]    <= slot[4][kp].csum_kind == CK_OUTER_IPV6
                           || slot[4][kp].csum_kind == CK_INNER_IPV6;
@@ -407,16 +407,16 @@ module ppu_dprs_eng
       ps_start_q[s]   <= ps_start_q[s-1];
       ps_v6_q[s]      <= ps_v6_q[s-1];
     end
-    for (int s = 6; s <= LAT; s++) begin
+    for (int s = 6; s <= LATENCY; s++) begin
       err_q[s] <= err_q[s-1];
     end
   end
 
-  logic [HLEN_W-1:0] hlen_late[8:LAT];
+  logic [HLEN_W-1:0] hlen_late[8:LATENCY];
 
   always_ff @(posedge clk) begin
     hlen_late[8] <= hlen_q[7];
-    for (int s = 9; s <= LAT; s++) begin
+    for (int s = 9; s <= LATENCY; s++) begin
       hlen_late[s] <= hlen_late[s-1];
     end
   end
@@ -459,14 +459,14 @@ module ppu_dprs_eng
 
   // RECORD
   always_comb begin
-    out_valid    = carry[LAT].valid;
-    out_id       = carry[LAT].id;
-    out_egr_port = carry[LAT].egr_port;
-    out_drop     = carry[LAT].drop;
-    out_bank     = carry[LAT].bank;
-    out_err      = err_q[LAT];
-    out_hlen_old = carry[LAT].pay_off;
-    out_hlen_new = (err_q[LAT] == DPE_NONE) ? hlen_late[LAT] : '0;
+    out_valid    = carry[LATENCY].valid;
+    out_id       = carry[LATENCY].id;
+    out_egr_port = carry[LATENCY].egr_port;
+    out_drop     = carry[LATENCY].drop;
+    out_bank     = carry[LATENCY].bank;
+    out_err      = err_q[LATENCY];
+    out_hlen_old = carry[LATENCY].pay_off;
+    out_hlen_new = (err_q[LATENCY] == DPE_NONE) ? hlen_late[LATENCY] : '0;
   end
 
 endmodule

@@ -19,10 +19,10 @@ module ppu_dprs_hdr
     output logic [1:0] drops
 );
 
-  localparam int ENG_LAT = 14;  // accepted return to its push
-  localparam int DEPTH = ENG_LAT + 4;  // record pairs
+  localparam int ENGINE_LATENCY = 14;  // accepted return to its push
+  localparam int DEPTH = ENGINE_LATENCY + 4;  // record pairs
   localparam int PTR_W = $clog2(DEPTH);
-  localparam int OCC_W = $clog2(2 * DEPTH + 1);
+  localparam int OCCUPANCY_W = $clog2(2 * DEPTH + 1);
   localparam int USE_W = 10;
   localparam int PATCHES = ROLES;  // checksum words a record
 
@@ -95,19 +95,19 @@ module ppu_dprs_hdr
   // region RAM when compaction ends, and the rest of the pair follows into
   // the tail RAM five cycles later, which counts as the push. Both RAMs
   // share the read pointer, and their read ports hold the head while it waits.
-  logic [PTR_W-1:0] region_ptr;
-  logic [PTR_W-1:0] wr_ptr;
-  logic [PTR_W-1:0] rd_ptr;
-  logic [OCC_W-1:0] count;  // pushed and not yet popped
-  logic [OCC_W-1:0] in_flight;  // accepted and not yet pushed
-  logic             head_valid;
-  logic             push;
-  logic             pop;
-  logic             read;
+  logic [      PTR_W-1:0] region_ptr;
+  logic [      PTR_W-1:0] wr_ptr;
+  logic [      PTR_W-1:0] rd_ptr;
+  logic [OCCUPANCY_W-1:0] count;  // pushed and not yet popped
+  logic [OCCUPANCY_W-1:0] in_flight;  // accepted and not yet pushed
+  logic                   head_valid;
+  logic                   push;
+  logic                   pop;
+  logic                   read;
 
   assign push = eng_valid[0];
   assign pop  = hdr.ready && head_valid;
-  assign read = (count != OCC_W'(head_valid)) && (!head_valid || pop);
+  assign read = (count != OCCUPANCY_W'(head_valid)) && (!head_valid || pop);
 
   function automatic logic [PTR_W-1:0] next_ptr(logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -134,8 +134,8 @@ module ppu_dprs_hdr
       end else if (pop) begin
         head_valid <= 1'b0;
       end
-      count     <= count + OCC_W'(push) - OCC_W'(pop);
-      in_flight <= in_flight + OCC_W'(accept) - OCC_W'(push);
+      count     <= count + OCCUPANCY_W'(push) - OCCUPANCY_W'(pop);
+      in_flight <= in_flight + OCCUPANCY_W'(accept) - OCCUPANCY_W'(push);
     end
   end
 
@@ -208,15 +208,15 @@ module ppu_dprs_hdr
 
   // Ready promises a queue entry to every pair in the engines, so the
   // engines never stall and a stopped realigner loses nothing.
-  logic [OCC_W-1:0] occupancy_next;
+  logic [OCCUPANCY_W-1:0] occupancy_next;
 
-  assign occupancy_next = count + in_flight + OCC_W'(accept) - OCC_W'(pop);
+  assign occupancy_next = count + in_flight + OCCUPANCY_W'(accept) - OCCUPANCY_W'(pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rtn.ready <= 1'b0;
     end else begin
-      rtn.ready <= occupancy_next < OCC_W'(DEPTH);
+      rtn.ready <= occupancy_next < OCCUPANCY_W'(DEPTH);
     end
   end
 

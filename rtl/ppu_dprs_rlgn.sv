@@ -35,12 +35,12 @@ module ppu_dprs_rlgn
   end
 
   // CORE
-  logic [tx.N-1:0][PORT_W-1:0] tx_port;
-  logic                        mismatch_one;
+  logic [tx.SEGMENTS-1:0][PORT_W-1:0] tx_port;
+  logic                               mismatch_one;
 
   ppu_dprs_rlgn_core #(
-      .READ_SEGS(pbr.N),
-      .EGRESS_SEGS(tx.N),
+      .READ_SEGS(pbr.SEGMENTS),
+      .EGRESS_SEGS(tx.SEGMENTS),
       .SEGMENT_BYTES(SEG_BYTES),
       .HEADER_BYTES(PHV_BYTES),
       .OFFSET_W(OFF_W),
@@ -81,7 +81,7 @@ module ppu_dprs_rlgn
 
   // EGRESS TAGS
   always_comb begin
-    for (int s = 0; s < tx.N; s++) tx.tag[s] = ID_W'(tx_port[s]);
+    for (int s = 0; s < tx.SEGMENTS; s++) tx.tag[s] = ID_W'(tx_port[s]);
     tx.discard = '0;
     mismatch   = {1'b0, mismatch_one};
   end

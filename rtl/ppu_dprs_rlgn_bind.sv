@@ -1,7 +1,7 @@
 // Binds the realigner checkers into ppu_dprs_rlgn, its core and its skid buffer.
 bind ppu_dprs_rlgn ppu_dprs_rlgn_chk #(
-    .READ_SEGS  (pbr.N),
-    .EGRESS_SEGS(tx.N)
+    .READ_SEGS  (pbr.SEGMENTS),
+    .EGRESS_SEGS(tx.SEGMENTS)
 ) u_chk (
     .clk       (clk),
     .rst_n     (rst_n),

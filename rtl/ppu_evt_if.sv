@@ -2,32 +2,32 @@
 interface ppu_evt_if;
   import ppu_pkg::*;
 
-  localparam int TBL_PARITY_W = $clog2(3 * STAGES + 1);  // at most three detections a stage
+  localparam int TABLE_PARITY_W = $clog2(3 * STAGES + 1);  // at most three detections a stage
 
   // receiver
-  logic       [             2:0]      pkts_in;
-  logic       [             2:0]      bus_idle_data;
-  logic       [             2:0]      bus_sop_open;
-  logic       [             2:0]      bus_eop_idle;
+  logic       [               2:0]      pkts_in;
+  logic       [               2:0]      bus_idle_data;
+  logic       [               2:0]      bus_sop_open;
+  logic       [               2:0]      bus_eop_idle;
 
   // header queue
-  logic       [             2:0]      hq_overflow;
+  logic       [               2:0]      hq_overflow;
 
   // lanes
-  logic       [TBL_PARITY_W-1:0]      tbl_parity;  // detections this cycle
-  logic       [     STAGE_W-1:0]      par_stage;  // lowest stage among them
-  par_table_e                         par_table;
-  logic       [       IDX_W-1:0]      par_index;
+  logic       [TABLE_PARITY_W-1:0]      tbl_parity;  // detections this cycle
+  logic       [       STAGE_W-1:0]      par_stage;  // lowest stage among them
+  par_table_e                           par_table;
+  logic       [         IDX_W-1:0]      par_index;
 
   // PHV assembly
-  logic       [             1:0]      phvs_out;
-  logic       [ ERR_CLASSES-1:0][1:0] err_class;
+  logic       [               1:0]      phvs_out;
+  logic       [   ERR_CLASSES-1:0][1:0] err_class;
 
   // deparser
-  logic       [             2:0]      pkts_out;
-  logic       [             1:0]      dp_err;
-  logic       [             1:0]      mau_mismatch;
-  logic       [             1:0]      drops;
+  logic       [               2:0]      pkts_out;
+  logic       [               1:0]      dp_err;
+  logic       [               1:0]      mau_mismatch;
+  logic       [               1:0]      drops;
 
   modport seg(output pkts_in, bus_idle_data, bus_sop_open, bus_eop_idle);
   modport hq(output hq_overflow);

@@ -14,7 +14,7 @@ module ppu_hq
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int COUNT_W = $clog2(DEPTH + 1);
-  localparam int WR_W = $clog2(SEGS + 1);
+  localparam int WRITE_W = $clog2(SEGS + 1);
   localparam int LANES = 2;  // fed in lockstep
   localparam int SEND_W = $clog2(LANES + 1);
 
@@ -33,20 +33,20 @@ module ppu_hq
 
   // ROOM AND WRITES
   logic [COUNT_W-1:0] free;
-  logic [WR_W-1:0]    room;
-  logic [WR_W-1:0]    offered;
-  logic [WR_W-1:0]    writes;
+  logic [WRITE_W-1:0] room;
+  logic [WRITE_W-1:0] offered;
+  logic [WRITE_W-1:0] writes;
 
   always_comb begin
     free = COUNT_W'(DEPTH) - count_q;
     if (!rst_n) begin
       room = '0;
     end else if (free > COUNT_W'(SEGS)) begin
-      room = WR_W'(SEGS);
+      room = WRITE_W'(SEGS);
     end else begin
-      room = WR_W'(free);
+      room = WRITE_W'(free);
     end
-    offered = WR_W'($countones(win.valid));
+    offered = WRITE_W'($countones(win.valid));
     writes  = (offered < room) ? offered : room;
   end
 

@@ -25,18 +25,18 @@ module ppu_hq_chk
   // Shadow of the IDs in the queue, deep enough for a full queue and one
   // cycle of writes.
   localparam int SHADOW = 64;
-  localparam int SH_PTR_W = $clog2(SHADOW);
+  localparam int SHADOW_PTR_W = $clog2(SHADOW);
 
-  logic [    ID_W-1:0] shadow_q [SHADOW];
-  logic [SH_PTR_W-1:0] wr_q;
-  logic [SH_PTR_W-1:0] rd_q;
-  logic [  SH_PTR_W:0] held_q;
+  logic [        ID_W-1:0] shadow_q [SHADOW];
+  logic [SHADOW_PTR_W-1:0] wr_q;
+  logic [SHADOW_PTR_W-1:0] rd_q;
+  logic [  SHADOW_PTR_W:0] held_q;
 
   // ACCEPTED AND SENT
-  logic [  ROOM_W-1:0] offered;
-  logic [  ROOM_W-1:0] accepted;
-  logic [  SENT_W-1:0] sent;
-  logic                order_ok;
+  logic [      ROOM_W-1:0] offered;
+  logic [      ROOM_W-1:0] accepted;
+  logic [      SENT_W-1:0] sent;
+  logic                    order_ok;
 
   always_comb begin
     offered  = ROOM_W'($countones(win_valid));
@@ -70,11 +70,11 @@ module ppu_hq_chk
       held_q <= '0;
     end else begin
       for (int k = 0; k < SEGS; k++) begin
-        if (k < int'(accepted)) shadow_q[wr_q+SH_PTR_W'(k)] <= win_win[k].meta.id;
+        if (k < int'(accepted)) shadow_q[wr_q+SHADOW_PTR_W'(k)] <= win_win[k].meta.id;
       end
-      wr_q   <= wr_q + SH_PTR_W'(accepted);
-      rd_q   <= rd_q + SH_PTR_W'(sent);
-      held_q <= held_q + (SH_PTR_W + 1)'(accepted) - (SH_PTR_W + 1)'(sent);
+      wr_q   <= wr_q + SHADOW_PTR_W'(accepted);
+      rd_q   <= rd_q + SHADOW_PTR_W'(sent);
+      held_q <= held_q + (SHADOW_PTR_W + 1)'(accepted) - (SHADOW_PTR_W + 1)'(sent);
     end
   end
 
@@ -84,7 +84,7 @@ module ppu_hq_chk
 
   a_no_loss :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (SH_PTR_W + 1)'(count_q) == held_q - (SH_PTR_W + 1)'(sent));
+    (SHADOW_PTR_W + 1)'(count_q) == held_q - (SHADOW_PTR_W + 1)'(sent));
 
   a_not_over_full :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= COUNT_W'(DEPTH));

@@ -31,12 +31,12 @@ module ppu_key
 
   for (genvar c = 0; c < COLUMNS; c++) begin : g_column
     for (genvar j = 0; j < HALF; j++) begin : g_switch
-      localparam int P0 = ((j >> c) << (c + 1)) | (j & ((1 << c) - 1));
-      localparam int P1 = P0 + (1 << c);
+      localparam int LOWER = ((j >> c) << (c + 1)) | (j & ((1 << c) - 1));
+      localparam int UPPER = LOWER + (1 << c);
       logic swap;
       assign swap = kctl.ibfly[c*HALF+j];
-      assign column[c+1][P0] = swap ? column[c][P1] : column[c][P0];
-      assign column[c+1][P1] = swap ? column[c][P0] : column[c][P1];
+      assign column[c+1][LOWER] = swap ? column[c][UPPER] : column[c][LOWER];
+      assign column[c+1][UPPER] = swap ? column[c][LOWER] : column[c][UPPER];
     end
   end
 

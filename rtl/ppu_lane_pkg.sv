@@ -10,7 +10,7 @@ package ppu_lane_pkg;
   localparam int LEN_SHIFT_W = $clog2(FIELD_W);
   localparam int LEN_WIDTH_W = $clog2(FIELD_W + 1);
   localparam int PARTS = PART_WACT + 1;  // entry parts named by a slot
-  localparam int PAR_CNT_W = 2;  // up to three detections a stage
+  localparam int PARITY_COUNT_W = 2;  // up to three detections a stage
 
   // PARSE STATE
   // A stopped or accepted packet carries its state unchanged to the lane end.
@@ -60,9 +60,9 @@ package ppu_lane_pkg;
 
   // PARITY DETECTIONS
   typedef struct packed {
-    logic [IDX_W-1:0]     index;
-    par_table_e           table_id;
-    logic [PAR_CNT_W-1:0] count;
+    logic [IDX_W-1:0]          index;
+    par_table_e                table_id;
+    logic [PARITY_COUNT_W-1:0] count;
   } par_evt_t;
 
 endpackage

@@ -14,7 +14,7 @@ module ppu_seg
   localparam int SEG_IDX_W = $clog2(SEGS);
   localparam int COUNT_W = SEG_IDX_W + 1;  // 0 to SEGS windows
   localparam int TAIL_W = $clog2(SEG_BYTES);  // byte count bits read at EOP
-  localparam int CANDS = SEGS + 1;  // the pending window, then one per start segment
+  localparam int CANDIDATES = SEGS + 1;  // the pending window, then one per start segment
   localparam int POSITIONS = 2 * SEGS;  // held SOP beat, then the current beat
   localparam int POS_W = $clog2(POSITIONS);
 
@@ -140,10 +140,10 @@ module ppu_seg
   end
 
   // WINDOW CANDIDATES
-  logic                             pend_done;
-  logic      [CANDS-1:0]            cand_valid;
-  win_meta_t [CANDS-1:0]            cand_meta;
-  logic      [CANDS-1:0][POS_W-1:0] cand_pos;
+  logic                                  pend_done;
+  logic      [CANDIDATES-1:0]            cand_valid;
+  win_meta_t [CANDIDATES-1:0]            cand_meta;
+  logic      [CANDIDATES-1:0][POS_W-1:0] cand_pos;
 
   assign pend_done = pend_q & (|in_q.valid);
 
@@ -179,15 +179,15 @@ module ppu_seg
   // SLOT ASSIGNMENT
   // Candidates are already in packet order. Each takes the count of valid
   // candidates before it as its slot.
-  logic      [  CANDS-1:0][COUNT_W-1:0]                cand_slot;
-  logic      [COUNT_W-1:0]                             count;
-  logic      [   SEGS-1:0]                             slot_valid;
-  win_meta_t [   SEGS-1:0]                             slot_meta;
-  logic      [   SEGS-1:0][   SEGS-1:0][POSITIONS-1:0] slot_sel;  // slot, window segment, source
+  logic      [CANDIDATES-1:0][COUNT_W-1:0]                cand_slot;
+  logic      [   COUNT_W-1:0]                             count;
+  logic      [      SEGS-1:0]                             slot_valid;
+  win_meta_t [      SEGS-1:0]                             slot_meta;
+  logic      [      SEGS-1:0][   SEGS-1:0][POSITIONS-1:0] slot_sel;  // slot, window segment, source
 
   always_comb begin
     count = '0;
-    for (int c = 0; c < CANDS; c++) begin
+    for (int c = 0; c < CANDIDATES; c++) begin
       cand_slot[c] = count;
       count        = count + COUNT_W'(cand_valid[c]);
     end
@@ -196,7 +196,7 @@ module ppu_seg
     slot_meta  = '0;
     slot_sel   = '0;
     for (int k = 0; k < SEGS; k++) begin
-      for (int c = 0; c < CANDS; c++) begin
+      for (int c = 0; c < CANDIDATES; c++) begin
         if (cand_valid[c] && cand_slot[c] == COUNT_W'(k)) begin
           slot_valid[k] = 1'b1;
           slot_meta[k]  = slot_meta[k] | cand_meta[c];

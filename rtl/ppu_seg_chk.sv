@@ -26,8 +26,8 @@ module ppu_seg_chk
     input logic [ BUS_W-1:0]                pbw_data
 );
 
-  localparam int PBW_DELAY = 4;
-  localparam int SETTLED_W = $clog2(PBW_DELAY + 1);
+  localparam int BUFFER_WRITE_DELAY = 4;
+  localparam int SETTLED_W = $clog2(BUFFER_WRITE_DELAY + 1);
 
   // CYCLES SINCE RESET
   logic [SETTLED_W-1:0] settled_q;
@@ -35,7 +35,7 @@ module ppu_seg_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       settled_q <= '0;
-    end else if (settled_q != SETTLED_W'(PBW_DELAY)) begin
+    end else if (settled_q != SETTLED_W'(BUFFER_WRITE_DELAY)) begin
       settled_q <= settled_q + 1'b1;
     end
   end
@@ -106,25 +106,29 @@ module ppu_seg_chk
   // PACKET BUFFER COPY
   logic pbw_live;
 
-  assign pbw_live = rst_n && settled_q == SETTLED_W'(PBW_DELAY);
+  assign pbw_live = rst_n && settled_q == SETTLED_W'(BUFFER_WRITE_DELAY);
 
   a_pbw_data :
-  assert property (@(posedge clk) pbw_live |-> pbw_data == $past(rx_data, PBW_DELAY));
+  assert property (@(posedge clk) pbw_live |-> pbw_data == $past(rx_data, BUFFER_WRITE_DELAY));
 
   a_pbw_eop :
-  assert property (@(posedge clk) pbw_live |-> pbw_eop == $past(rx_eop, PBW_DELAY));
+  assert property (@(posedge clk) pbw_live |-> pbw_eop == $past(rx_eop, BUFFER_WRITE_DELAY));
 
   a_pbw_bytes :
-  assert property (@(posedge clk) pbw_live |-> pbw_bytes == $past(rx_bytes, PBW_DELAY));
+  assert property (@(posedge clk) pbw_live |-> pbw_bytes == $past(rx_bytes, BUFFER_WRITE_DELAY));
 
   a_pbw_err :
-  assert property (@(posedge clk) pbw_live |-> pbw_err == $past(rx_err, PBW_DELAY));
+  assert property (@(posedge clk) pbw_live |-> pbw_err == $past(rx_err, BUFFER_WRITE_DELAY));
 
   a_pbw_valid :
-  assert property (@(posedge clk) pbw_live |-> (pbw_valid & ~$past(rx_valid, PBW_DELAY)) == '0);
+  assert property (@(posedge clk) pbw_live |-> (pbw_valid & ~$past(
+      rx_valid, BUFFER_WRITE_DELAY
+  )) == '0);
 
   a_pbw_sop :
-  assert property (@(posedge clk) pbw_live |-> (pbw_sop & ~$past(rx_sop, PBW_DELAY)) == '0);
+  assert property (@(posedge clk) pbw_live |-> (pbw_sop & ~$past(
+      rx_sop, BUFFER_WRITE_DELAY
+  )) == '0);
 
   a_pbw_ids :
   assert property (@(posedge clk) disable iff (!rst_n) pbw_ids_ok);

@@ -31,7 +31,7 @@ module ppu_stage
     output par_evt_t             evt
 );
 
-  localparam logic [STAGE_W-1:0] ME = STAGE_W'(STAGE_ID);
+  localparam logic [STAGE_W-1:0] THIS_STAGE = STAGE_W'(STAGE_ID);
 
   // WINDOW PIPELINE
   lane_in_t   [LANES-1:0]               win_c1;
@@ -129,7 +129,7 @@ module ppu_stage
     slot_t fill_slot;
     win_c3_d  = win_c2;
     fill_slot = slot_c2;
-    if (cmd_c2.op == SLOT_READBACK && cmd_c2.stage == ME) begin
+    if (cmd_c2.op == SLOT_READBACK && cmd_c2.stage == THIS_STAGE) begin
       if (cmd_c2.tbl == TBL_ENTRY && cmd_c2.parts[PART_TCAM]) fill_slot.tcam = rb_tcam;
       if (cmd_c2.tbl == TBL_LIMITS) fill_slot.limits = limits_q;
     end
@@ -140,7 +140,7 @@ module ppu_stage
     slot_t fill_slot;
     win_c4_d  = win_c3;
     fill_slot = slot_c3;
-    if (cmd_c3.op == SLOT_READBACK && cmd_c3.stage == ME && cmd_c3.tbl == TBL_ENTRY &&
+    if (cmd_c3.op == SLOT_READBACK && cmd_c3.stage == THIS_STAGE && cmd_c3.tbl == TBL_ENTRY &&
         cmd_c3.parts[PART_SACT]) begin
       fill_slot.sact = rb_sact;
     end
@@ -210,9 +210,9 @@ module ppu_stage
   // A slot cycle carries no packet, which leaves the single port of each
   // copy free for the write or the readback.
   assign wact_we = slot_c3_valid && cmd_c3.op == SLOT_COMMIT && cmd_c3.tbl == TBL_ENTRY &&
-                   cmd_c3.parts[PART_WACT] && cmd_c3.stage == ME;
+                   cmd_c3.parts[PART_WACT] && cmd_c3.stage == THIS_STAGE;
   assign wact_readback = slot_c3_valid && cmd_c3.op == SLOT_READBACK &&
-                         cmd_c3.tbl == TBL_ENTRY && cmd_c3.parts[PART_WACT] && cmd_c3.stage == ME;
+                         cmd_c3.tbl == TBL_ENTRY && cmd_c3.parts[PART_WACT] && cmd_c3.stage == THIS_STAGE;
 
   assign wact_wdata.body = slot_c3.wact.body;
   assign wact_wdata.parity = ^slot_c3.wact.body ^ cmd_c3.bad_parity;
@@ -370,8 +370,8 @@ module ppu_stage
     if (!rst_n) begin
       evt <= '0;
     end else begin
-      evt.count <= PAR_CNT_W'(tcam_ev_valid) + PAR_CNT_W'(wact_bad_read[0]) +
-                   PAR_CNT_W'(wact_bad_read[1]);
+      evt.count <= PARITY_COUNT_W'(tcam_ev_valid) + PARITY_COUNT_W'(wact_bad_read[0]) +
+                   PARITY_COUNT_W'(wact_bad_read[1]);
       if (tcam_ev_valid) begin
         evt.table_id <= tcam_ev_table;
         evt.index    <= tcam_ev_index;

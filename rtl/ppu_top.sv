@@ -84,10 +84,10 @@ module ppu_top
 );
 
   // UNIT CONNECTIONS
-  ppu_sbus_if #(.N(SEGS)) rx ();
-  ppu_sbus_if #(.N(SEGS)) pbw ();
-  ppu_sbus_if #(.N(RD_SEGS)) pbr ();
-  ppu_sbus_if #(.N(SEGS)) tx ();
+  ppu_sbus_if #(.SEGMENTS(SEGS)) rx ();
+  ppu_sbus_if #(.SEGMENTS(SEGS)) pbw ();
+  ppu_sbus_if #(.SEGMENTS(RD_SEGS)) pbr ();
+  ppu_sbus_if #(.SEGMENTS(SEGS)) tx ();
   ppu_win_if windows ();
   ppu_slot_if slots ();
   ppu_lane_if lanes ();

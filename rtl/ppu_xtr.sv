@@ -39,8 +39,8 @@ module ppu_xtr
   logic            unused_upper;  // outputs past the slice
 
   ppu_benes #(
-      .N             (XBENES_N),
-      .W             (8),
+      .PORTS         (XBENES_N),
+      .WIDTH         (8),
       .COLS_PER_STAGE(XBENES_COLS_PER_STAGE)
   ) u_benes (
       .clk (clk),

@@ -15,8 +15,8 @@ module tb_rlgn;
   always #5 clk = ~clk;
 
   ppu_hdr_if                 hdr ();
-  ppu_sbus_if #(.N(RD_SEGS)) pbr ();
-  ppu_sbus_if #(.N(SEGS))    tx ();
+  ppu_sbus_if #(.SEGMENTS(RD_SEGS)) pbr ();
+  ppu_sbus_if #(.SEGMENTS(SEGS))    tx ();
 
   logic [2:0] pkts_out;
   logic [1:0] mismatch;

@@ -25,8 +25,8 @@ module benes_check #(
   logic [N*8-1:0]  dout;
 
   ppu_benes #(
-    .N              (N),
-    .W              (8),
+    .PORTS          (N),
+    .WIDTH          (8),
     .COLS_PER_STAGE (CPS)
   ) u_dut (
     .clk  (clk),
