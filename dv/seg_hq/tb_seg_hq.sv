@@ -48,7 +48,8 @@ module tb_seg_hq;
   );
 
   // CHECKERS
-  // Bound as u_seg.u_seg_chk and u_hq.u_hq_chk.
+  // Bound as u_seg.u_seg_chk. The header queue checker is bound by
+  // ppu_hq_bind.sv as u_hq.u_hq_chk.
   bind ppu_seg ppu_seg_chk u_seg_chk (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -70,22 +71,6 @@ module tb_seg_hq;
       .pbw_tag    (pbw.tag),
       .pbw_discard(pbw.discard),
       .pbw_data   (pbw.data)
-  );
-
-  bind ppu_hq ppu_hq_chk #(
-      .DEPTH(DEPTH)
-  ) u_hq_chk (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .win_valid  (win.valid),
-      .win_win    (win.win),
-      .win_room   (win.room),
-      .slot_req   (slot.req),
-      .slot_slot  (slot.slot),
-      .slot_issue (slot.issue),
-      .lane       (lanes.lane),
-      .hq_overflow(evt.hq_overflow),
-      .count_q    (count_q)
   );
 
   // TEST STATE
