@@ -359,34 +359,34 @@ module ppu_dprs_eng
 
   always_ff @(posedge clk) begin
     for (int v = 0; v < 2; v++) begin
-      logic [SLOT_IDX_W-1:0] k4;
-      logic [SLOT_IDX_W-1:0] kl;
-      logic [SLOT_IDX_W-1:0] kp;
+      logic [SLOT_IDX_W-1:0] ipv4_slot;
+      logic [SLOT_IDX_W-1:0] l4_slot;
+      logic [SLOT_IDX_W-1:0] pseudo_slot;
       logic                  udp;
       logic [      HLEN_W:0] word_end;
-      k4 = pick_q4[UNIT_IPV4+v];
-      kl = pick_q4[UNIT_L4+v];
-      kp = pick_q4[UNIT_PSEUDO+v];
+      ipv4_slot = pick_q4[UNIT_IPV4+v];
+      l4_slot = pick_q4[UNIT_L4+v];
+      pseudo_slot = pick_q4[UNIT_PSEUDO+v];
 
-      v4_act_q[5][v]     <= found_q4[UNIT_IPV4+v] && len_q4[k4] >= 9'd12;
-      v4_start_q[5][v]   <= slot_start(prefix_q4, len_q4, k4);
-      v4_len_q[5][v]     <= len_q4[k4];
-      v4_update_q[5][v]  <= hv_parse_q[4][slot[4][k4].hv_idx] && csum_q[4].valid[ROLE_OUTER_IPV4+v];
+      v4_act_q[5][v] <= found_q4[UNIT_IPV4+v] && len_q4[ipv4_slot] >= 9'd12;
+      v4_start_q[5][v] <= slot_start(prefix_q4, len_q4, ipv4_slot);
+      v4_len_q[5][v] <= len_q4[ipv4_slot];
+      v4_update_q[5][v]  <= hv_parse_q[4][slot[4][ipv4_slot].hv_idx] && csum_q[4].valid[ROLE_OUTER_IPV4+v];
       v4_residue_q[5][v] <= role_sum_q4[ROLE_OUTER_IPV4+v];
 
-      udp = slot[4][kl].csum_kind == CK_OUTER_UDP || slot[4][kl].csum_kind == CK_INNER_UDP;
-      word_end = (HLEN_W + 1)'(slot_start(prefix_q4, len_q4, kl)) + (udp ? 11'd8 : 11'd18);
-      l4_act_q[5][v]   <= found_q4[UNIT_L4+v] && hv_parse_q[4][slot[4][kl].hv_idx]
+      udp = slot[4][l4_slot].csum_kind == CK_OUTER_UDP || slot[4][l4_slot].csum_kind == CK_INNER_UDP;
+      word_end = (HLEN_W + 1)'(slot_start(prefix_q4, len_q4, l4_slot)) + (udp ? 11'd8 : 11'd18);
+      l4_act_q[5][v]   <= found_q4[UNIT_L4+v] && hv_parse_q[4][slot[4][l4_slot].hv_idx]
                           && csum_q[4].valid[ROLE_OUTER_L4+v] && word_end <= (HLEN_W+1)'(hlen_q4);
-      l4_start_q[5][v] <= slot_start(prefix_q4, len_q4, kl);
+      l4_start_q[5][v] <= slot_start(prefix_q4, len_q4, l4_slot);
       l4_udp_q[5][v] <= udp;
       l4_len_q[5][v] <= csum_q[4].l4len[v];
       l4_body_q[5][v] <= role_sum_q4[ROLE_OUTER_L4+v];
 
       ps_act_q[5][v] <= found_q4[UNIT_PSEUDO+v];
-      ps_start_q[5][v] <= slot_start(prefix_q4, len_q4, kp);
-      ps_v6_q[5][v]    <= slot[4][kp].csum_kind == CK_OUTER_IPV6
-                          || slot[4][kp].csum_kind == CK_INNER_IPV6;
+      ps_start_q[5][v] <= slot_start(prefix_q4, len_q4, pseudo_slot);
+      ps_v6_q[5][v]    <= slot[4][pseudo_slot].csum_kind == CK_OUTER_IPV6
+                          || slot[4][pseudo_slot].csum_kind == CK_INNER_IPV6;
     end
     hlen_q[5] <= hlen_q4;
     err_q[5]  <= err_q4;

@@ -47,7 +47,7 @@ module ppu_dprs_pair
     // ROOM BEHIND
     input logic [SEQUENCE_W-1:0] store_wr,
     input logic [SEQUENCE_W-1:0] store_rd,
-    input logic [JOB_W:0] job_rel,
+    input logic [JOB_W:0] job_release,
 
     // JOB ALLOCATION
     output logic [  JOB_W:0] job_tail,
@@ -67,13 +67,13 @@ module ppu_dprs_pair
     output logic [READ_SEGS-1:0] step_new,
     output logic [READ_SEGS-1:0] step_eop,
     output logic [READ_SEGS-1:0][GROUP_W-1:0] step_job,  // kept SOPs of the step up to here
-    output logic [READ_SEGS-1:0] step_gt,
+    output logic [READ_SEGS-1:0] step_spill,
     output logic [READ_SEGS-1:0][BYTE_COUNT_W-1:0] step_last,
     output logic [READ_SEGS-1:0] step_err,
-    output logic [READ_SEGS-1:0][SEGMENT_DELTA_W-1:0] step_qd,
+    output logic [READ_SEGS-1:0][SEGMENT_DELTA_W-1:0] step_seg_delta,
     output logic [READ_SEGS*SEGMENT_BYTES*8-1:0] step_data,
-    output logic [JOB_W:0] step_jt,
-    output logic [JOB_W:0] step_jv,
+    output logic [JOB_W:0] step_job_tail,
+    output logic [JOB_W:0] step_job_next,
 
     // EVENTS
     output logic                    ev_mismatch,
@@ -94,77 +94,77 @@ module ppu_dprs_pair
   endfunction
 
   // BEAT QUEUE
-  logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0]                   bq_valid;
-  logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0]                   bq_sop;
-  logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0]                   bq_eop;
-  logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0][BYTE_COUNT_W-1:0] bq_bytes;
-  logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0]                   bq_err;
-  logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0][        ID_W-1:0] bq_id;
-  logic [BEAT_QUEUE_DEPTH-1:0][READ_SEGS*SEGMENT_BYTES*8-1:0]                   bq_data;
-  logic                                                                         bq_wp;
-  logic                                                                         bq_rp;
-  logic [                 1:0]                                                  bq_count;
-  logic                                                                         bq_push;
-  logic                                                                         bq_pop;
-  logic [                 1:0]                                                  bq_count_next;
+  logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0]                   beat_valid;
+  logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0]                   beat_sop;
+  logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0]                   beat_eop;
+  logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0][BYTE_COUNT_W-1:0] beat_bytes;
+  logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0]                   beat_err;
+  logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0][        ID_W-1:0] beat_id;
+  logic [BEAT_QUEUE_DEPTH-1:0][READ_SEGS*SEGMENT_BYTES*8-1:0]                   beat_data;
+  logic                                                                         beat_wp;
+  logic                                                                         beat_rp;
+  logic [                 1:0]                                                  beat_count;
+  logic                                                                         beat_push;
+  logic                                                                         beat_pop;
+  logic [                 1:0]                                                  beat_count_next;
   logic                                                                         pbr_ready_q;
 
-  assign pbr_ready     = pbr_ready_q;
-  assign bq_push       = pbr_ready_q && (|pbr_valid);
-  assign bq_count_next = bq_count + 2'(bq_push) - 2'(bq_pop);
+  assign pbr_ready       = pbr_ready_q;
+  assign beat_push       = pbr_ready_q && (|pbr_valid);
+  assign beat_count_next = beat_count + 2'(beat_push) - 2'(beat_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bq_wp       <= 1'b0;
-      bq_rp       <= 1'b0;
-      bq_count    <= '0;
+      beat_wp     <= 1'b0;
+      beat_rp     <= 1'b0;
+      beat_count  <= '0;
       pbr_ready_q <= 1'b0;
     end else begin
-      bq_count    <= bq_count_next;
-      pbr_ready_q <= (bq_count_next < 2'(BEAT_QUEUE_DEPTH));
-      if (bq_push) bq_wp <= ~bq_wp;
-      if (bq_pop) bq_rp <= ~bq_rp;
+      beat_count  <= beat_count_next;
+      pbr_ready_q <= (beat_count_next < 2'(BEAT_QUEUE_DEPTH));
+      if (beat_push) beat_wp <= ~beat_wp;
+      if (beat_pop) beat_rp <= ~beat_rp;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (bq_push) begin
-      bq_valid[bq_wp] <= pbr_valid;
-      bq_sop[bq_wp]   <= pbr_sop;
-      bq_eop[bq_wp]   <= pbr_eop;
-      bq_bytes[bq_wp] <= pbr_bytes;
-      bq_err[bq_wp]   <= pbr_err;
-      bq_id[bq_wp]    <= pbr_id;
-      bq_data[bq_wp]  <= pbr_data;
+    if (beat_push) begin
+      beat_valid[beat_wp] <= pbr_valid;
+      beat_sop[beat_wp]   <= pbr_sop;
+      beat_eop[beat_wp]   <= pbr_eop;
+      beat_bytes[beat_wp] <= pbr_bytes;
+      beat_err[beat_wp]   <= pbr_err;
+      beat_id[beat_wp]    <= pbr_id;
+      beat_data[beat_wp]  <= pbr_data;
     end
   end
 
   // RECORD QUEUE
   // The payload offset and the new header length are reduced at the write to
-  // the body shift (qd segments and r bytes), so the pairing cycle has no
+  // the body shift (whole segments and bytes), so the pairing cycle has no
   // subtract on them.
-  logic [           ID_W-1:0]                     rq_id         [RECORDS];
-  logic [         PORT_W-1:0]                     rq_port       [RECORDS];
-  logic                                           rq_keep       [RECORDS];
-  logic                                           rq_bank       [RECORDS];
-  logic [   HEADER_LEN_W-1:0]                     rq_hlen_new   [RECORDS];
-  logic [        SHIFT_W-1:0]                     rq_shift      [RECORDS];
-  logic [SEGMENT_DELTA_W-1:0]                     rq_qd         [RECORDS];
-  logic [        RECORDS-1:0][HEADER_BYTES*8-1:0] rq_hdr;
-  logic [   RECORD_PTR_W-1:0]                     rq_wp;
-  logic [   RECORD_PTR_W-1:0]                     rq_rp;
-  logic [ RECORD_COUNT_W-1:0]                     rq_count;
-  logic                                           rq_push;
-  logic [                1:0]                     rq_push_n;
-  logic [        GROUP_W-1:0]                     rq_pop_n;
-  logic [ RECORD_COUNT_W-1:0]                     rq_count_next;
+  logic [           ID_W-1:0]                     record_id         [RECORDS];
+  logic [         PORT_W-1:0]                     record_port       [RECORDS];
+  logic                                           record_keep       [RECORDS];
+  logic                                           record_bank       [RECORDS];
+  logic [   HEADER_LEN_W-1:0]                     record_hlen_new   [RECORDS];
+  logic [        SHIFT_W-1:0]                     record_shift      [RECORDS];
+  logic [SEGMENT_DELTA_W-1:0]                     record_seg_delta  [RECORDS];
+  logic [        RECORDS-1:0][HEADER_BYTES*8-1:0] record_hdr;
+  logic [   RECORD_PTR_W-1:0]                     record_wp;
+  logic [   RECORD_PTR_W-1:0]                     record_rp;
+  logic [ RECORD_COUNT_W-1:0]                     record_count;
+  logic                                           record_push;
+  logic [                1:0]                     record_push_n;
+  logic [        GROUP_W-1:0]                     record_pop_n;
+  logic [ RECORD_COUNT_W-1:0]                     record_count_next;
   logic                                           rec_ready_q;
   logic [                1:0][       DELTA_W-1:0] rec_delta;
 
-  assign rec_ready     = rec_ready_q;
-  assign rq_push       = rec_ready_q && rec_valid[0];
-  assign rq_push_n     = rq_push ? (rec_valid[1] ? 2'd2 : 2'd1) : 2'd0;
-  assign rq_count_next = rq_count + RECORD_COUNT_W'(rq_push_n) - RECORD_COUNT_W'(rq_pop_n);
+  assign rec_ready = rec_ready_q;
+  assign record_push = rec_ready_q && rec_valid[0];
+  assign record_push_n = record_push ? (rec_valid[1] ? 2'd2 : 2'd1) : 2'd0;
+  assign record_count_next = record_count + RECORD_COUNT_W'(record_push_n) - RECORD_COUNT_W'(record_pop_n);
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -174,29 +174,29 @@ module ppu_dprs_pair
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rq_wp       <= '0;
-      rq_rp       <= '0;
-      rq_count    <= '0;
-      rec_ready_q <= 1'b0;
+      record_wp    <= '0;
+      record_rp    <= '0;
+      record_count <= '0;
+      rec_ready_q  <= 1'b0;
     end else begin
-      rq_count    <= rq_count_next;
-      rec_ready_q <= (rq_count_next <= RECORD_COUNT_W'(RECORDS - 2));
-      rq_wp       <= rec_add(rq_wp, int'(rq_push_n));
-      rq_rp       <= rec_add(rq_rp, int'(rq_pop_n));
+      record_count <= record_count_next;
+      rec_ready_q  <= (record_count_next <= RECORD_COUNT_W'(RECORDS - 2));
+      record_wp    <= rec_add(record_wp, int'(record_push_n));
+      record_rp    <= rec_add(record_rp, int'(record_pop_n));
     end
   end
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < 2; i++) begin
-      if (rq_push && (i == 0 || rec_valid[1])) begin
-        rq_id[rec_add(rq_wp, i)]       <= rec_id[i];
-        rq_port[rec_add(rq_wp, i)]     <= rec_port[i];
-        rq_keep[rec_add(rq_wp, i)]     <= !(rec_drop[i] || rec_err[i]);
-        rq_bank[rec_add(rq_wp, i)]     <= rec_bank[i];
-        rq_hlen_new[rec_add(rq_wp, i)] <= rec_hlen_new[i];
-        rq_shift[rec_add(rq_wp, i)]    <= rec_delta[i][SHIFT_W-1:0];
-        rq_qd[rec_add(rq_wp, i)]       <= rec_delta[i][DELTA_W-1:SHIFT_W];
-        rq_hdr[rec_add(rq_wp, i)]      <= rec_hdr[i];
+      if (record_push && (i == 0 || rec_valid[1])) begin
+        record_id[rec_add(record_wp, i)]        <= rec_id[i];
+        record_port[rec_add(record_wp, i)]      <= rec_port[i];
+        record_keep[rec_add(record_wp, i)]      <= !(rec_drop[i] || rec_err[i]);
+        record_bank[rec_add(record_wp, i)]      <= rec_bank[i];
+        record_hlen_new[rec_add(record_wp, i)]  <= rec_hlen_new[i];
+        record_shift[rec_add(record_wp, i)]     <= rec_delta[i][SHIFT_W-1:0];
+        record_seg_delta[rec_add(record_wp, i)] <= rec_delta[i][DELTA_W-1:SHIFT_W];
+        record_hdr[rec_add(record_wp, i)]       <= rec_hdr[i];
       end
     end
   end
@@ -212,7 +212,7 @@ module ppu_dprs_pair
   always_comb begin
     step_pending = '0;
     for (int s = 0; s < READ_SEGS; s++) step_pending += RANK_W'(step_wr[s]);
-    job_used   = job_tail_q - job_rel;
+    job_used   = job_tail_q - job_release;
     store_used = store_wr - store_rd;
     // The read pointer can run ahead of the writes while a packet's skipped
     // bytes are still arriving, so a negative distance means an empty store.
@@ -230,8 +230,8 @@ module ppu_dprs_pair
 
   // HEAD BEAT SPLIT INTO PACKETS
   logic [READ_SEGS-1:0]                   done_q;
-  logic [READ_SEGS-1:0]                   pend;
-  logic [READ_SEGS-1:0]                   pend_sop;
+  logic [READ_SEGS-1:0]                   pending;
+  logic [READ_SEGS-1:0]                   pending_sop;
   logic [READ_SEGS-1:0][      RANK_W-1:0] rank;
   logic [READ_SEGS-1:0]                   head_valid;
   logic [READ_SEGS-1:0]                   head_eop;
@@ -240,16 +240,16 @@ module ppu_dprs_pair
   logic [READ_SEGS-1:0][        ID_W-1:0] head_id;
 
   always_comb begin
-    head_valid = (bq_count != '0) ? bq_valid[bq_rp] : '0;
-    head_eop   = bq_eop[bq_rp];
-    head_bytes = bq_bytes[bq_rp];
-    head_err   = bq_err[bq_rp];
-    head_id    = bq_id[bq_rp];
-    pend       = head_valid & ~done_q;
-    pend_sop   = pend & bq_sop[bq_rp];
+    head_valid  = (beat_count != '0) ? beat_valid[beat_rp] : '0;
+    head_eop    = beat_eop[beat_rp];
+    head_bytes  = beat_bytes[beat_rp];
+    head_err    = beat_err[beat_rp];
+    head_id     = beat_id[beat_rp];
+    pending     = head_valid & ~done_q;
+    pending_sop = pending & beat_sop[beat_rp];
     for (int s = 0; s < READ_SEGS; s++) begin
       rank[s] = '0;
-      for (int t = 0; t <= s; t++) rank[s] += RANK_W'(pend_sop[t]);
+      for (int t = 0; t <= s; t++) rank[s] += RANK_W'(pending_sop[t]);
     end
   end
 
@@ -272,34 +272,34 @@ module ppu_dprs_pair
   logic [  SHIFT_W-1:0]                      open_shift_q;
   logic [      PAIRS:0]                      group_keep;
   logic [      PAIRS:0][        SHIFT_W-1:0] group_shift;
-  logic [      PAIRS:0][SEGMENT_DELTA_W-1:0] group_qd;
+  logic [      PAIRS:0][SEGMENT_DELTA_W-1:0] group_seg_delta;
   logic [  GROUP_W-1:0]                      fast_n;
-  logic [READ_SEGS-1:0]                      proc;
+  logic [READ_SEGS-1:0]                      proceed;
   logic [READ_SEGS-1:0]                      keep_seg;
 
-  assign fast_ok[0]     = 1'b1;
-  assign kept_upto[0]   = '0;
-  assign group_shift[0] = open_shift_q;
-  assign group_qd[0]    = '0;
+  assign fast_ok[0]         = 1'b1;
+  assign kept_upto[0]       = '0;
+  assign group_shift[0]     = open_shift_q;
+  assign group_seg_delta[0] = '0;
 
   for (genvar g = 1; g <= PAIRS; g++) begin : g_group
     always_comb begin
-      rec_at[g]     = rec_add(rq_rp, g - 1);
+      rec_at[g]     = rec_add(record_rp, g - 1);
       group_open[g] = 1'b0;
       group_id[g]   = '0;
       for (int s = 0; s < READ_SEGS; s++) begin
-        if (pend_sop[s] && rank[s] == RANK_W'(g)) begin
+        if (pending_sop[s] && rank[s] == RANK_W'(g)) begin
           group_open[g] = 1'b1;
           group_id[g]   = head_id[s];
         end
       end
-      group_eq[g]    = group_open[g] && (rq_count >= RECORD_COUNT_W'(g)) && (rq_id[rec_at[g]] == group_id[g]);
-      group_shift[g] = rq_shift[rec_at[g]];
-      group_qd[g] = rq_qd[rec_at[g]];
+      group_eq[g]    = group_open[g] && (record_count >= RECORD_COUNT_W'(g)) && (record_id[rec_at[g]] == group_id[g]);
+      group_shift[g] = record_shift[rec_at[g]];
+      group_seg_delta[g] = record_seg_delta[rec_at[g]];
     end
 
     assign fast_ok[g]   = fast_ok[g-1] && group_eq[g];
-    assign kept_upto[g] = kept_upto[g-1] + GROUP_W'(rq_keep[rec_at[g]]);
+    assign kept_upto[g] = kept_upto[g-1] + GROUP_W'(record_keep[rec_at[g]]);
   end
 
   always_comb begin
@@ -307,24 +307,24 @@ module ppu_dprs_pair
     for (int g = 1; g <= PAIRS; g++) fast_n += GROUP_W'(fast_ok[g]);
 
     // Resynchronisation on the first group only
-    id_diff       = rq_id[rec_at[1]] - group_id[1];
-    slow          = group_open[1] && (rq_count != '0) && !group_eq[1];
+    id_diff       = record_id[rec_at[1]] - group_id[1];
+    slow          = group_open[1] && (record_count != '0) && !group_eq[1];
     slow_buf      = slow && !id_diff[ID_W-1];
     slow_rec      = slow && id_diff[ID_W-1];
     group_keep[0] = open_keep_q;
-    for (int g = 1; g <= PAIRS; g++) group_keep[g] = rq_keep[rec_at[g]];
+    for (int g = 1; g <= PAIRS; g++) group_keep[g] = record_keep[rec_at[g]];
     if (slow_buf) group_keep[1] = 1'b0;
 
     for (int s = 0; s < READ_SEGS; s++) begin
-      proc[s] = 1'b0;
+      proceed[s] = 1'b0;
       if (rank[s] == '0) begin
-        proc[s] = 1'b1;
+        proceed[s] = 1'b1;
       end else if (int'(rank[s]) <= PAIRS) begin
-        proc[s] = fast_ok[GROUP_W'(rank[s])] || (slow_buf && rank[s] == RANK_W'(1));
+        proceed[s] = fast_ok[GROUP_W'(rank[s])] || (slow_buf && rank[s] == RANK_W'(1));
       end
-      proc[s]     = proc[s] && pend[s] && room_ok;
+      proceed[s]  = proceed[s] && pending[s] && room_ok;
       keep_seg[s] = 1'b0;
-      if (int'(rank[s]) <= PAIRS) keep_seg[s] = proc[s] && group_keep[GROUP_W'(rank[s])];
+      if (int'(rank[s]) <= PAIRS) keep_seg[s] = proceed[s] && group_keep[GROUP_W'(rank[s])];
     end
   end
 
@@ -335,23 +335,23 @@ module ppu_dprs_pair
   logic [        1:0][GROUP_W-1:0] discard_n;
 
   always_comb begin
-    rq_pop_n   = '0;
+    record_pop_n   = '0;
     alloc_n    = '0;
     discard_n  = '0;
     last_group = '0;
     if (room_ok) begin
       if (slow_rec) begin
-        rq_pop_n = GROUP_W'(1);
-        discard_n[rq_bank[rec_at[1]]] = GROUP_W'(1);
+        record_pop_n = GROUP_W'(1);
+        discard_n[record_bank[rec_at[1]]] = GROUP_W'(1);
       end else if (slow_buf) begin
         last_group = GROUP_W'(1);
       end else begin
-        rq_pop_n   = fast_n;
+        record_pop_n   = fast_n;
         alloc_n    = kept_upto[fast_n];
         last_group = fast_n;
         for (int g = 1; g <= PAIRS; g++) begin
           if (fast_ok[g] && !group_keep[g]) begin
-            discard_n[rq_bank[rec_at[g]]] += GROUP_W'(1);
+            discard_n[record_bank[rec_at[g]]] += GROUP_W'(1);
           end
         end
       end
@@ -400,11 +400,11 @@ module ppu_dprs_pair
     fill_valid = fill_valid_q;
     fill_job   = fill_job_q;
     for (int i = 0; i < PAIRS; i++) begin
-      fill_port[i]     = rq_port[fill_rec_q[i]];
-      fill_bank[i]     = rq_bank[fill_rec_q[i]];
-      fill_hlen_new[i] = rq_hlen_new[fill_rec_q[i]];
-      fill_shift[i]    = rq_shift[fill_rec_q[i]];
-      fill_hdr[i]      = rq_hdr[fill_rec_q[i]];
+      fill_port[i]     = record_port[fill_rec_q[i]];
+      fill_bank[i]     = record_bank[fill_rec_q[i]];
+      fill_hlen_new[i] = record_hlen_new[fill_rec_q[i]];
+      fill_shift[i]    = record_shift[fill_rec_q[i]];
+      fill_hdr[i]      = record_hdr[fill_rec_q[i]];
     end
   end
 
@@ -412,8 +412,8 @@ module ppu_dprs_pair
   logic [READ_SEGS-1:0] done_next;
 
   always_comb begin
-    done_next = done_q | proc;
-    bq_pop    = (bq_count != '0) && ((done_next & head_valid) == head_valid);
+    done_next = done_q | proceed;
+    beat_pop  = (beat_count != '0) && ((done_next & head_valid) == head_valid);
   end
 
   always_ff @(posedge clk) begin
@@ -423,7 +423,7 @@ module ppu_dprs_pair
       open_keep_q  <= 1'b0;
       open_shift_q <= '0;
     end else begin
-      done_q     <= bq_pop ? '0 : done_next;
+      done_q     <= beat_pop ? '0 : done_next;
       job_tail_q <= job_tail_q + (JOB_W + 1)'(alloc_n);
       if (any_group) begin
         open_keep_q  <= group_keep[last_group];
@@ -435,24 +435,24 @@ module ppu_dprs_pair
   // STEP REGISTER
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      step_wr     <= '0;
-      step_jt     <= '0;
-      step_jv     <= '0;
-      ev_mismatch <= 1'b0;
-      ev_discard  <= '0;
+      step_wr       <= '0;
+      step_job_tail <= '0;
+      step_job_next <= '0;
+      ev_mismatch   <= 1'b0;
+      ev_discard    <= '0;
     end else begin
-      step_wr     <= keep_seg;
-      step_jt     <= job_tail_q;
-      step_jv     <= job_tail_q + (JOB_W + 1)'(alloc_n);
-      ev_mismatch <= room_ok && slow;
-      ev_discard  <= discard_n;
+      step_wr       <= keep_seg;
+      step_job_tail <= job_tail_q;
+      step_job_next <= job_tail_q + (JOB_W + 1)'(alloc_n);
+      ev_mismatch   <= room_ok && slow;
+      ev_discard    <= discard_n;
     end
   end
 
   logic [READ_SEGS-1:0][SHIFT_W-1:0] seg_shift;
   logic [READ_SEGS-1:0][BYTE_COUNT_W-1:0] seg_last;
   logic [READ_SEGS-1:0][GROUP_W-1:0] seg_job;
-  logic [READ_SEGS-1:0][SEGMENT_DELTA_W-1:0] seg_qd;
+  logic [READ_SEGS-1:0][SEGMENT_DELTA_W-1:0] seg_delta;
   logic [READ_SEGS-1:0][BYTE_COUNT_W-1:0] seg_tail;
 
   // Bytes of the packet's last egress segment, from its bytes at EOP and the
@@ -461,11 +461,11 @@ module ppu_dprs_pair
     for (int s = 0; s < READ_SEGS; s++) begin
       seg_shift[s] = '0;
       seg_job[s]   = '0;
-      seg_qd[s]    = '0;
+      seg_delta[s] = '0;
       if (int'(rank[s]) <= PAIRS) begin
         seg_shift[s] = group_shift[GROUP_W'(rank[s])];
         seg_job[s]   = kept_upto[GROUP_W'(rank[s])];
-        seg_qd[s]    = group_qd[GROUP_W'(rank[s])];
+        seg_delta[s] = group_seg_delta[GROUP_W'(rank[s])];
       end
       seg_tail[s] = head_bytes[s] - BYTE_COUNT_W'(seg_shift[s]) - BYTE_COUNT_W'(1);
       seg_last[s] = BYTE_COUNT_W'(seg_tail[s][SHIFT_W-1:0]) + BYTE_COUNT_W'(1);
@@ -473,15 +473,15 @@ module ppu_dprs_pair
   end
 
   always_ff @(posedge clk) begin
-    step_data <= bq_data[bq_rp];
-    step_new  <= keep_seg & pend_sop;
-    step_eop  <= head_eop;
-    step_err  <= head_err;
-    step_job  <= seg_job;
-    step_qd   <= seg_qd;
+    step_data <= beat_data[beat_rp];
+    step_new <= keep_seg & pending_sop;
+    step_eop <= head_eop;
+    step_err <= head_err;
+    step_job <= seg_job;
+    step_seg_delta <= seg_delta;
     step_last <= seg_last;
     for (int s = 0; s < READ_SEGS; s++) begin
-      step_gt[s] <= (head_bytes[s] > BYTE_COUNT_W'(seg_shift[s]));
+      step_spill[s] <= (head_bytes[s] > BYTE_COUNT_W'(seg_shift[s]));
     end
   end
 

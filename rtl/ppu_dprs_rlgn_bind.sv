@@ -47,7 +47,7 @@ bind ppu_dprs_rlgn_core ppu_dprs_rlgn_core_chk #(
     .clk      (clk),
     .rst_n    (rst_n),
     .head     (head_q),
-    .vis      (job_vis_q),
+    .visible  (job_visible_q),
     .started  (started_q),
     .seg      (seg_q),
     .wr       (wr_q),

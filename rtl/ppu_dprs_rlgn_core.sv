@@ -71,8 +71,8 @@ module ppu_dprs_rlgn_core
 
   // PAIRING AND INPUT SPLIT
   logic [SEQUENCE_W-1:0] wr_q;  // segments written to the store
-  logic [SEQUENCE_W-1:0] rel_seg_q;  // oldest segment still needed
-  logic [JOB_W:0] rel_job_q;  // oldest job still needed
+  logic [SEQUENCE_W-1:0] release_seg_q;  // oldest segment still needed
+  logic [JOB_W:0] release_job_q;  // oldest job still needed
   logic [JOB_W:0] job_tail;
   logic [PAIRS-1:0] alloc_valid;
   logic [PAIRS-1:0] fill_valid;
@@ -86,13 +86,13 @@ module ppu_dprs_rlgn_core
   logic [READ_SEGS-1:0] step_new;
   logic [READ_SEGS-1:0] step_eop;
   logic [READ_SEGS-1:0][GROUP_W-1:0] step_job;
-  logic [READ_SEGS-1:0] step_gt;
+  logic [READ_SEGS-1:0] step_spill;
   logic [READ_SEGS-1:0][BYTE_COUNT_W-1:0] step_last;
   logic [READ_SEGS-1:0] step_err;
-  logic [READ_SEGS-1:0][SEGMENT_DELTA_W-1:0] step_qd;
+  logic [READ_SEGS-1:0][SEGMENT_DELTA_W-1:0] step_seg_delta;
   logic [READ_SEGS*SEGMENT_BYTES*8-1:0] step_data;
-  logic [JOB_W:0] step_jt;
-  logic [JOB_W:0] step_jv;
+  logic [JOB_W:0] step_job_tail;
+  logic [JOB_W:0] step_job_next;
   logic ev_mismatch;
   logic [1:0][GROUP_W-1:0] ev_discard;
 
@@ -108,51 +108,51 @@ module ppu_dprs_rlgn_core
       .JOBS (JOBS),
       .SEQUENCE_W   (SEQUENCE_W)
   ) u_pair (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .pbr_valid    (pbr_valid),
-      .pbr_sop      (pbr_sop),
-      .pbr_eop      (pbr_eop),
-      .pbr_bytes    (pbr_bytes),
-      .pbr_err      (pbr_err),
-      .pbr_id       (pbr_id),
-      .pbr_data     (pbr_data),
-      .pbr_ready    (pbr_ready),
-      .rec_valid    (rec_valid),
-      .rec_id       (rec_id),
-      .rec_port     (rec_port),
-      .rec_drop     (rec_drop),
-      .rec_err      (rec_err),
-      .rec_bank     (rec_bank),
-      .rec_hlen_old (rec_hlen_old),
-      .rec_hlen_new (rec_hlen_new),
-      .rec_hdr      (rec_hdr),
-      .rec_ready    (rec_ready),
-      .store_wr     (wr_q),
-      .store_rd     (rel_seg_q),
-      .job_rel      (rel_job_q),
-      .job_tail     (job_tail),
-      .alloc_valid  (alloc_valid),
-      .fill_valid   (fill_valid),
-      .fill_job     (fill_job),
-      .fill_port    (fill_port),
-      .fill_bank    (fill_bank),
-      .fill_hlen_new(fill_hlen_new),
-      .fill_shift   (fill_shift),
-      .fill_hdr     (fill_hdr),
-      .step_wr      (step_wr),
-      .step_new     (step_new),
-      .step_eop     (step_eop),
-      .step_job     (step_job),
-      .step_gt      (step_gt),
-      .step_last    (step_last),
-      .step_err     (step_err),
-      .step_qd      (step_qd),
-      .step_data    (step_data),
-      .step_jt      (step_jt),
-      .step_jv      (step_jv),
-      .ev_mismatch  (ev_mismatch),
-      .ev_discard   (ev_discard)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pbr_valid     (pbr_valid),
+      .pbr_sop       (pbr_sop),
+      .pbr_eop       (pbr_eop),
+      .pbr_bytes     (pbr_bytes),
+      .pbr_err       (pbr_err),
+      .pbr_id        (pbr_id),
+      .pbr_data      (pbr_data),
+      .pbr_ready     (pbr_ready),
+      .rec_valid     (rec_valid),
+      .rec_id        (rec_id),
+      .rec_port      (rec_port),
+      .rec_drop      (rec_drop),
+      .rec_err       (rec_err),
+      .rec_bank      (rec_bank),
+      .rec_hlen_old  (rec_hlen_old),
+      .rec_hlen_new  (rec_hlen_new),
+      .rec_hdr       (rec_hdr),
+      .rec_ready     (rec_ready),
+      .store_wr      (wr_q),
+      .store_rd      (release_seg_q),
+      .job_release   (release_job_q),
+      .job_tail      (job_tail),
+      .alloc_valid   (alloc_valid),
+      .fill_valid    (fill_valid),
+      .fill_job      (fill_job),
+      .fill_port     (fill_port),
+      .fill_bank     (fill_bank),
+      .fill_hlen_new (fill_hlen_new),
+      .fill_shift    (fill_shift),
+      .fill_hdr      (fill_hdr),
+      .step_wr       (step_wr),
+      .step_new      (step_new),
+      .step_eop      (step_eop),
+      .step_job      (step_job),
+      .step_spill    (step_spill),
+      .step_last     (step_last),
+      .step_err      (step_err),
+      .step_seg_delta(step_seg_delta),
+      .step_data     (step_data),
+      .step_job_tail (step_job_tail),
+      .step_job_next (step_job_next),
+      .ev_mismatch   (ev_mismatch),
+      .ev_discard    (ev_discard)
   );
 
   // SEGMENT STORE AND JOB TABLE
@@ -170,7 +170,7 @@ module ppu_dprs_rlgn_core
   logic [BYTE_COUNT_W-1:0] job_last[JOBS];  // bytes of the last chunk
   logic job_err[JOBS];
   logic [JOBS-1:0] job_full_q;  // EOP written
-  logic [JOB_W:0] job_vis_q;  // jobs whose first segment is written
+  logic [JOB_W:0] job_visible_q;  // jobs whose first segment is written
 
   // Step write positions
   logic [READ_SEGS-1:0][SEQUENCE_W-1:0] wr_pos;
@@ -181,7 +181,7 @@ module ppu_dprs_rlgn_core
     wr_n = '0;
     for (int s = 0; s < READ_SEGS; s++) begin
       wr_pos[s] = wr_q + SEQUENCE_W'(wr_n);
-      wr_job[s] = step_jt + (JOB_W + 1)'(step_job[s]) - (JOB_W + 1)'(1);
+      wr_job[s] = step_job_tail + (JOB_W + 1)'(step_job[s]) - (JOB_W + 1)'(1);
       wr_n += RANK_W'(step_wr[s]);
     end
   end
@@ -205,10 +205,10 @@ module ppu_dprs_rlgn_core
     for (int s = 0; s < READ_SEGS; s++) begin
       if (step_wr[s] && step_new[s]) begin
         job_base[JOB_W'(wr_job[s])]  <= wr_pos[s];
-        job_start[JOB_W'(wr_job[s])] <= wr_pos[s] + SEQUENCE_W'(signed'(step_qd[s]));
+        job_start[JOB_W'(wr_job[s])] <= wr_pos[s] + SEQUENCE_W'(signed'(step_seg_delta[s]));
       end
       if (step_wr[s] && step_eop[s]) begin
-        job_end[JOB_W'(wr_job[s])]  <= wr_pos[s] + SEQUENCE_W'(step_gt[s]);
+        job_end[JOB_W'(wr_job[s])]  <= wr_pos[s] + SEQUENCE_W'(step_spill[s]);
         job_last[JOB_W'(wr_job[s])] <= step_last[s];
         job_err[JOB_W'(wr_job[s])]  <= step_err[s];
       end
@@ -217,12 +217,12 @@ module ppu_dprs_rlgn_core
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_q       <= '0;
-      job_vis_q  <= '0;
-      job_full_q <= '0;
+      wr_q          <= '0;
+      job_visible_q <= '0;
+      job_full_q    <= '0;
     end else begin
-      wr_q      <= wr_q + SEQUENCE_W'(wr_n);
-      job_vis_q <= step_jv;
+      wr_q          <= wr_q + SEQUENCE_W'(wr_n);
+      job_visible_q <= step_job_next;
       for (int i = 0; i < PAIRS; i++) begin
         if (alloc_valid[i]) job_full_q[JOB_W'(job_tail+(JOB_W+1)'(i))] <= 1'b0;
       end
@@ -251,76 +251,79 @@ module ppu_dprs_rlgn_core
   localparam int REMAINING_W = $clog2(STORE + CHUNKS + 2) + 1;
 
   // Bit c is set when a remaining chunk count is above c
-  function automatic logic [ABOVE_W-1:0] above(logic [REMAINING_W-1:0] rem);
-    for (int c = 0; c < ABOVE_W; c++) above[c] = !rem[REMAINING_W-1] && (rem > REMAINING_W'(c));
+  function automatic logic [ABOVE_W-1:0] above(logic [REMAINING_W-1:0] remaining);
+    for (int c = 0; c < ABOVE_W; c++) begin
+      above[c] = !remaining[REMAINING_W-1] && (remaining > REMAINING_W'(c));
+    end
   endfunction
 
   // Count thermometer of a job once a more of its chunks are sent. Bit i is
   // set when it can send more than i chunks in one beat. A complete job sends
   // at least one, the blank chunk of an empty packet included, and only a
   // complete job that cannot end in this beat sets the top bit.
-  function automatic logic [EGRESS_SEGS:0] count_therm(logic full, logic [ABOVE_W-1:0] gt, int a);
-    for (int i = 0; i <= EGRESS_SEGS; i++) count_therm[i] = gt[i+a];
+  function automatic logic [EGRESS_SEGS:0] count_therm(logic full, logic [ABOVE_W-1:0] above_bits,
+                                                       int a);
+    for (int i = 0; i <= EGRESS_SEGS; i++) count_therm[i] = above_bits[i+a];
     count_therm[0] = count_therm[0] || full;
     count_therm[EGRESS_SEGS] = count_therm[EGRESS_SEGS] && full;
   endfunction
 
-  logic adv;
+  logic advance;
   logic [JOB_W:0] head_q;
   logic started_q;
   logic [SEQUENCE_W-1:0] chunk_q;
   logic [SEQUENCE_W-1:0] seg_q;
   logic [SEQUENCE_W-1:0] win_wr_q;
 
-  logic [JOB_W:0] vis_n;
+  logic [JOB_W:0] visible_n;
   logic [WINDOW_JOBS-1:0][JOB_W-1:0] win_job;
-  logic [WINDOW_JOBS-1:0] win_pres;
+  logic [WINDOW_JOBS-1:0] win_present;
   logic [WINDOW_JOBS-1:0] win_full;
   logic [WINDOW_JOBS-1:0] win_shift;  // body shift not zero
   logic [WINDOW_JOBS-1:0][SEQUENCE_W-1:0] win_start;
   logic [WINDOW_JOBS-1:0][SEQUENCE_W-1:0] win_base;
   logic [WINDOW_JOBS-1:0][REMAINING_W-1:0] win_end;
-  logic [ WINDOW_JOBS-1:0][  REMAINING_W-1:0] win_lim;  // chunks of the packet, or chunks whose segments are in
-  logic [WINDOW_JOBS-1:0][ABOVE_W-1:0] win_gt;
-  logic [REMAINING_W-1:0] head_rem;
-  logic [ABOVE_W-1:0] head_gt;
+  logic [ WINDOW_JOBS-1:0][  REMAINING_W-1:0] win_limit;  // chunks of the packet, or chunks whose segments are in
+  logic [WINDOW_JOBS-1:0][ABOVE_W-1:0] win_above;
+  logic [REMAINING_W-1:0] head_remaining;
+  logic [ABOVE_W-1:0] head_above;
 
   always_comb begin
-    vis_n = job_vis_q - head_q;
+    visible_n = job_visible_q - head_q;
     for (int k = 0; k < WINDOW_JOBS; k++) begin
-      win_job[k]   = JOB_W'(head_q + (JOB_W + 1)'(k));
-      win_pres[k]  = (vis_n > (JOB_W + 1)'(k));
-      win_full[k]  = job_full_q[win_job[k]];
+      win_job[k] = JOB_W'(head_q + (JOB_W + 1)'(k));
+      win_present[k] = (visible_n > (JOB_W + 1)'(k));
+      win_full[k] = job_full_q[win_job[k]];
       win_shift[k] = (job_shift[win_job[k]] != '0);
       win_start[k] = job_start[win_job[k]];
-      win_base[k]  = job_base[win_job[k]];
-      win_end[k]   = REMAINING_W'(job_end[win_job[k]]);
+      win_base[k] = job_base[win_job[k]];
+      win_end[k] = REMAINING_W'(job_end[win_job[k]]);
       // An open job sends only chunks whose segments are written, and a
       // shifted chunk also reads the segment after its own.
       if (win_full[k]) begin
-        win_lim[k] = win_end[k] - REMAINING_W'(win_start[k]);
+        win_limit[k] = win_end[k] - REMAINING_W'(win_start[k]);
       end else begin
-        win_lim[k] = REMAINING_W'(wr_q) + ~REMAINING_W'(win_start[k]) + REMAINING_W'(!win_shift[k]);
+        win_limit[k] = REMAINING_W'(wr_q) + ~REMAINING_W'(win_start[k]) + REMAINING_W'(!win_shift[k]);
       end
-      win_gt[k] = above(win_lim[k]);
+      win_above[k] = above(win_limit[k]);
     end
 
     // Chunks left of the head job after those already sent
     if (!started_q) begin
-      head_rem = win_lim[0];
+      head_remaining = win_limit[0];
     end else if (win_full[0]) begin
-      head_rem = win_end[0] - REMAINING_W'(seg_q);
+      head_remaining = win_end[0] - REMAINING_W'(seg_q);
     end else begin
-      head_rem = REMAINING_W'(wr_q) + ~REMAINING_W'(seg_q) + REMAINING_W'(!win_shift[0]);
+      head_remaining = REMAINING_W'(wr_q) + ~REMAINING_W'(seg_q) + REMAINING_W'(!win_shift[0]);
     end
-    head_gt = above(head_rem);
+    head_above = above(head_remaining);
   end
 
   // PLAN POSITIONS
-  logic [EGRESS_SEGS-1:0] pos_pres_q;
+  logic [EGRESS_SEGS-1:0] pos_present_q;
   logic [EGRESS_SEGS-1:0] pos_full_q;
   logic [EGRESS_SEGS-1:0] pos_blank_q;
-  logic [EGRESS_SEGS-1:0][EGRESS_SEGS:0] pos_cnt_q;
+  logic [EGRESS_SEGS-1:0][EGRESS_SEGS:0] pos_count_q;
   logic [EGRESS_SEGS-1:0][SEQUENCE_W-1:0] pos_start_q;
   logic [SEQUENCE_W-1:0] head_base_q;
 
@@ -329,48 +332,50 @@ module ppu_dprs_rlgn_core
   // ends. Counts and free slots are thermometers, so each step of the chain
   // is a few gates.
   logic [    EGRESS_SEGS:0][EGRESS_SEGS-1:0] left;  // left[j][i]: more than i slots free ahead of position j
-  logic [EGRESS_SEGS-1:0] elig;
-  logic [EGRESS_SEGS-1:0] fin;
-  logic [EGRESS_SEGS-1:0][EGRESS_SEGS-1:0] cnt_oh;  // counts below EGRESS_SEGS, one-hot
-  logic [EGRESS_SEGS-1:0][EGRESS_SEGS-1:0] take_th;
+  logic [EGRESS_SEGS-1:0] eligible;
+  logic [EGRESS_SEGS-1:0] finish;
+  logic [EGRESS_SEGS-1:0][EGRESS_SEGS-1:0] count_oh;  // counts below EGRESS_SEGS, one-hot
+  logic [EGRESS_SEGS-1:0][EGRESS_SEGS-1:0] take_therm;
   logic [EGRESS_SEGS-1:0][EGRESS_SEGS:0] take_oh;
-  logic [EGRESS_SEGS:0] fin_oh;
-  logic [EGRESS_COUNT_W-1:0] fin_n;
+  logic [EGRESS_SEGS:0] finish_oh;
+  logic [EGRESS_COUNT_W-1:0] finish_n;
 
   always_comb begin
     automatic logic go = 1'b1;
     automatic logic [EGRESS_SEGS-1:0] free = '1;
-    fin_n = '0;
+    finish_n = '0;
     for (int j = 0; j < EGRESS_SEGS; j++) begin
       left[j] = free;
-      elig[j] = go && pos_pres_q[j] && pos_cnt_q[j][0] && (j == 0 || pos_full_q[j]);
+      eligible[j] = go && pos_present_q[j] && pos_count_q[j][0] && (j == 0 || pos_full_q[j]);
 
-      cnt_oh[j][0] = !pos_cnt_q[j][0];
-      for (int a = 1; a < EGRESS_SEGS; a++) cnt_oh[j][a] = pos_cnt_q[j][a-1] && !pos_cnt_q[j][a];
-
-      for (int i = 0; i < EGRESS_SEGS; i++) begin
-        take_th[j][i] = elig[j] && pos_cnt_q[j][i] && left[j][i];
-        free[i] = 1'b0;
-        for (int a = 0; i + a < EGRESS_SEGS; a++) begin
-          free[i] = free[i] || (cnt_oh[j][a] && left[j][i+a]);
-        end
-        if (!elig[j]) free[i] = left[j][i];
+      count_oh[j][0] = !pos_count_q[j][0];
+      for (int a = 1; a < EGRESS_SEGS; a++) begin
+        count_oh[j][a] = pos_count_q[j][a-1] && !pos_count_q[j][a];
       end
 
-      fin[j]        = elig[j] && pos_full_q[j] && ((pos_cnt_q[j] & ~{1'b0, left[j]}) == '0);
-      go            = fin[j];
-      fin_n         = fin_n + EGRESS_COUNT_W'(fin[j]);
+      for (int i = 0; i < EGRESS_SEGS; i++) begin
+        take_therm[j][i] = eligible[j] && pos_count_q[j][i] && left[j][i];
+        free[i] = 1'b0;
+        for (int a = 0; i + a < EGRESS_SEGS; a++) begin
+          free[i] = free[i] || (count_oh[j][a] && left[j][i+a]);
+        end
+        if (!eligible[j]) free[i] = left[j][i];
+      end
 
-      take_oh[j][0] = !take_th[j][0];
-      for (int a = 1; a < EGRESS_SEGS; a++) take_oh[j][a] = take_th[j][a-1] && !take_th[j][a];
-      take_oh[j][EGRESS_SEGS] = take_th[j][EGRESS_SEGS-1];
+      finish[j]     = eligible[j] && pos_full_q[j] && ((pos_count_q[j] & ~{1'b0, left[j]}) == '0);
+      go            = finish[j];
+      finish_n      = finish_n + EGRESS_COUNT_W'(finish[j]);
+
+      take_oh[j][0] = !take_therm[j][0];
+      for (int a = 1; a < EGRESS_SEGS; a++) take_oh[j][a] = take_therm[j][a-1] && !take_therm[j][a];
+      take_oh[j][EGRESS_SEGS] = take_therm[j][EGRESS_SEGS-1];
     end
 
     left[EGRESS_SEGS] = free;
 
-    fin_oh[0] = !fin[0];
-    for (int f = 1; f < EGRESS_SEGS; f++) fin_oh[f] = fin[f-1] && !fin[f];
-    fin_oh[EGRESS_SEGS] = fin[EGRESS_SEGS-1];
+    finish_oh[0] = !finish[0];
+    for (int f = 1; f < EGRESS_SEGS; f++) finish_oh[f] = finish[f-1] && !finish[f];
+    finish_oh[EGRESS_SEGS] = finish[EGRESS_SEGS-1];
   end
 
   // SLOTS
@@ -428,8 +433,8 @@ module ppu_dprs_rlgn_core
             slot_chunk[s] = SEQUENCE_W'(offset[s][j]);
             slot_seg[s]   = STORE_ADDR_W'(pos_start_q[j]) + STORE_ADDR_W'(offset[s][j]);
           end
-          slot_last[s]  = fin[j] && !own[s+1][j];
-          slot_blank[s] = fin[j] && pos_blank_q[j];
+          slot_last[s]  = finish[j] && !own[s+1][j];
+          slot_blank[s] = finish[j] && pos_blank_q[j];
         end
       end
     end
@@ -440,30 +445,30 @@ module ppu_dprs_rlgn_core
   // takes its count after the chunks it sends in this beat.
   logic [  EGRESS_SEGS:0]                 move_oh;
   logic [  EGRESS_SEGS:0]                 head_take_oh;
-  logic [EGRESS_SEGS-1:0]                 pos_pres;
+  logic [EGRESS_SEGS-1:0]                 pos_present;
   logic [EGRESS_SEGS-1:0]                 pos_full;
   logic [EGRESS_SEGS-1:0]                 pos_blank;
-  logic [EGRESS_SEGS-1:0][ EGRESS_SEGS:0] pos_cnt;
+  logic [EGRESS_SEGS-1:0][ EGRESS_SEGS:0] pos_count;
   logic [EGRESS_SEGS-1:0][SEQUENCE_W-1:0] pos_start;
   logic [ SEQUENCE_W-1:0]                 head_base;
 
   always_comb begin
-    move_oh      = adv ? fin_oh : (EGRESS_SEGS + 1)'(1);
-    head_take_oh = adv ? take_oh[0] : (EGRESS_SEGS + 1)'(1);
-    pos_pres     = '0;
+    move_oh      = advance ? finish_oh : (EGRESS_SEGS + 1)'(1);
+    head_take_oh = advance ? take_oh[0] : (EGRESS_SEGS + 1)'(1);
+    pos_present  = '0;
     pos_full     = '0;
     pos_blank    = '0;
-    pos_cnt      = '0;
+    pos_count    = '0;
     pos_start    = '0;
     head_base    = '0;
     for (int f = 0; f <= EGRESS_SEGS; f++) begin
       if (move_oh[f]) begin
         for (int j = 0; j < EGRESS_SEGS; j++) begin
-          pos_pres[j]  = win_pres[f+j];
-          pos_full[j]  = win_full[f+j];
+          pos_present[j] = win_present[f+j];
+          pos_full[j] = win_full[f+j];
           pos_start[j] = win_start[f+j];
-          pos_cnt[j]   = count_therm(win_full[f+j], win_gt[f+j], 0);
-          pos_blank[j] = !win_gt[f+j][0];
+          pos_count[j] = count_therm(win_full[f+j], win_above[f+j], 0);
+          pos_blank[j] = !win_above[f+j][0];
         end
         head_base = win_base[f];
       end
@@ -471,15 +476,15 @@ module ppu_dprs_rlgn_core
 
     for (int a = 0; a <= EGRESS_SEGS; a++) begin
       if (move_oh[0] && head_take_oh[a]) begin
-        pos_cnt[0]   = count_therm(win_full[0], head_gt, a);
-        pos_blank[0] = !head_gt[a];
+        pos_count[0] = count_therm(win_full[0], head_above, a);
+        pos_blank[0] = !head_above[a];
       end
     end
     for (int f = 1; f < EGRESS_SEGS; f++) begin
       for (int a = 0; a <= EGRESS_SEGS - f; a++) begin
         if (move_oh[f] && take_oh[f][a]) begin
-          pos_cnt[0]   = count_therm(win_full[f], win_gt[f], a);
-          pos_blank[0] = !win_gt[f][a];
+          pos_count[0] = count_therm(win_full[f], win_above[f], a);
+          pos_blank[0] = !win_above[f][a];
         end
       end
     end
@@ -487,18 +492,18 @@ module ppu_dprs_rlgn_core
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pos_pres_q <= '0;
-      win_wr_q   <= '0;
+      pos_present_q <= '0;
+      win_wr_q <= '0;
     end else begin
-      pos_pres_q <= pos_pres;
-      win_wr_q   <= wr_q;
+      pos_present_q <= pos_present;
+      win_wr_q <= wr_q;
     end
   end
 
   always_ff @(posedge clk) begin
     pos_full_q  <= pos_full;
     pos_blank_q <= pos_blank;
-    pos_cnt_q   <= pos_cnt;
+    pos_count_q <= pos_count;
     pos_start_q <= pos_start;
     head_base_q <= head_base;
   end
@@ -506,32 +511,32 @@ module ppu_dprs_rlgn_core
   // PLAN STATE
   // Oldest store segment and job that the plan can still read
   logic [SEQUENCE_W-1:0] head_skip;
-  logic [SEQUENCE_W-1:0] rel_seg_now;
+  logic [SEQUENCE_W-1:0] release_seg_now;
 
   always_comb begin
     head_skip = head_seg - head_base_q;
-    if (!pos_pres_q[0]) begin
-      rel_seg_now = win_wr_q;
+    if (!pos_present_q[0]) begin
+      release_seg_now = win_wr_q;
     end else if (started_q && !head_skip[SEQUENCE_W-1]) begin
-      rel_seg_now = head_seg;
+      release_seg_now = head_seg;
     end else begin
-      rel_seg_now = head_base_q;
+      release_seg_now = head_base_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head_q    <= '0;
-      started_q <= 1'b0;
-      chunk_q   <= '0;
-      seg_q     <= '0;
-      rel_seg_q <= '0;
-      rel_job_q <= '0;
-    end else if (adv) begin
-      rel_seg_q <= rel_seg_now;
-      rel_job_q <= head_q;
-      head_q    <= head_q + (JOB_W+1)'(fin_n);
-      if (fin_oh[0]) begin
+      head_q        <= '0;
+      started_q     <= 1'b0;
+      chunk_q       <= '0;
+      seg_q         <= '0;
+      release_seg_q <= '0;
+      release_job_q <= '0;
+    end else if (advance) begin
+      release_seg_q <= release_seg_now;
+      release_job_q <= head_q;
+      head_q    <= head_q + (JOB_W+1)'(finish_n);
+      if (finish_oh[0]) begin
         for (int a = 1; a <= EGRESS_SEGS; a++) begin
           if (take_oh[0][a]) begin
             started_q <= 1'b1;
@@ -544,7 +549,7 @@ module ppu_dprs_rlgn_core
         chunk_q   <= '0;
         for (int f = 1; f < EGRESS_SEGS; f++) begin
           for (int a = 1; a <= EGRESS_SEGS - f; a++) begin
-            if (fin_oh[f] && take_oh[f][a]) begin
+            if (finish_oh[f] && take_oh[f][a]) begin
               started_q <= 1'b1;
               chunk_q   <= SEQUENCE_W'(a);
               seg_q     <= pos_start_q[f] + SEQUENCE_W'(a);
@@ -556,28 +561,28 @@ module ppu_dprs_rlgn_core
   end
 
   // PLAN REGISTER
-  logic [EGRESS_SEGS-1:0]                   p_valid;
-  logic [EGRESS_SEGS-1:0][       JOB_W-1:0] p_job;
-  logic [EGRESS_SEGS-1:0][  SEQUENCE_W-1:0] p_chunk;
-  logic [EGRESS_SEGS-1:0][STORE_ADDR_W-1:0] p_seg;
-  logic [EGRESS_SEGS-1:0]                   p_last;
-  logic [EGRESS_SEGS-1:0]                   p_blank;
+  logic [EGRESS_SEGS-1:0]                   plan_valid;
+  logic [EGRESS_SEGS-1:0][       JOB_W-1:0] plan_job;
+  logic [EGRESS_SEGS-1:0][  SEQUENCE_W-1:0] plan_chunk;
+  logic [EGRESS_SEGS-1:0][STORE_ADDR_W-1:0] plan_seg;
+  logic [EGRESS_SEGS-1:0]                   plan_last;
+  logic [EGRESS_SEGS-1:0]                   plan_blank;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      p_valid <= '0;
-    end else if (adv) begin
-      p_valid <= slot_valid;
+      plan_valid <= '0;
+    end else if (advance) begin
+      plan_valid <= slot_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (adv) begin
-      p_job   <= slot_job;
-      p_chunk <= slot_chunk;
-      p_seg   <= slot_seg;
-      p_last  <= slot_last;
-      p_blank <= slot_blank;
+    if (advance) begin
+      plan_job   <= slot_job;
+      plan_chunk <= slot_chunk;
+      plan_seg   <= slot_seg;
+      plan_last  <= slot_last;
+      plan_blank <= slot_blank;
     end
   end
 
@@ -595,74 +600,74 @@ module ppu_dprs_rlgn_core
     ppu_dprs_fnl #(
         .SEGMENT_BYTES(SEGMENT_BYTES)
     ) u_fnl (
-        .pair ({store_q[p_seg[s]+STORE_ADDR_W'(1)], store_q[p_seg[s]]}),
-        .shift(job_shift[p_job[s]]),
+        .pair ({store_q[plan_seg[s]+STORE_ADDR_W'(1)], store_q[plan_seg[s]]}),
+        .shift(job_shift[plan_job[s]]),
         .seg  (body[s])
     );
   end
 
   always_comb begin
     for (int s = 0; s < EGRESS_SEGS; s++) begin
-      low_chunk[s] = (p_chunk[s] < SEQUENCE_W'(CHUNKS));
-      chunk_base[s] = (HEADER_LEN_W + 1)'(p_chunk[s][$clog2(CHUNKS+1)-1:0]) *
+      low_chunk[s] = (plan_chunk[s] < SEQUENCE_W'(CHUNKS));
+      chunk_base[s] = (HEADER_LEN_W + 1)'(plan_chunk[s][$clog2(CHUNKS+1)-1:0]) *
           (HEADER_LEN_W + 1)'(SEGMENT_BYTES);
-      head_left[s] = (HEADER_LEN_W + 1)'(job_hlen_new[p_job[s]]) - chunk_base[s];
+      head_left[s] = (HEADER_LEN_W + 1)'(job_hlen_new[plan_job[s]]) - chunk_base[s];
       head_bytes[s] = '0;
       head_n[s] = '0;
       for (int c = 0; c < CHUNKS; c++) begin
-        if (low_chunk[s] && p_chunk[s] == SEQUENCE_W'(c))
-          head_bytes[s] = job_hdr[p_job[s]][c*SEGMENT_W+:SEGMENT_W];
+        if (low_chunk[s] && plan_chunk[s] == SEQUENCE_W'(c))
+          head_bytes[s] = job_hdr[plan_job[s]][c*SEGMENT_W+:SEGMENT_W];
       end
       if (low_chunk[s] && !head_left[s][HEADER_LEN_W]) begin
         head_n[s] = (head_left[s] >= (HEADER_LEN_W + 1)'(SEGMENT_BYTES)) ? BYTE_COUNT_W'(SEGMENT_BYTES) : BYTE_COUNT_W'(head_left[s]);
       end
-      if (!p_last[s]) begin
+      if (!plan_last[s]) begin
         data_n[s] = BYTE_COUNT_W'(SEGMENT_BYTES);
-      end else if (p_blank[s]) begin
+      end else if (plan_blank[s]) begin
         data_n[s] = '0;
       end else begin
-        data_n[s] = job_last[p_job[s]];
+        data_n[s] = job_last[plan_job[s]];
       end
       out_bytes[s] = data_n[s];
-      if (p_last[s] && p_chunk[s] == '0 && data_n[s] < BYTE_COUNT_W'(MIN_BYTES))
+      if (plan_last[s] && plan_chunk[s] == '0 && data_n[s] < BYTE_COUNT_W'(MIN_BYTES))
         out_bytes[s] = BYTE_COUNT_W'(MIN_BYTES);
     end
   end
 
   // FUNNEL REGISTER
-  logic [EGRESS_SEGS-1:0]                   f_valid;
-  logic [EGRESS_SEGS-1:0]                   f_sop;
-  logic [EGRESS_SEGS-1:0]                   f_eop;
-  logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] f_bytes;
-  logic [EGRESS_SEGS-1:0]                   f_err;
-  logic [EGRESS_SEGS-1:0][      PORT_W-1:0] f_port;
-  logic [EGRESS_SEGS-1:0]                   f_bank;
-  logic [EGRESS_SEGS-1:0][   SEGMENT_W-1:0] f_body;
-  logic [EGRESS_SEGS-1:0][   SEGMENT_W-1:0] f_head;
-  logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] f_head_n;
-  logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] f_data_n;
+  logic [EGRESS_SEGS-1:0]                   funnel_valid;
+  logic [EGRESS_SEGS-1:0]                   funnel_sop;
+  logic [EGRESS_SEGS-1:0]                   funnel_eop;
+  logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] funnel_bytes;
+  logic [EGRESS_SEGS-1:0]                   funnel_err;
+  logic [EGRESS_SEGS-1:0][      PORT_W-1:0] funnel_port;
+  logic [EGRESS_SEGS-1:0]                   funnel_bank;
+  logic [EGRESS_SEGS-1:0][   SEGMENT_W-1:0] funnel_body;
+  logic [EGRESS_SEGS-1:0][   SEGMENT_W-1:0] funnel_head;
+  logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] funnel_head_n;
+  logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] funnel_data_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      f_valid <= '0;
-    end else if (adv) begin
-      f_valid <= p_valid;
+      funnel_valid <= '0;
+    end else if (advance) begin
+      funnel_valid <= plan_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (adv) begin
-      f_body   <= body;
-      f_head   <= head_bytes;
-      f_head_n <= head_n;
-      f_data_n <= data_n;
-      f_bytes  <= out_bytes;
+    if (advance) begin
+      funnel_body   <= body;
+      funnel_head   <= head_bytes;
+      funnel_head_n <= head_n;
+      funnel_data_n <= data_n;
+      funnel_bytes  <= out_bytes;
       for (int s = 0; s < EGRESS_SEGS; s++) begin
-        f_sop[s]  <= (p_chunk[s] == '0);
-        f_eop[s]  <= p_last[s];
-        f_err[s]  <= p_last[s] && job_err[p_job[s]];
-        f_port[s] <= job_port[p_job[s]];
-        f_bank[s] <= job_bank[p_job[s]];
+        funnel_sop[s]  <= (plan_chunk[s] == '0);
+        funnel_eop[s]  <= plan_last[s];
+        funnel_err[s]  <= plan_last[s] && job_err[plan_job[s]];
+        funnel_port[s] <= job_port[plan_job[s]];
+        funnel_bank[s] <= job_bank[plan_job[s]];
       end
     end
   end
@@ -682,19 +687,19 @@ module ppu_dprs_rlgn_core
   beat_t merged;
 
   always_comb begin
-    merged.valid = f_valid;
-    merged.sop   = f_sop & f_valid;
-    merged.eop   = f_eop & f_valid;
-    merged.bytes = f_bytes;
-    merged.err   = f_err;
-    merged.bank  = f_bank;
+    merged.valid = funnel_valid;
+    merged.sop   = funnel_sop & funnel_valid;
+    merged.eop   = funnel_eop & funnel_valid;
+    merged.bytes = funnel_bytes;
+    merged.err   = funnel_err;
+    merged.bank  = funnel_bank;
     for (int s = 0; s < EGRESS_SEGS; s++) begin
-      merged.port[s] = f_sop[s] ? f_port[s] : '0;
+      merged.port[s] = funnel_sop[s] ? funnel_port[s] : '0;
       for (int b = 0; b < SEGMENT_BYTES; b++) begin
-        if (BYTE_COUNT_W'(b) < f_head_n[s]) begin
-          merged.data[s][8*b+:8] = f_head[s][8*b+:8];
-        end else if (BYTE_COUNT_W'(b) < f_data_n[s]) begin
-          merged.data[s][8*b+:8] = f_body[s][8*b+:8];
+        if (BYTE_COUNT_W'(b) < funnel_head_n[s]) begin
+          merged.data[s][8*b+:8] = funnel_head[s][8*b+:8];
+        end else if (BYTE_COUNT_W'(b) < funnel_data_n[s]) begin
+          merged.data[s][8*b+:8] = funnel_body[s][8*b+:8];
         end else begin
           merged.data[s][8*b+:8] = 8'h00;
         end
@@ -709,14 +714,14 @@ module ppu_dprs_rlgn_core
   logic  skid_valid;
   beat_t skid_beat;
 
-  assign adv = !skid_full;
+  assign advance = !skid_full;
 
   ppu_dprs_rlgn_skid #(
       .WIDTH($bits(beat_t))
   ) u_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (adv && (|f_valid)),
+      .push     (advance && (|funnel_valid)),
       .push_data(merged),
       .full     (skid_full),
       .valid    (skid_valid),

@@ -10,7 +10,7 @@ module ppu_dprs_rlgn_core_chk #(
     input logic                  clk,
     input logic                  rst_n,
     input logic [       JOB_W:0] head,
-    input logic [       JOB_W:0] vis,
+    input logic [       JOB_W:0] visible,
     input logic                  started,
     input logic [SEQUENCE_W-1:0] seg,
     input logic [SEQUENCE_W-1:0] wr,
@@ -36,7 +36,7 @@ module ppu_dprs_rlgn_core_chk #(
       end else begin
         rem = wr - base - SEQUENCE_W'(job_shift[job] != '0);
       end
-      if (int'(vis - head) > k) begin
+      if (int'(visible - head) > k) begin
         if ($signed(rem) >= 2 ** (REMAINING_W - 1) || $signed(rem) < -(2 ** (REMAINING_W - 1)))
           reach_ok = 1'b0;
       end
