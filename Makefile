@@ -76,6 +76,8 @@ synth-unit:
 	@mkdir -p $(BUILD)/syn/$(UNIT)
 	$(call SYN_CMD,$(UNIT),$(FILES),$(BUILD)/syn/$(UNIT),$(PATHS)) 2>&1 | tee $(BUILD)/syn/$(UNIT)/syn.log
 
+include dv/mutants/mutants.mk
+
 check-tools:
 	@$(call require_tools,$(LINT_TOOLS) $(ELAB_TOOLS) $(TEST_TOOLS) python3)
 	@echo "all tools found"

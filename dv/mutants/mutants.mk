@@ -1,0 +1,18 @@
+# MUTANTS
+# Each mutant of dv/mutants/mutants.tsv is applied to a copy of rtl/, dv/ and sw/
+# under $(BUILD)/mutants/ and run against its test. A copy whose design does
+# not elaborate in MUTANT_BUILD_CMD is a build error, not a kill.
+.PHONY: mutants
+
+MUTANT_JOBS    ?= $(JOBS)
+MUTANT_TIMEOUT ?= 240
+MUTANTS        ?=
+MUTANT_TABLE   ?= dv/mutants/mutants.tsv
+MUTANT_BUILD_CMD = $(SLANG) --top $(TOP) -f $(RTL_LIST)
+
+export MUTANT_BUILD_CMD
+
+mutants:
+	@$(call require_tools,$(TEST_TOOLS) $(SLANG) python3)
+	python3 dv/mutants/run.py -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) \
+	    --table $(MUTANT_TABLE) --build $(BUILD)/mutants $(MUTANTS)

@@ -1,0 +1,298 @@
+#!/usr/bin/env python3
+"""Run every mutant of the mutant table against its test, each in a copy of the tree.
+
+For each row, rtl/, dv/ and sw/ (whose register header the testbenches
+include) are copied to build/mutants/<id>/, the old text is checked at its
+line and replaced by the new text, the copy's design is built
+by MUTANT_BUILD_CMD, and the row's test runs through the copy's
+dv/run_tests.py. Every test named in the table also runs once on an
+unmutated copy, and a failing baseline fails the whole run.
+
+Verdicts: killed (the test failed a check, an assertion or its cycle
+watchdog), survived, build error and time-out, and crash for a failing run
+whose log shows none of those. The run passes only when every
+mutant is killed or carries a waiver in the table.
+"""
+
+import argparse
+import os
+import re
+import shlex
+import shutil
+import subprocess
+import sys
+import threading
+import time
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+COLUMNS = ["id", "draw", "file", "line", "pool", "operator", "old", "new", "test", "waiver"]
+DEFAULT_TIMEOUT = 240
+
+# Lines by which a testbench reports a failed check, a failed assertion or its
+# cycle watchdog
+CAUGHT = [
+    re.compile(r"\bTEST FAILED\b"),
+    re.compile(r"\bwatchdog\b", re.IGNORECASE),
+    re.compile(r"\b(?:Error|ERROR|Fatal|FATAL)\b"),
+    re.compile(r"assertion\b.*\bfail|\bfail\w*\b.*\bassertion", re.IGNORECASE),
+]
+
+print_lock = threading.Lock()
+
+
+class TableError(Exception):
+    pass
+
+
+# TABLE
+
+def read_table(path):
+    rows = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if line.startswith("#") or not line.strip():
+            continue
+        fields = line.split("\t")
+        if fields[0] == "id":
+            if fields != COLUMNS:
+                raise TableError(f"{path}:{number}: columns must be {' '.join(COLUMNS)}")
+            continue
+        if len(fields) != len(COLUMNS):
+            raise TableError(f"{path}:{number}: expected {len(COLUMNS)} tab-separated fields")
+        row = dict(zip(COLUMNS, fields))
+        if not re.fullmatch(r"m\d+", row["id"]) or not row["line"].isdigit():
+            raise TableError(f"{path}:{number}: bad id or line number")
+        if row["old"] == row["new"]:
+            raise TableError(f"{path}:{number}: old and new text are the same")
+        if any(r["id"] == row["id"] for r in rows):
+            raise TableError(f"{path}:{number}: {row['id']} is listed twice")
+        row["test_words"] = row["test"].split()
+        if len(row["test_words"]) < 2 or not row["test_words"][1].isdigit():
+            raise TableError(f"{path}:{number}: test must be 'name seed [+plusarg ...]'")
+        rows.append(row)
+    if not rows:
+        raise TableError(f"{path} has no mutants")
+    waivers = [r["id"] for r in rows if r["waiver"] not in ("", "-")]
+    if len(waivers) > 2:
+        raise TableError(f"{path}: at most two waivers, found {len(waivers)} ({' '.join(waivers)})")
+    return rows
+
+
+def check_lines(rows, root):
+    """Every old text must stand exactly at its line. Returns the problems found."""
+    problems = []
+    for row in rows:
+        path = root / row["file"]
+        if not path.is_file():
+            problems.append(f"{row['id']}: {row['file']} missing")
+            continue
+        lines = path.read_text().splitlines()
+        number = int(row["line"])
+        if number <= len(lines) and lines[number - 1].strip() == row["old"]:
+            continue
+        found = [str(i) for i, text in enumerate(lines, 1) if text.strip() == row["old"]]
+        where = f"the text is now at line {', '.join(found)}" if found else "the text is gone"
+        problems.append(f"{row['id']}: {row['file']}:{number} does not hold '{row['old']}' ({where})")
+    return problems
+
+
+# TEST LIST
+
+def list_line(test_list, words, timeout):
+    """The tests.list line of a test, on one seed, with plusargs replaced."""
+    name, seed, overrides = words[0], words[1], words[2:]
+    for line in test_list.read_text().splitlines():
+        fields = shlex.split(line, comments=True)
+        if fields and fields[0] == name:
+            break
+    else:
+        raise TableError(f"test {name} is not in {test_list}")
+    options = fields[4:]
+    for plusarg in overrides:
+        key = plusarg.split("=", 1)[0]
+        options = [o for o in options if o.split("=", 1)[0] != key]
+        options.append(plusarg)
+    options = [o for o in options if not o.startswith("timeout=")] + [f"timeout={timeout:g}"]
+    return " ".join([name, fields[1], fields[2], seed] + [shlex.quote(o) for o in options])
+
+
+# COPIES
+
+def make_copy(folder):
+    if folder.exists():
+        shutil.rmtree(folder)
+    folder.mkdir(parents=True)
+    for part in ("rtl", "dv", "sw"):
+        shutil.copytree(ROOT / part, folder / part,
+                        ignore=shutil.ignore_patterns("__pycache__", "build", "obj_dir"))
+
+
+def apply(row, folder):
+    path = folder / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    old = lines[number - 1]
+    if old.strip() != row["old"]:
+        raise TableError(f"{row['id']}: {row['file']}:{number} does not hold '{row['old']}'")
+    indent = old[:len(old) - len(old.lstrip())]
+    lines[number - 1] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+
+
+def run(words, cwd, log, timeout, env):
+    with open(log, "w") as out:
+        out.write("$ " + shlex.join(words) + "\n")
+        out.flush()
+        process = subprocess.Popen(words, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, env=env, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, 9)
+            process.wait()
+            return None
+
+
+def run_test(row, folder, timeout, env, build_cmd):
+    """Verdict and detail for one copy, mutated or not."""
+    build_log = folder / "build.log"
+    code = run(shlex.split(build_cmd), folder, build_log, timeout, env)
+    if code != 0:
+        return "build error", f"see {rel(build_log)}"
+
+    test_list = folder / "dv" / "mutants" / "run.list"
+    test_list.write_text(list_line(folder / "dv" / "tests.list", row["test_words"], timeout) + "\n")
+    empty = folder / "dv" / "mutants" / "no_known_issues.list"
+    empty.write_text("")
+    log = folder / "test.log"
+    words = [sys.executable, str(folder / "dv" / "run_tests.py"), "-j", "1",
+             "--list", str(test_list), "--known-issues", str(empty),
+             "--build", str(folder / "test"), row["test_words"][0]]
+    # The runner's own limit sits above the test's, so the test's time-out is seen first.
+    code = run(words, folder, log, timeout + 60, env)
+    text = log.read_text(errors="replace")
+    result = [line for line in text.splitlines() if re.match(r"(PASS|FAIL|XFAIL)\s", line)]
+    if code is None or any("timed out after" in line for line in result):
+        return "time-out", f"after {timeout:g} s, see {rel(log)}"
+    if len(result) != 1:
+        return "runner error", f"no test result, see {rel(log)}"
+    if result[0].startswith("PASS") and code == 0:
+        return "survived", ""
+    if result[0].startswith("FAIL") and code == 1:
+        sim_log = folder / result[0].split()[4]
+        lines = sim_log.read_text(errors="replace").splitlines() if sim_log.is_file() else []
+        caught = [line.strip() for line in lines if any(p.search(line) for p in CAUGHT)]
+        if caught:
+            return "killed", caught[0][:90]
+        return "crash", f"no failed check in {rel(sim_log)}"
+    return "runner error", f"exit {code}, see {rel(log)}"
+
+
+def rel(path):
+    try:
+        return str(Path(path).resolve().relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+# MAIN
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     formatter_class=argparse.RawDescriptionHelpFormatter)
+    parser.add_argument("ids", nargs="*", help="run only these mutants (such as m03 m17)")
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--table", default=str(TABLE))
+    parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
+    parser.add_argument("--timeout", type=float, default=DEFAULT_TIMEOUT,
+                        help="wall-clock seconds for one test run")
+    parser.add_argument("--no-baseline", action="store_true",
+                        help="skip the unmutated runs (for trying one mutant by hand)")
+    args = parser.parse_args()
+
+    env = dict(os.environ)
+    build_cmd = env.get("MUTANT_BUILD_CMD", "").strip()
+    missing = [v for v in ("TEST_RUN_CMD", "TEST_CXX_INCLUDE", "TEST_RANDINIT") if v not in env]
+    if missing or not build_cmd:
+        print("TEST_RUN_CMD, TEST_CXX_INCLUDE, TEST_RANDINIT and MUTANT_BUILD_CMD must be set, "
+              "run the mutants through 'make mutants'", file=sys.stderr)
+        return 2
+
+    try:
+        rows = read_table(Path(args.table))
+        unknown = [i for i in args.ids if i not in {r["id"] for r in rows}]
+        if unknown:
+            raise TableError(f"not in {rel(args.table)}: {' '.join(unknown)}")
+        if args.ids:
+            rows = [r for r in rows if r["id"] in args.ids]
+        problems = check_lines(rows, ROOT)
+        if problems:
+            raise TableError("old text not found at its line:\n  " + "\n  ".join(problems))
+        for row in rows:
+            list_line(ROOT / "dv" / "tests.list", row["test_words"], args.timeout)
+    except (TableError, OSError) as error:
+        print(f"mutants: {error}", file=sys.stderr)
+        return 2
+
+    build_root = Path(args.build).resolve()
+    build_root.mkdir(parents=True, exist_ok=True)
+    baselines = {}
+    if not args.no_baseline:
+        for row in rows:
+            baselines.setdefault(row["test"], {"id": "base", "test_words": row["test_words"]})
+
+    def baseline(spec, entry):
+        folder = build_root / ("base_" + re.sub(r"[^\w]+", "_", spec).strip("_"))
+        make_copy(folder)
+        return run_test(entry, folder, args.timeout, env, build_cmd)
+
+    def mutant(row):
+        folder = build_root / row["id"]
+        make_copy(folder)
+        apply(row, folder)
+        verdict, detail = run_test(row, folder, args.timeout, env, build_cmd)
+        waived = verdict != "killed" and row["waiver"] not in ("", "-")
+        note = f"  waived: {row['waiver']}" if waived else ""
+        shown = f"  ({detail})" if detail else ""
+        say(f"{row['id']:<5} {verdict:<12} {row['file']}:{row['line']:<5} {row['pool']:<7} "
+            f"{row['operator']:<10} {row['test']}{shown}{note}")
+        return verdict, waived
+
+    started = time.time()
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        base_futures = {spec: pool.submit(baseline, spec, entry) for spec, entry in baselines.items()}
+        futures = [(row, pool.submit(mutant, row)) for row in rows]
+        base_failed = []
+        for spec, future in base_futures.items():
+            verdict, detail = future.result()
+            if verdict != "survived":
+                base_failed.append(spec)
+                say(f"base  {spec}: the unmutated copy did not pass ({verdict}, {detail})")
+        results = [(row, *future.result()) for row, future in futures]
+
+    counts = {}
+    for _, verdict, _ in results:
+        counts[verdict] = counts.get(verdict, 0) + 1
+    killed = counts.get("killed", 0)
+    waived = sum(1 for _, _, w in results if w)
+    unmet = [row["id"] for row, verdict, w in results if verdict != "killed" and not w]
+    total = len(results)
+    parts = [f"{counts.get(v, 0)} {v}" for v in ("killed", "survived", "build error", "time-out")]
+    parts += [f"{counts[v]} {v}" for v in ("crash", "runner error") if counts.get(v)]
+    print(f"mutants: {total}, {', '.join(parts)}, {waived} waived; "
+          f"score {100.0 * killed / total:.1f}% killed"
+          + (f"; baseline failed: {' '.join(base_failed)}" if base_failed else "")
+          + (f"; not killed and not waived: {' '.join(unmet)}" if unmet else "")
+          + f" ({time.time() - started:.0f} s)")
+    return 1 if unmet or base_failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
