@@ -494,17 +494,21 @@ def read_table(path):
 
 
 def header_lines(seed, tree, skipped):
-    rules = ", ".join(f"{k} ({v})" for k, v in OPERATOR_TEXT.items())
     return [
         "# Mutant table. Every row is a deliberate test bug, applied only to a copy of the",
-        "# tree under build/mutants/ by dv/mutants/run.py, never to the RTL in rtl/.",
-        f"# Drawn by dv/mutants/draw.py from the rtl/ tree {tree} with",
+        "# tree under build/mutants/ by dv/mutants/run.py (make mutants), never to rtl/.",
+        "#",
+        f"# Drawn by dv/mutants/draw.py from the rtl/ tree {tree}, seed {seed}:",
         f"#   dv/mutants/draw.py --tree {tree} --candidates | {DRAW_CMD.format(seed=seed)}",
-        "# over every non-blank, non-comment line of rtl/ppu_*.sv that is not a checker,",
-        "# bind, package or interface file, as rtl/FILE:LINE in C sort order (the RAM",
-        "# models in rtl/ram/ are not drawn).",
-        f"# Operators, in rule order: {rules}.",
-        f"# Lines passed over in the draw because no operator fits: {skipped}.",
+        "# The candidates are every non-blank, non-comment line of rtl/ppu_*.sv that is not",
+        "# a checker, bind, package or interface file, as rtl/FILE:LINE in C sort order",
+        "# (the RAM models in rtl/ram/ are not drawn). The pool rule (control or data),",
+        "# the operator rule and the unit-to-test map are those of draw.py. Operators:",
+    ] + [f"#   {k:<10} {v}" for k, v in OPERATOR_TEXT.items()] + [
+        f"# Drawn lines passed over because no operator fits: {skipped}.",
+        "# A row that does not build leaves the table and is listed in this header as",
+        "# removed, and draw.py --add POOL appends the next line of its pool.",
+        "#",
         "# Columns: id, draw position, file, line, pool, operator, old text, new text,",
         "# test (name and seed, then plusargs that replace the listed ones), waiver.",
     ]
