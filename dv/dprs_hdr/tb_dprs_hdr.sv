@@ -7,6 +7,7 @@ module tb_dprs_hdr;
 
   localparam int SLOTS_W   = DP_SLOTS * DP_SLOT_W;
   localparam int WATCHDOG  = 400000;
+  localparam int STALL_LIMIT = 3000;  // cycles without a record while one is owed
   localparam int MAX_LAT   = 22;
 
   import "DPI-C" function void dprs_gen_program(
@@ -246,10 +247,23 @@ module tb_dprs_hdr;
     seen_errs  = 0;
   endtask
 
+  // FIRST CYCLE AFTER RESET
+  // Reset clears the switch pending bit and the loaded flags, and bank 0 is active.
+  task automatic check_reset_state();
+    #0.1;
+    if (dcfg.pending !== 1'b0 || dcfg.active !== 1'b0 || dcfg.loaded !== 2'b00) begin
+      $error("first cycle after reset: pending %b active %b loaded %b, expected 0, 0 and 00",
+             dcfg.pending, dcfg.active, dcfg.loaded);
+      failures++;
+    end
+  endtask
+
   // MAIN LOOP
   initial begin
     int reset_at;
     int drain;
+    int got_seen;
+    int last_record;
     rst_n        = 1'b0;
     rtn.valid    = '0;
     hdr.ready    = 1'b0;
@@ -287,12 +301,21 @@ module tb_dprs_hdr;
     drain    = 0;
     repeat (4) @(posedge clk);
     #0.5 rst_n = 1'b1;
+    check_reset_state();
+    got_seen    = 0;
+    last_record = 0;
 
     while (sent < packets || got < sent || drain < 40) begin
       drain = (sent >= packets && got == sent) ? drain + 1 : 0;
       @(posedge clk);
       cycle++;
       if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d of %0d records after %0d cycles", got, packets, cycle);
+      if (got != got_seen || got == sent) begin
+        got_seen    = got;
+        last_record = cycle;
+      end else if (cycle - last_record > STALL_LIMIT) begin
+        $fatal(1, "watchdog: no record for %0d cycles with %0d owed", STALL_LIMIT, sent - got);
+      end
 
       // reset in mid-traffic, once
       if (sent >= reset_at && reset_at > 0) begin
@@ -306,6 +329,7 @@ module tb_dprs_hdr;
         cycle += 3;
         #0.5;
         rst_n = 1'b1;
+        check_reset_state();
         continue;
       end
 

@@ -262,6 +262,7 @@ module lane_bench
             $error("lane %0d entry %0d: slot data differs", lane, e.entry);
             errors++;
           end
+          check_no_result(lane, o);
         end else begin
           checked_pkts++;
           check_packet(lane, o, e);
@@ -269,9 +270,23 @@ module lane_bench
       end else if (o.pkt !== 1'b0 || o.slot !== 1'b0) begin
         $error("lane %0d cycle %0d: unexpected output pkt %b slot %b", lane, cycle, o.pkt, o.slot);
         errors++;
+      end else begin
+        check_no_result(lane, o);
       end
     end
     events_seen += evt.tbl_parity;
+  endtask
+
+  // A cycle without a packet writes nothing into the PHV
+  task automatic check_no_result(input int lane, input lane_out_t o);
+    for (int s = 0; s < ppu_pkg::STAGES; s++) begin
+      if (o.res[s].valid !== 1'b0) begin
+        $error("lane %0d cycle %0d: stage %0d result valid %b without a packet", lane, cycle, s,
+               o.res[s].valid);
+        errors++;
+        break;
+      end
+    end
   endtask
 
   task automatic check_packet(input int lane, input lane_out_t o, input expect_t e);
