@@ -10,8 +10,10 @@ unmutated copy, and a failing baseline fails the whole run.
 
 Verdicts: killed (the test failed a check, an assertion or its cycle
 watchdog), survived, build error and time-out, and crash for a failing run
-whose log shows none of those. The run passes only when every
-mutant is killed or carries a waiver in the table.
+whose log shows none of those. A survivor whose row names an equivalence
+proof is then proved equivalent to the original module (equivalent) or not
+(unproven). The run passes only when every mutant is killed, proved
+equivalent, or carries a waiver in the table.
 """
 
 import argparse
@@ -48,6 +50,16 @@ class TableError(Exception):
 
 
 # TABLE
+# The waiver column holds '-', a reason for a waiver, or 'equivalent: FILE'
+# naming the equivalence proof of a mutant that no test can catch.
+
+def is_proof(row):
+    return row["waiver"].startswith("equivalent:")
+
+
+def is_waiver(row):
+    return row["waiver"] not in ("", "-") and not is_proof(row)
+
 
 def read_table(path):
     rows = []
@@ -74,7 +86,7 @@ def read_table(path):
         rows.append(row)
     if not rows:
         raise TableError(f"{path} has no mutants")
-    waivers = [r["id"] for r in rows if r["waiver"] not in ("", "-")]
+    waivers = [r["id"] for r in rows if is_waiver(r)]
     if len(waivers) > 2:
         raise TableError(f"{path}: at most two waivers, found {len(waivers)} ({' '.join(waivers)})")
     return rows
@@ -190,6 +202,25 @@ def run_test(row, folder, timeout, env, build_cmd):
     return "runner error", f"exit {code}, see {rel(log)}"
 
 
+def prove(row, folder, timeout, env):
+    """Run the row's equivalence proof of the mutated and the original module."""
+    config = ROOT / row["waiver"].split(":", 1)[1].strip()
+    if not config.is_file():
+        return "unproven", f"{rel(config)} missing"
+    work = folder / "equiv"
+    work.mkdir(exist_ok=True)
+    job = work / config.name
+    job.write_text(config.read_text().replace("{gold}", str(ROOT)).replace("{gate}", str(folder)))
+    log = work / "eqy.log"
+    words = shlex.split(env["MUTANT_EQY"]) + ["-f", "-d", str(work / "run"), str(job)]
+    code = run(words, work, log, timeout, env)
+    text = log.read_text(errors="replace")
+    if code == 0 and re.search(r"DONE \(PASS, rc=0\)", text):
+        return "equivalent", f"proved by {rel(config)}"
+    state = "time-out" if code is None else f"exit {code}"
+    return "unproven", f"{state}, see {rel(log)}"
+
+
 def rel(path):
     try:
         return str(Path(path).resolve().relative_to(ROOT))
@@ -213,6 +244,8 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--timeout", type=float, default=DEFAULT_TIMEOUT,
                         help="wall-clock seconds for one test run")
+    parser.add_argument("--proof-timeout", type=float, default=600,
+                        help="wall-clock seconds for one equivalence proof")
     parser.add_argument("--no-baseline", action="store_true",
                         help="skip the unmutated runs (for trying one mutant by hand)")
     args = parser.parse_args()
@@ -220,9 +253,9 @@ def main():
     env = dict(os.environ)
     build_cmd = env.get("MUTANT_BUILD_CMD", "").strip()
     missing = [v for v in ("TEST_RUN_CMD", "TEST_CXX_INCLUDE", "TEST_RANDINIT") if v not in env]
-    if missing or not build_cmd:
-        print("TEST_RUN_CMD, TEST_CXX_INCLUDE, TEST_RANDINIT and MUTANT_BUILD_CMD must be set, "
-              "run the mutants through 'make mutants'", file=sys.stderr)
+    if missing or not build_cmd or not env.get("MUTANT_EQY", "").strip():
+        print("TEST_RUN_CMD, TEST_CXX_INCLUDE, TEST_RANDINIT, MUTANT_BUILD_CMD and MUTANT_EQY "
+              "must be set, run the mutants through 'make mutants'", file=sys.stderr)
         return 2
 
     try:
@@ -258,7 +291,9 @@ def main():
         make_copy(folder)
         apply(row, folder)
         verdict, detail = run_test(row, folder, args.timeout, env, build_cmd)
-        waived = verdict != "killed" and row["waiver"] not in ("", "-")
+        if verdict == "survived" and is_proof(row):
+            verdict, detail = prove(row, folder, args.proof_timeout, env)
+        waived = verdict not in ("killed", "equivalent") and is_waiver(row)
         note = f"  waived: {row['waiver']}" if waived else ""
         shown = f"  ({detail})" if detail else ""
         say(f"{row['id']:<5} {verdict:<12} {row['file']}:{row['line']:<5} {row['pool']:<7} "
@@ -282,10 +317,12 @@ def main():
         counts[verdict] = counts.get(verdict, 0) + 1
     killed = counts.get("killed", 0)
     waived = sum(1 for _, _, w in results if w)
-    unmet = [row["id"] for row, verdict, w in results if verdict != "killed" and not w]
+    unmet = [row["id"] for row, verdict, w in results
+             if verdict not in ("killed", "equivalent") and not w]
     total = len(results)
     parts = [f"{counts.get(v, 0)} {v}" for v in ("killed", "survived", "build error", "time-out")]
-    parts += [f"{counts[v]} {v}" for v in ("crash", "runner error") if counts.get(v)]
+    parts += [f"{counts[v]} {v}" for v in ("equivalent", "unproven", "crash", "runner error")
+              if counts.get(v)]
     print(f"mutants: {total}, {', '.join(parts)}, {waived} waived; "
           f"score {100.0 * killed / total:.1f}% killed"
           + (f"; baseline failed: {' '.join(base_failed)}" if base_failed else "")
