@@ -294,7 +294,7 @@ def main():
         if verdict == "survived" and is_proof(row):
             verdict, detail = prove(row, folder, args.proof_timeout, env)
         waived = verdict not in ("killed", "equivalent") and is_waiver(row)
-        note = f"  waived: {row['waiver']}" if waived else ""
+        note = "  waived in the table" if waived else ""
         shown = f"  ({detail})" if detail else ""
         say(f"{row['id']:<5} {verdict:<12} {row['file']}:{row['line']:<5} {row['pool']:<7} "
             f"{row['operator']:<10} {row['test']}{shown}{note}")
