@@ -246,6 +246,8 @@ def main():
                         help="wall-clock seconds for one test run")
     parser.add_argument("--proof-timeout", type=float, default=600,
                         help="wall-clock seconds for one equivalence proof")
+    parser.add_argument("--check-only", action="store_true",
+                        help="check the table and that every old text is at its line, run nothing")
     parser.add_argument("--no-baseline", action="store_true",
                         help="skip the unmutated runs (for trying one mutant by hand)")
     args = parser.parse_args()
@@ -273,6 +275,9 @@ def main():
     except (TableError, OSError) as error:
         print(f"mutants: {error}", file=sys.stderr)
         return 2
+    if args.check_only:
+        print(f"mutants: {len(rows)} rows, every old text at its line")
+        return 0
 
     build_root = Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
