@@ -134,8 +134,8 @@ def build(rng, index):
 
 # TUNNEL PACKETS
 # Expected errors follow the tunnel graph: two MPLS labels at most,
-# option-free inner IPv4 and TCP, extension headers and GENEVE ending the
-# parse, twelve stages.
+# option-free inner IPv4 and TCP, extension headers and GENEVE with options
+# ending the parse, twelve stages.
 
 def ip_layer(rng, version, proto):
     if version == 4:
@@ -144,19 +144,70 @@ def ip_layer(rng, version, proto):
     return IPv6(src=ipv6_addr(rng), dst=ipv6_addr(rng), hlim=rng.randrange(2, 256), nh=proto)
 
 
-def inner_stack(rng, with_ethernet, version=None):
+def inner_stack(rng, with_ethernet, version=None, tagged=False):
     version = version or rng.choice([4, 6])
     transport = rng.choice(["tcp", "udp"])
+    ethertype = 0x0800 if version == 4 else 0x86DD
     layers = []
     if with_ethernet:
-        layers.append(Ether(dst=mac(rng), src=mac(rng), type=0x0800 if version == 4 else 0x86DD))
+        layers.append(Ether(dst=mac(rng), src=mac(rng), type=0x8100 if tagged else ethertype))
+    if tagged:
+        layers.append(Dot1Q(prio=rng.randrange(8), dei=rng.randrange(2), vlan=rng.randrange(4096), type=ethertype))
     layers.append(ip_layer(rng, version, 6 if transport == "tcp" else 17))
     if transport == "tcp":
         layers.append(TCP(sport=rng.randrange(PORT_LOW, PORT_HIGH), dport=rng.randrange(PORT_LOW, PORT_HIGH),
                           seq=rng.randrange(1 << 32), flags="PA", window=rng.randrange(65536)))
     else:
         layers.append(UDP(sport=rng.randrange(PORT_LOW, PORT_HIGH), dport=rng.randrange(PORT_LOW, PORT_HIGH)))
-    return layers, f"{'eth_' if with_ethernet else ''}ipv{version}_{transport}"
+    return layers, f"{'eth_' if with_ethernet else ''}{'vlan_' if tagged else ''}ipv{version}_{transport}"
+
+
+# Stages a VXLAN or option-free GENEVE packet takes in the tunnel graph
+def tunnel_stages(outer_version, tagged, inner_version, transport):
+    return (1 + (2 if outer_version == 4 else 3) + 3 + int(tagged) + (2 if inner_version == 4 else 3)
+            + (2 if transport == "tcp" else 1))
+
+
+def ones_sum(data):
+    if len(data) % 2:
+        data = data + b"\0"
+    total = sum(int.from_bytes(data[i:i + 2], "big") for i in range(0, len(data), 2))
+    while total >> 16:
+        total = (total & 0xFFFF) + (total >> 16)
+    return total
+
+
+def outer_udp_sum(data):
+    """Sum of the outer UDP pseudo-header and datagram with its checksum and source port as zero."""
+    ip = 14
+    if data[12:14] == b"\x08\x00":
+        l4 = ip + 4 * (data[ip] & 15)
+        pseudo = data[ip + 12:ip + 20]
+    else:
+        l4 = ip + 40
+        pseudo = data[ip + 8:ip + 40]
+    length = int.from_bytes(data[l4 + 4:l4 + 6], "big")
+    datagram = bytearray(data[l4:l4 + length])
+    datagram[0:2] = b"\0\0"
+    datagram[6:8] = b"\0\0"
+    return ones_sum(pseudo + bytes([0, 17]) + length.to_bytes(2, "big") + bytes(datagram))
+
+
+def pop_inner_tag(data):
+    """The frame with its inner tag removed and the outer lengths and IPv4 checksum mended."""
+    ip = 14
+    v4 = data[12:14] == b"\x08\x00"
+    l4 = ip + (4 * (data[ip] & 15) if v4 else 40)
+    tag = l4 + 8 + 8 + 12
+    out = bytearray(data[:tag] + data[tag + 4:])
+    if v4:
+        out[ip + 2:ip + 4] = (int.from_bytes(out[ip + 2:ip + 4], "big") - 4).to_bytes(2, "big")
+        out[ip + 10:ip + 12] = b"\0\0"
+        out[ip + 10:ip + 12] = (~ones_sum(bytes(out[ip:l4])) & 0xFFFF).to_bytes(2, "big")
+    else:
+        out[ip + 4:ip + 6] = (int.from_bytes(out[ip + 4:ip + 6], "big") - 4).to_bytes(2, "big")
+    out[l4 + 4:l4 + 6] = (int.from_bytes(out[l4 + 4:l4 + 6], "big") - 4).to_bytes(2, "big")
+    return bytes(out)
 
 
 def stack(layers):
@@ -194,9 +245,11 @@ def build_tunnel(rng, index):
         error = 3 if labels > 2 else 0
         pkt = pad_to(rng, stack(layers), frame_size(rng))
     elif kind in ("vxlan", "geneve"):
-        inner, name = inner_stack(rng, True)
+        tagged = rng.random() < 0.5
+        inner, name = inner_stack(rng, True, tagged=tagged)
         eth.type = 0x0800 if outer_version == 4 else 0x86DD
         udp = UDP(sport=rng.randrange(PORT_LOW, PORT_HIGH), dport=4789 if kind == "vxlan" else 6081)
+        words = 0
         if kind == "vxlan":
             tunnel = VXLAN(vni=rng.randrange(1 << 24))
             label = f"ipv{outer_version}_vxlan_{name}"
@@ -205,12 +258,32 @@ def build_tunnel(rng, index):
             tunnel = GENEVE(vni=rng.randrange(1 << 24), proto=0x6558, optionlen=words,
                             options=bytes(rng.randrange(256) for _ in range(4 * words)))
             label = f"ipv{outer_version}_geneve{words}_{name}"
+        inner_ip = inner[2 if tagged else 1]
+        inner_version = 4 if isinstance(inner_ip, IP) else 6
+        transport = "tcp" if isinstance(inner[-1], TCP) else "udp"
         layers = [eth, ip_layer(rng, outer_version, 17), udp, tunnel] + inner
         pkt = pad_to(rng, stack(layers), frame_size(rng))
         if kind == "geneve":
             start = 14 + (20 if outer_version == 4 else 40) + 8
             if start + 8 + 4 * words > min(len(pkt), WINDOW):
                 error = 2
+        if words == 0 and tunnel_stages(outer_version, tagged, inner_version, transport) > 12:
+            error = 3
+
+        # checksum roles: no outer or inner UDP checksum, and a bad inner
+        # IPv4 checksum, which the deparser must keep bad
+        draw = rng.random()
+        if outer_version == 4 and draw < 0.12:
+            pkt[UDP].chksum = 0
+            label += "_udp0"
+        elif inner_version == 4 and transport == "udp" and 0.12 <= draw < 0.3:
+            pkt.getlayer(UDP, 2).chksum = 0
+            label += "_iudp0"
+        elif inner_version == 4 and words == 0 and outer_version == 4 and 0.3 <= draw < 0.36:
+            inner_ip = pkt.getlayer(IP, 2)
+            good = int.from_bytes(bytes(inner_ip)[10:12], "big")
+            inner_ip.chksum = good ^ 0x5A5A
+            error = 5
     elif kind == "gre":
         # the tunnel graph takes IPv6 behind GRE only with an Ethernet header
         with_ethernet = rng.random() < 0.5
@@ -241,6 +314,45 @@ def build_tunnel(rng, index):
     if error:
         label += f"_e{error}"
     return "eth_" + label, bytes(pkt)
+
+
+# Fixed checksum cases. Outer UDP checksums whose sum is all ones, so the
+# checksum 0x0000 must go out as 0xFFFF: once as received, and once after the
+# inner tag is popped. The outer source port is chosen to make the sum come
+# out so.
+def checksum_packets(rng):
+    packets = []
+    for outer_version, tagged in ((4, False), (4, True), (6, True)):
+        inner, name = inner_stack(rng, True, 4, tagged)
+        eth = Ether(dst=mac(rng), src=mac(rng), type=0x0800 if outer_version == 4 else 0x86DD)
+        udp = UDP(sport=0, dport=4789)
+        layers = [eth, ip_layer(rng, outer_version, 17), udp, VXLAN(vni=rng.randrange(1 << 24))] + inner
+        pkt = pad_to(rng, stack(layers), rng.randrange(110, 300))
+        data = bytes(pkt)
+        total = outer_udp_sum(pop_inner_tag(data) if tagged else data)
+        pkt[UDP].sport = 0xFFFF - total if total != 0xFFFF else 0xFFFF
+        data = bytes(pkt)
+        target = pop_inner_tag(data) if tagged else data
+        if ones_sum(outer_udp_sum(target).to_bytes(2, "big") + pkt[UDP].sport.to_bytes(2, "big")) != 0xFFFF:
+            raise RuntimeError("all-ones outer UDP sum not reached")
+        packets.append((f"eth_ipv{outer_version}_vxlan_{name}_{'pop' if tagged else 'keep'}_allones", data))
+
+    # no outer and no inner UDP checksum, and a bad inner IPv4 checksum
+    inner, name = inner_stack(rng, True, 4, True)
+    inner[-2].proto = 17
+    inner[-1] = UDP(sport=rng.randrange(PORT_LOW, PORT_HIGH), dport=rng.randrange(PORT_LOW, PORT_HIGH), chksum=0)
+    layers = [Ether(dst=mac(rng), src=mac(rng)), ip_layer(rng, 4, 17), UDP(sport=rng.randrange(PORT_LOW, PORT_HIGH),
+              dport=4789, chksum=0), VXLAN(vni=rng.randrange(1 << 24))] + inner
+    name = name.replace("tcp", "udp")
+    packets.append((f"eth_ipv4_vxlan_{name}_udp0_iudp0", bytes(pad_to(rng, stack(layers), 150))))
+    inner, name = inner_stack(rng, True, 4)
+    layers = [Ether(dst=mac(rng), src=mac(rng)), ip_layer(rng, 4, 17),
+              UDP(sport=rng.randrange(PORT_LOW, PORT_HIGH), dport=4789), VXLAN(vni=rng.randrange(1 << 24))] + inner
+    pkt = pad_to(rng, stack(layers), 150)
+    inner_ip = pkt.getlayer(IP, 2)
+    inner_ip.chksum = int.from_bytes(bytes(inner_ip)[10:12], "big") ^ 0x5A5A
+    packets.append((f"eth_ipv4_vxlan_{name}_e5", bytes(pkt)))
+    return packets
 
 
 # CORNER CASES
@@ -368,7 +480,10 @@ def main():
     def random_set(maker):
         return lambda rng: [maker(rng, index) for index in range(args.count)]
 
-    sets = {"fixed": ("", random_set(build)), "tunnel": ("tunnel_", random_set(build_tunnel)),
+    def tunnel_set(rng):
+        return random_set(build_tunnel)(rng) + checksum_packets(rng)
+
+    sets = {"fixed": ("", random_set(build)), "tunnel": ("tunnel_", tunnel_set),
             "corner": ("corner_", corner_packets)}
     chosen = list(sets) if args.set == "all" else [args.set]
     for name in chosen:

@@ -40,11 +40,17 @@ const Layout kInnerIpv4Layout = {{0, 1, 15, 0}, {1, 1, 15, 1}, {8, 1, 15, 2},   
 const Layout kInnerIpv6Layout = {{0, 16, 4, 0}, {16, 16, 5, 0}, {32, 8, 7, 0}};
 const Layout kInnerTcpLayout = {{0, 16, 11, 0}, {16, 4, 12, 0}};
 const Layout kInnerUdpLayout = {{0, 8, 10, 8}};
+const Layout kInnerVlanLayout = {{0, 4, 1, 12}};
 
 constexpr int kVlanElements = 2;
 constexpr int kVlanStride = 4;
 constexpr int kMplsElements = 2;
 constexpr int kMplsStride = 4;
+
+// Hop-by-hop (0) and destination options (60) share one entry, which keeps the
+// tunnel stages within 32 entries. The mask also takes next headers 4, 8, ...,
+// 56 for an extension header. The packet sets carry none of them.
+constexpr uint32_t kExtMask = 0xC3;
 
 std::vector<int> phv_map(const Layout &layout, int length) {
   std::vector<int> map(length, -1);
@@ -137,6 +143,7 @@ enum StateId {
   kInnerTcp,
   kInnerTcpLast,
   kInnerUdp,
+  kInnerVlan,
 };
 
 State make_state(const std::string &name, int id, const KeyControl &kctl) {
@@ -307,7 +314,7 @@ Graph make_graph(bool tunnels, bool inner_mark) {
     Action ext = a;
     ext.mark_en = true;
     ext.mark_const = 40;
-    for (uint32_t nh : {0u, 60u}) ipv6_last.transitions.push_back(on(nh, 0xFF, go(ext, kIpv6Ext)));
+    ipv6_last.transitions.push_back(on(0, kExtMask, go(ext, kIpv6Ext)));
   }
   protocol_branches(ipv6_last, a, tunnels);
   g.states.push_back(ipv6_last);
@@ -392,7 +399,7 @@ Graph make_graph(bool tunnels, bool inner_mark) {
     a.len_const = 8;
     a.hv_en = true;
     a.hv_idx = kHvIpv6Ext;
-    for (uint32_t nh : {0u, 60u}) ext.transitions.push_back(on(nh, 0xFF, go(a, kIpv6Ext)));
+    ext.transitions.push_back(on(0, kExtMask, go(a, kIpv6Ext)));
     ext.transitions.push_back(on(0, 0, done(a)));
     g.states.push_back(ext);
 
@@ -407,16 +414,23 @@ Graph make_graph(bool tunnels, bool inner_mark) {
     vxlan.transitions.push_back(on(0, 0, go(a, kInnerEth)));
     g.states.push_back(vxlan);
 
-    // GENEVE options are not extracted, so the header and all after it
-    // stay in the payload
-    State geneve = make_state("geneve", kGeneve, with_length(KeyControl(), 0, 0, 6));
+    // GENEVE: key bits 15:0 protocol, bits 21:16 the option length. Options
+    // are not extracted, so with options the mark sits after the fixed
+    // header and the options and all after them stay in the payload.
+    KeyControl geneve_key = with_length(key_field(2, 2), 0, 0, 6);
+    geneve_key.bytes.push_back({0, 0x3F});
+    State geneve = make_state("geneve", kGeneve, geneve_key);
     a = Action();
     extract(a, kGeneveLayout, 0, 8);
     a.len_mode = 2;
     a.len_const = 8;
-    a.mark_en = true;
     a.hv_en = true;
     a.hv_idx = kHvGeneve;
+    a.mark_const = 8;
+    Action bare = a;
+    bare.mark_en = inner_mark;
+    a.mark_en = true;
+    geneve.transitions.push_back(on(0x6558, 0x3FFFFF, go(bare, kInnerEth)));
     geneve.transitions.push_back(on(0, 0, done(a)));
     g.states.push_back(geneve);
 
@@ -450,8 +464,21 @@ Graph make_graph(bool tunnels, bool inner_mark) {
     a.hv_idx = kHvInnerEth;
     inner_eth.transitions.push_back(on(0x0800, 0xFFFF, go(a, kInnerIpv4)));
     inner_eth.transitions.push_back(on(0x86DD, 0xFFFF, go(a, kInnerIpv6)));
+    inner_eth.transitions.push_back(on(0x8100, 0xFFFF, go(a, kInnerVlan)));
     inner_eth.transitions.push_back(on(0, 0, done(a)));
     g.states.push_back(inner_eth);
+
+    // One inner tag, outside the VLAN stack counter, whose limit is zero here
+    State inner_vlan = make_state("inner_vlan", kInnerVlan, key_field(2, 2));
+    a = Action();
+    extract(a, kInnerVlanLayout, 0, 4);
+    a.len_const = 4;
+    a.hv_en = true;
+    a.hv_idx = kHvInnerVlan;
+    inner_vlan.transitions.push_back(on(0x0800, 0xFFFF, go(a, kInnerIpv4)));
+    inner_vlan.transitions.push_back(on(0x86DD, 0xFFFF, go(a, kInnerIpv6)));
+    inner_vlan.transitions.push_back(on(0, 0, done(a)));
+    g.states.push_back(inner_vlan);
 
     State inner_ipv4 = make_state("inner_ipv4", kInnerIpv4, key_bits(0, 0x0F));
     a = Action();
@@ -493,7 +520,7 @@ Graph make_graph(bool tunnels, bool inner_mark) {
     Action inner_ext = a;
     inner_ext.mark_en = true;
     inner_ext.mark_const = 40;
-    for (uint32_t nh : {0u, 60u}) inner_ipv6_last.transitions.push_back(on(nh, 0xFF, go(inner_ext, kIpv6Ext)));
+    inner_ipv6_last.transitions.push_back(on(0, kExtMask, go(inner_ext, kIpv6Ext)));
     inner_protocol_branches(inner_ipv6_last, a);
     g.states.push_back(inner_ipv6_last);
 
@@ -602,6 +629,9 @@ Graph make_graph(bool tunnels, bool inner_mark) {
     h = header("inner_eth", "Ether", kHvInnerEth, kInnerEthLayout, 14, 1);
     h.fields = eth_fields;
     g.headers.push_back(h);
+    h = header("inner_vlan", "Dot1Q", kHvInnerVlan, kInnerVlanLayout, 4, 1);
+    h.fields = {{"prio", 0, 3}, {"dei", 3, 1}, {"vlan", 4, 12}, {"type", 16, 16}};
+    g.headers.push_back(h);
     h = header("inner_ipv4", "IP", kHvInnerIpv4, kInnerIpv4Layout, 20, 1);
     h.fields = ipv4_fields;
     g.headers.push_back(h);
@@ -620,8 +650,8 @@ Graph make_graph(bool tunnels, bool inner_mark) {
   }
 
   // DEPARSE PROGRAM
-  // Slots follow wire order. The extension headers and GENEVE have none,
-  // because they always lie in the payload.
+  // Slots follow wire order. The extension headers and GENEVE options have
+  // none, because they always lie in the payload.
   g.deparse.template_source.assign(kTemplateBytes, -1);
   add_slot(g, kHvEthernet, 14, 0, phv_map(kEthLayout, 14));
   std::vector<int> tag = phv_map(kVlanLayout, 4);
@@ -643,13 +673,17 @@ Graph make_graph(bool tunnels, bool inner_mark) {
   add_slot(g, kHvTcp, 60, 6, tcp_map);
   length_by_field(g.deparse.slots.back(), tcp_map[12], 4, 4);
   add_slot(g, kHvUdp, 8, 5, phv_map(kUdpLayout, 8));
-  if (tunnels) add_slot(g, kHvVxlan, 8, 0, phv_map(kVxlanLayout, 8));
+  if (tunnels) {
+    add_slot(g, kHvVxlan, 8, 0, phv_map(kVxlanLayout, 8));
+    add_slot(g, kHvGeneve, 8, 0, phv_map(kGeneveLayout, 8));
+  }
   if (tunnels && !inner_mark) {
     std::vector<int> gre_map = phv_map(kGreLayout, 8);
     add_slot(g, kHvGre, 8, 0, gre_map);
     length_by_field(g.deparse.slots.back(), gre_map[0], 5, 1);
     g.deparse.slots.back().len_const = 4;
     add_slot(g, kHvInnerEth, 14, 0, phv_map(kInnerEthLayout, 14));
+    add_slot(g, kHvInnerVlan, 4, 0, phv_map(kInnerVlanLayout, 4));
     std::vector<int> inner_ipv4_map = phv_map(kInnerIpv4Layout, 20);
     add_slot(g, kHvInnerIpv4, 20, 2, inner_ipv4_map);
     length_by_field(g.deparse.slots.back(), inner_ipv4_map[0], 0, 4);

@@ -23,6 +23,7 @@ enum HeaderBit {
   kHvInnerIpv6 = 16,
   kHvInnerTcp = 17,
   kHvInnerUdp = 18,
+  kHvInnerVlan = 19,
 };
 
 // Ethernet, 802.1Q and QinQ (two tags), IPv4 with options, IPv6, TCP with
@@ -31,11 +32,14 @@ Graph fixed_graph();
 
 // The fixed graph without VLAN tags, with MPLS (three labels), IPv6
 // extension headers, VXLAN,
-// GENEVE and GRE (no flags or the key flag) carrying inner Ethernet, IPv4,
-// IPv6, TCP and UDP. IPv4 and TCP with options, outer or inner, end the parse
-// at their start, which keeps the stages within 32 entries. Extension headers and
-// GENEVE set the payload mark at their start and end the parse of the inner
-// headers, so they and all after them are sent from the packet buffer.
+// GENEVE and GRE (no flags or the key flag) carrying inner Ethernet, one
+// optional inner 802.1Q tag, IPv4, IPv6, TCP and UDP. IPv4 and TCP with
+// options, outer or inner, end the parse at their start, which keeps the
+// stages within 32 entries. Extension headers set the payload mark at their
+// start and end the parse of the inner headers, so they and all after them are
+// sent from the packet buffer. GENEVE with options sets the mark after its
+// fixed header and ends the parse there, and GENEVE without options goes on
+// to the inner Ethernet header.
 Graph tunnel_graph();
 
 // The tunnel graph with the payload mark at the inner Ethernet header of

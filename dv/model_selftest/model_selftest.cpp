@@ -987,6 +987,7 @@ int ppu_selftest_tunnels(const char *packet_path, const char *dissect_path, int 
                         {"inner_tcp", 1, 3},  {"inner_udp", 1, 5},   {"tcp", 1, 7},         {"udp", 0, 1},
                         {"mpls", 3, -1},      {"inner_eth", 5, 1}};
 
+  int inner_pops = 0;
   uint64_t emitted = 0;
   for (const DeparseSlot &slot : g.deparse.slots)
     if (slot.en) emitted |= 1ull << slot.hv_idx;
@@ -1051,6 +1052,65 @@ int ppu_selftest_tunnels(const char *packet_path, const char *dissect_path, int 
     expect(ok, where + " edited checksum of " + bad);
     if (sent.bytes != want) fail(where + " edited egress differs outside the checksums");
 
+    // inner tag pop: the frame without the tag, with the outer lengths
+    // shortened and the outer checksums worked out over the whole frame
+    const HeaderInfo &tag = header_named(g, "inner_vlan");
+    if (graph != 2 && tag.name == "inner_vlan" && (out.meta.hv >> tag.hv_idx & 1)) {
+      const HeaderInfo &inner_eth = header_named(g, "inner_eth");
+      const HeaderInfo &udp = header_named(g, "udp");
+      bool v6 = out.meta.hv >> kHvIpv6 & 1;
+      const HeaderInfo &ip = header_named(g, v6 ? "ipv6" : "ipv4");
+      int tag_at = header_offset(g, d, tag, 0);
+      int ip_at = header_offset(g, d, ip, 0);
+      int udp_at = header_offset(g, d, udp, 0);
+      if (tag_at < 16 || ip_at < 0 || udp_at < 0) {
+        fail(where + " no offsets for the inner tag pop");
+        continue;
+      }
+      std::memcpy(phv, out.phv, kPhvBytes);
+      Meta popped = out.meta;
+      popped.hv &= ~(1ull << tag.hv_idx);
+      for (int i = 0; i < 2; i++) phv[inner_eth.phv_byte[12 + i]] = phv[tag.phv_byte[2 + i]];
+      auto shorten = [&](const HeaderInfo &h, int byte) {
+        int value = (phv[h.phv_byte[byte]] << 8 | phv[h.phv_byte[byte + 1]]) - 4;
+        phv[h.phv_byte[byte]] = static_cast<uint8_t>(value >> 8);
+        phv[h.phv_byte[byte + 1]] = static_cast<uint8_t>(value);
+      };
+      shorten(ip, v6 ? 4 : 2);
+      shorten(udp, 4);
+      model_deparse(g.deparse, true, phv, popped, p, sent);
+
+      std::vector<uint8_t> bare(p.begin(), p.begin() + tag_at - 2);
+      bare.insert(bare.end(), p.begin() + tag_at + 2, p.end());
+      auto lower = [&](int at) {
+        int value = (bare[at] << 8 | bare[at + 1]) - 4;
+        bare[at] = static_cast<uint8_t>(value >> 8);
+        bare[at + 1] = static_cast<uint8_t>(value);
+      };
+      lower(ip_at + (v6 ? 4 : 2));
+      lower(udp_at + 4);
+      if (!v6) {
+        bare[ip_at + 10] = bare[ip_at + 11] = 0;
+        uint16_t hc = inv16(fold(word_sum(bare.data(), ip_at, ip_at + 4 * (bare[ip_at] & 15))));
+        bare[ip_at + 10] = static_cast<uint8_t>(hc >> 8);
+        bare[ip_at + 11] = static_cast<uint8_t>(hc);
+      }
+      if (bare[udp_at + 6] || bare[udp_at + 7]) {
+        Offsets o;
+        o.ip = ip_at;
+        o.v6 = v6;
+        o.l4 = udp_at;
+        o.proto = 17;
+        o.l4_len = bare[udp_at + 4] << 8 | bare[udp_at + 5];
+        uint16_t c = l4_checksum(bare, o);
+        bare[udp_at + 6] = static_cast<uint8_t>(c >> 8);
+        bare[udp_at + 7] = static_cast<uint8_t>(c);
+      }
+      if (bare.size() < 60) bare.resize(60, 0);
+      if (sent.bytes != bare) fail(where + " egress after the inner tag pop differs from the frame without it");
+      inner_pops++;
+    }
+
     // decapsulation: with every outer header removed, the inner headers and
     // the payload are left, or the payload alone where it starts earlier
     uint64_t outer = 0, inner = 0;
@@ -1071,6 +1131,8 @@ int ppu_selftest_tunnels(const char *packet_path, const char *dissect_path, int 
     if (bare.size() < 60) bare.resize(60, 0);
     if (start < 0 || sent.bytes != bare) fail(where + " decapsulated egress differs from the inner packet");
   }
+  std::printf("selftest: %s graph, %d inner tag pops checked\n", g.name.c_str(), inner_pops);
+  if (graph != 2 && kinds.size() > 100 && inner_pops == 0) fail("no inner tag pop checked");
   return failures_seen;
 }
 

@@ -157,6 +157,8 @@ struct Bench {
   std::vector<int64_t> tx_sop_cycles;
   std::map<int, std::pair<int64_t, int64_t>> cleared;   // counter, clear write taken to response
   Rng rng{1};
+  int tunnel_all_ones = 0;             // outer UDP checksums checked as ffff
+  int64_t jumbo_cut_bytes = -1;        // bytes of the jumbo out on the egress when reset came
 };
 
 Bench bench;
@@ -563,6 +565,23 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
     }
   }
 
+  // Outer UDP checksum of a tunnel packet whose sum is all ones, once its
+  // tag is popped or as received
+  bool unedited = packet.edit.bytes.empty() && packet.edit.hv_clear == 0 && packet.edit.hv_set == 0;
+  bool popped = packet.edit_kind == kEditInnerVlanPop && packet.edit.hv_clear != 0;
+  if ((packet.name.find("pop_allones") != std::string::npos && popped) ||
+      (packet.name.find("keep_allones") != std::string::npos && unedited)) {
+    const std::vector<uint8_t> &b = bench.tx_bytes;
+    size_t at = 0;
+    if (b.size() > 14 + 40 + 8) at = b[12] == 0x08 && b[13] == 0x00 ? 14 + 4 * (b[14] & 15) + 6 : 14 + 40 + 6;
+    bench.tunnel_all_ones++;
+    if (at == 0 || b[at] != 0xFF || b[at + 1] != 0xFF) {
+      printf("egress packet %s (ID %u): outer UDP checksum not sent as ffff\n", packet.name.c_str(),
+             packet.seq & 0xFFFF);
+      bench.failures++;
+    }
+  }
+
   // The body from the payload offset on leaves unchanged, after the new headers
   size_t old_offset = packet.phv.meta.pay_off;
   size_t new_offset = static_cast<size_t>(packet.egress_header);
@@ -594,6 +613,8 @@ int tb_outstanding() {
 
 // Reset: what was in flight is lost, and IDs restart at 0.
 void tb_reset_epoch() {
+  if (bench.tx_current >= 0 && bench.packets[bench.tx_current].edit_kind == kEditInsert64)
+    bench.jumbo_cut_bytes = static_cast<int64_t>(bench.tx_bytes.size());
   for (int index : bench.order) {
     Packet &packet = bench.packets[index];
     if (packet.epoch == bench.epoch && !(packet.egress_done || packet.discarded || (packet.phv_seen && !packet.expect_egress)))
@@ -728,6 +749,19 @@ int tb_final(int line_rate) {
          " decapsulation %d\n", bench.edits_sent[kEditVlanPop], bench.edits_sent[kEditVlanPush],
          bench.edits_sent[kEditUdpSport], bench.edits_sent[kEditVni], bench.edits_sent[kEditInnerMac],
          bench.edits_sent[kEditInnerAddr], bench.edits_sent[kEditDecap]);
+  printf("directed edits sent: inner vlan pop %d, 64-byte insertion %d; outer UDP checksums checked as ffff: %d\n",
+         bench.edits_sent[kEditInnerVlanPop], bench.edits_sent[kEditInsert64], bench.tunnel_all_ones);
+  if (bench.test == "edit_tunnel" && bench.tunnel_all_ones < 3) {
+    printf("%d all-ones outer UDP checksums checked, expected 3\n", bench.tunnel_all_ones);
+    bench.failures++;
+  }
+  if (bench.test == "reset") {
+    printf("jumbo on the egress when reset came: %lld bytes out\n", static_cast<long long>(bench.jumbo_cut_bytes));
+    if (bench.jumbo_cut_bytes < 0) {
+      printf("reset did not land while the jumbo was leaving\n");
+      bench.failures++;
+    }
+  }
   if (!bench.config.payload_offsets.empty() && bench.offsets_checked < static_cast<int>(bench.config.payload_offsets.size())) {
     printf("payload offsets checked on %d packets, expected %zu\n", bench.offsets_checked,
            bench.config.payload_offsets.size());
@@ -771,6 +805,12 @@ int tb_final(int line_rate) {
   }
   fflush(stdout);
   return bench.failures;
+}
+
+// The jumbo of the reset test is on the egress with at least this many bytes out
+int tb_jumbo_leaving(int bytes) {
+  return bench.tx_current >= 0 && bench.packets[bench.tx_current].edit_kind == kEditInsert64 &&
+         static_cast<int>(bench.tx_bytes.size()) >= bytes;
 }
 
 }  // extern "C"

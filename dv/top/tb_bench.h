@@ -100,6 +100,8 @@ enum EditKind {
   kEditInnerMac = 6,    // inner destination MAC rewritten
   kEditInnerAddr = 7,   // inner IPv4 source address becomes edit_value
   kEditDecap = 8,       // outer headers up to VXLAN removed
+  kEditInnerVlanPop = 9,   // inner tag of a VXLAN or GENEVE frame removed, outer lengths mended
+  kEditInsert64 = 10,      // two tags, 40 bytes of IPv4 options and 16 of TCP options inserted
 };
 
 // PACKET SOURCES

@@ -41,6 +41,7 @@ package tb_dpi_pkg;
   import "DPI-C" function int      tb_cleared_check(input int index, input int value);
   import "DPI-C" function int      tb_graph_switch();
   import "DPI-C" function int      tb_graph_count(input int graph);
+  import "DPI-C" function int      tb_jumbo_leaving(input int bytes);
 
   // REGISTER MAP, read from the C register header
   import "DPI-C" function int  tb_reg(input string name);

@@ -102,6 +102,7 @@ void vxlan_edits(std::vector<Packet> &packets, Rng &rng) {
   int turn = 0;
   for (Packet &packet : packets) {
     if (packet.name.find("vxlan_eth") == std::string::npos || kind_error(packet.name) != 0) continue;
+    if (packet.name.find("_vlan_") != std::string::npos || packet.name.find("allones") != std::string::npos) continue;
     bool inner_ipv4 = packet.name.find("vxlan_eth_ipv4") != std::string::npos;
     const int kinds[4] = {kEditVni, kEditInnerMac, inner_ipv4 ? kEditInnerAddr : kEditVni, kEditDecap};
     packet.edit_kind = kinds[turn++ % 4];
@@ -109,6 +110,29 @@ void vxlan_edits(std::vector<Packet> &packets, Rng &rng) {
     if (packet.edit_kind == kEditVni) packet.edit_value &= 0xFFFFFF;
     if (packet.edit_kind == kEditInnerMac) packet.edit_value &= 0xFFFF;
   }
+}
+
+// The inner tag goes from every VXLAN and option-free GENEVE frame that has
+// one. The all-ones packet without a tag keeps its headers.
+void inner_vlan_edits(std::vector<Packet> &packets) {
+  for (Packet &packet : packets) {
+    if (kind_error(packet.name) != 0) continue;
+    bool parsed_inner = packet.name.find("vxlan_eth") != std::string::npos ||
+                        packet.name.find("geneve0_eth") != std::string::npos;
+    if (parsed_inner && packet.name.find("_vlan_") != std::string::npos) packet.edit_kind = kEditInnerVlanPop;
+    else if (packet.name.find("keep_allones") != std::string::npos) packet.edit_kind = kEditNone;
+  }
+}
+
+// RESET JUMBO
+// A 9,216-byte frame (9,212 bytes on the bus) with TCP, which the reset test
+// grows by 64 bytes of headers.
+Packet jumbo_packet(uint32_t serial) {
+  Packet packet = build_udp(9212, serial, 0, true);
+  packet.edit_kind = kEditInsert64;
+  packet.edit_value = 0x321;
+  packet.name = "reset-jumbo";
+  return packet;
 }
 
 // ERROR CLASSES
@@ -577,7 +601,9 @@ bool make_config(const std::string &test, int seed, int count, Config &config, s
     config.ttl_percent = 50;
     if (!scapy_packets(config, packets, reason, "tunnel_", true)) return false;
     vxlan_edits(packets, rng);
-    config.required_edits = (1u << kEditVni) | (1u << kEditInnerMac) | (1u << kEditInnerAddr) | (1u << kEditDecap);
+    inner_vlan_edits(packets);
+    config.required_edits = (1u << kEditVni) | (1u << kEditInnerMac) | (1u << kEditInnerAddr) | (1u << kEditDecap) |
+                            (1u << kEditInnerVlanPop);
     return true;
   }
 
@@ -657,7 +683,12 @@ bool make_config(const std::string &test, int seed, int count, Config &config, s
     return true;
   }
   if (test == "reset") {
+    // One jumbo before the reset, which the reset cuts on the egress, and one
+    // after it, which must leave whole.
     line64_packets(packets, count > 0 ? count : 1200, rng);
+    packets.insert(packets.begin() + static_cast<long>(std::min<size_t>(120, packets.size())), jumbo_packet(60000));
+    packets.insert(packets.begin() + static_cast<long>(std::min<size_t>(600, packets.size())), jumbo_packet(60001));
+    config.required_edits = 1u << kEditInsert64;
     return true;
   }
   reason = "no scenario named " + test;
@@ -776,6 +807,61 @@ void pop_vlan(const ppu::Graph &graph, const Phv &phv, Edit &edit) {
   }
 }
 
+uint32_t read_field(const ppu::HeaderInfo *header, const Phv &phv, int first, int count) {
+  uint32_t value = 0;
+  for (int i = 0; i < count; i++) value = (value << 8) | phv.data[header->phv_byte[first + i]];
+  return value;
+}
+
+// The inner tag goes, the inner Ethernet type takes the type it carried, and
+// the outer IP and UDP lengths shrink by four. The checksums are left to the
+// deparser.
+bool pop_inner_vlan(const ppu::Graph &graph, const Phv &phv, Edit &edit) {
+  const ppu::HeaderInfo *inner_eth = find_header(graph, "inner_eth");
+  const ppu::HeaderInfo *tag = find_header(graph, "inner_vlan");
+  const ppu::HeaderInfo *ipv4 = find_header(graph, "ipv4");
+  const ppu::HeaderInfo *ipv6 = find_header(graph, "ipv6");
+  const ppu::HeaderInfo *udp = find_header(graph, "udp");
+  if (!inner_eth || !tag || !ipv4 || !ipv6 || !udp || !has(phv, tag->hv_idx) || !has(phv, inner_eth->hv_idx) ||
+      !has(phv, udp->hv_idx))
+    return false;
+  edit.hv_clear |= 1ull << tag->hv_idx;
+  write_field(inner_eth, phv, edit, 12, 2, read_field(tag, phv, 2, 2));
+  if (has(phv, ipv4->hv_idx)) write_field(ipv4, phv, edit, 2, 2, read_field(ipv4, phv, 2, 2) - 4);
+  else if (has(phv, ipv6->hv_idx)) write_field(ipv6, phv, edit, 4, 2, read_field(ipv6, phv, 4, 2) - 4);
+  else return false;
+  write_field(udp, phv, edit, 4, 2, read_field(udp, phv, 4, 2) - 4);
+  return true;
+}
+
+// QinQ tags ahead of the IPv4 header, IHL 15 with zero (end of list) option
+// bytes and a TCP data offset of 9 with zero option bytes: 8 + 40 + 16 bytes.
+bool insert_64(const ppu::Graph &graph, const Phv &phv, uint32_t vlan_id, Edit &edit) {
+  const ppu::HeaderInfo *eth = find_header(graph, "eth");
+  const ppu::HeaderInfo *vlan = find_header(graph, "vlan");
+  const ppu::HeaderInfo *ipv4 = find_header(graph, "ipv4");
+  const ppu::HeaderInfo *tcp = find_header(graph, "tcp");
+  if (!eth || !vlan || !ipv4 || !tcp || has(phv, vlan->hv_idx) || !has(phv, ipv4->hv_idx) || !has(phv, tcp->hv_idx))
+    return false;
+  if ((read_field(ipv4, phv, 0, 1) & 15) != 5 || (read_field(tcp, phv, 12, 1) >> 4) != 5) return false;
+  uint32_t ethertype = read_field(eth, phv, 12, 2);
+  write_field(eth, phv, edit, 12, 2, 0x88A8);
+  const uint32_t tags[2][2] = {{vlan_id & 0xFFF, 0x8100}, {(vlan_id + 1) & 0xFFF, ethertype}};
+  for (int e = 0; e < 2; e++) {
+    for (int i = 0; i < 4; i++) {
+      uint32_t value = i < 2 ? tags[e][0] : tags[e][1];
+      edit.bytes.push_back({vlan->phv_byte[i] + e * vlan->element_stride, static_cast<uint8_t>(value >> (i % 2 ? 0 : 8))});
+    }
+    edit.hv_set |= 1ull << (vlan->hv_idx + e);
+  }
+  write_field(ipv4, phv, edit, 0, 1, 0x4F);
+  write_field(ipv4, phv, edit, 2, 2, read_field(ipv4, phv, 2, 2) + 56);
+  for (int i = 20; i < 60; i++) write_field(ipv4, phv, edit, i, 1, 0);
+  write_field(tcp, phv, edit, 12, 1, 0x90 | (read_field(tcp, phv, 12, 1) & 15));
+  for (int i = 20; i < 36; i++) write_field(tcp, phv, edit, i, 1, 0);
+  return true;
+}
+
 // A directed edit. Returns false when the packet's PHV has no header for it.
 bool directed_edit(const Config &config, Packet &packet, const Phv &phv) {
   const ppu::Graph &graph = config.graph[packet.graph];
@@ -830,6 +916,10 @@ bool directed_edit(const Config &config, Packet &packet, const Phv &phv) {
                        (1ull << ppu::kHvUdp) | (1ull << vxlan->hv_idx);
       return true;
     }
+    case kEditInnerVlanPop:
+      return pop_inner_vlan(graph, phv, edit);
+    case kEditInsert64:
+      return insert_64(graph, phv, packet.edit_value, edit);
     default:
       return false;
   }

@@ -471,8 +471,12 @@ module tb_top;
 
   // Reset in mid-traffic. The buffer and match-action models flush while
   // rst_n is low, and the first cycle after reset carries an AXI write.
+  // Reset lands while a jumbo frame grown by 64 bytes is leaving.
+  localparam int JUMBO_OUT_BYTES = 2048;    // jumbo bytes out on the egress before the reset
+
   task automatic test_reset();
     bit [31:0] data;
+    int        waited;
     u_rx.pace_mode     = 0;
     u_mau.delay_min    = 2;
     u_mau.delay_max    = 40;
@@ -480,7 +484,13 @@ module tb_top;
     configure();
     tb_send_limit(400);
     u_rx.enable = 1'b1;
-    repeat (300) @(posedge clk);
+    waited = 0;
+    while (!tb_jumbo_leaving(JUMBO_OUT_BYTES) && waited < STALL_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!tb_jumbo_leaving(JUMBO_OUT_BYTES)) fail("the jumbo frame never reached the egress before the reset");
+    if (!u_tx.packet_open) fail("the egress is not inside a packet when reset comes");
     if (u_mau.phvs == 0 || u_tx.packets == 0) fail("reset came before any packet left");
 
     // The epoch turns after the first reset edge, so the beats taken at that
@@ -497,7 +507,11 @@ module tb_top;
     if (u_axi.write_wait != 1) fail($sformatf("write in the first cycle after reset taken after %0d edges", u_axi.write_wait));
     reg_expect(regs.reg_irq_enable, 32'h3F);
     reg_write(regs.reg_irq_enable, 32'h0);
-    reg_expect(regs.reg_count_base, 0);
+
+    // Every counter and status bit cleared, both banks not loaded, bank 0 active
+    for (int i = 0; i < 16; i++) reg_expect(regs.reg_count_base + 16'(4 * i), 0);
+    reg_expect(regs.reg_status, 0);
+    reg_expect(regs.reg_irq_status, 0);
 
     tb_send_limit(-1);
     configure();
