@@ -11,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "ppu_graph.h"
 #include "svdpi.h"
 
 namespace tb {
@@ -158,6 +159,7 @@ struct Bench {
   std::map<int, std::pair<int64_t, int64_t>> cleared;   // counter, clear write taken to response
   Rng rng{1};
   int tunnel_all_ones = 0;             // outer UDP checksums checked as ffff
+  int tunnel_zero = 0;                 // zero outer UDP checksums checked
   int64_t jumbo_cut_bytes = -1;        // bytes of the jumbo out on the egress when reset came
 };
 
@@ -567,17 +569,23 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
 
   // Outer UDP checksum of a tunnel packet whose sum is all ones, once its
   // tag is popped or as received
+  // tag is popped or as received, and a zero outer UDP checksum, which must
+  // stay zero
   bool unedited = packet.edit.bytes.empty() && packet.edit.hv_clear == 0 && packet.edit.hv_set == 0;
   bool popped = packet.edit_kind == kEditInnerVlanPop && packet.edit.hv_clear != 0;
-  if ((packet.name.find("pop_allones") != std::string::npos && popped) ||
-      (packet.name.find("keep_allones") != std::string::npos && unedited)) {
+  bool all_ones = (packet.name.find("pop_allones") != std::string::npos && popped) ||
+                  (packet.name.find("keep_allones") != std::string::npos && unedited);
+  bool zero = packet.name.find("_udp0") != std::string::npos && packet.phv.meta.err_code == 0 &&
+              (packet.edit.hv_clear & (1ull << ppu::kHvUdp)) == 0;
+  if (all_ones || zero) {
     const std::vector<uint8_t> &b = bench.tx_bytes;
     size_t at = 0;
     if (b.size() > 14 + 40 + 8) at = b[12] == 0x08 && b[13] == 0x00 ? 14 + 4 * (b[14] & 15) + 6 : 14 + 40 + 6;
-    bench.tunnel_all_ones++;
-    if (at == 0 || b[at] != 0xFF || b[at + 1] != 0xFF) {
-      printf("egress packet %s (ID %u): outer UDP checksum not sent as ffff\n", packet.name.c_str(),
-             packet.seq & 0xFFFF);
+    uint8_t want = all_ones ? 0xFF : 0x00;
+    (all_ones ? bench.tunnel_all_ones : bench.tunnel_zero)++;
+    if (at == 0 || b[at] != want || b[at + 1] != want) {
+      printf("egress packet %s (ID %u): outer UDP checksum not sent as %s\n", packet.name.c_str(),
+             packet.seq & 0xFFFF, all_ones ? "ffff" : "zero");
       bench.failures++;
     }
   }
@@ -749,10 +757,12 @@ int tb_final(int line_rate) {
          " decapsulation %d\n", bench.edits_sent[kEditVlanPop], bench.edits_sent[kEditVlanPush],
          bench.edits_sent[kEditUdpSport], bench.edits_sent[kEditVni], bench.edits_sent[kEditInnerMac],
          bench.edits_sent[kEditInnerAddr], bench.edits_sent[kEditDecap]);
-  printf("directed edits sent: inner vlan pop %d, 64-byte insertion %d; outer UDP checksums checked as ffff: %d\n",
-         bench.edits_sent[kEditInnerVlanPop], bench.edits_sent[kEditInsert64], bench.tunnel_all_ones);
-  if (bench.test == "edit_tunnel" && bench.tunnel_all_ones < 3) {
-    printf("%d all-ones outer UDP checksums checked, expected 3\n", bench.tunnel_all_ones);
+  printf("directed edits sent: inner vlan pop %d, 64-byte insertion %d; outer UDP checksums checked as ffff: %d,"
+         " as zero: %d\n", bench.edits_sent[kEditInnerVlanPop], bench.edits_sent[kEditInsert64], bench.tunnel_all_ones,
+         bench.tunnel_zero);
+  if (bench.test == "edit_tunnel" && (bench.tunnel_all_ones < 3 || bench.tunnel_zero < 1)) {
+    printf("%d all-ones and %d zero outer UDP checksums checked, expected 3 and at least 1\n", bench.tunnel_all_ones,
+           bench.tunnel_zero);
     bench.failures++;
   }
   if (bench.test == "reset") {

@@ -494,13 +494,26 @@ module tb_top;
     if (u_mau.phvs == 0 || u_tx.packets == 0) fail("reset came before any packet left");
 
     // The epoch turns after the first reset edge, so the beats taken at that
-    // edge still count in the old one.
+    // edge still count in the old one. From then on the receive bus carries
+    // starts, ends and data in every segment until reset ends, and the block
+    // must ignore them.
     u_rx.enable = 1'b0;
     staged.delete();
     rst_n <= 1'b0;
     @(posedge clk);
     tb_reset_epoch();
+    force rx_valid = '1;
+    force rx_sop   = '1;
+    force rx_eop   = '1;
+    force rx_bytes = {SEGS{SEG_CNT_W'(SEG_BYTES)}};
+    force rx_data  = {(BUS_W / 32){32'hA5C3_0F96}};
     repeat (5) @(posedge clk);
+    if (rx_valid !== '1 || rx_sop !== '1) fail("the receive bus did not carry the starts forced in reset");
+    release rx_valid;
+    release rx_sop;
+    release rx_eop;
+    release rx_bytes;
+    release rx_data;
     rst_n <= 1'b1;
     u_axi.write(16'(regs.reg_irq_enable), 32'h3F, resp_last);
     if (resp_last !== 2'd0) fail("write in the first cycle after reset refused");
