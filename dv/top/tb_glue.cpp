@@ -850,7 +850,8 @@ bool insert_64(const ppu::Graph &graph, const Phv &phv, uint32_t vlan_id, Edit &
   for (int e = 0; e < 2; e++) {
     for (int i = 0; i < 4; i++) {
       uint32_t value = i < 2 ? tags[e][0] : tags[e][1];
-      edit.bytes.push_back({vlan->phv_byte[i] + e * vlan->element_stride, static_cast<uint8_t>(value >> (i % 2 ? 0 : 8))});
+      int at = vlan->phv_byte[i] + e * vlan->element_stride;
+      edit.bytes.push_back({at, static_cast<uint8_t>(value >> (i % 2 ? 0 : 8))});
     }
     edit.hv_set |= 1ull << (vlan->hv_idx + e);
   }
