@@ -161,6 +161,8 @@ struct Bench {
   int tunnel_all_ones = 0;             // outer UDP checksums checked as ffff
   int tunnel_zero = 0;                 // zero outer UDP checksums checked
   int64_t jumbo_cut_bytes = -1;        // bytes of the jumbo out on the egress when reset came
+  bool mark_next_start = false;        // the next start comes in the first cycle after reset
+  int first_cycle_start = -1;          // packet that started in the first cycle after reset
 };
 
 Bench bench;
@@ -302,6 +304,11 @@ void tb_rx_sop(int index, unsigned int id, unsigned long long ts, long long cycl
   packet.sent = true;
   if ((packet.seq & 0xFFFF) != id) fail("%s", "receive ID count out of step\n");
   bench.order.push_back(index);
+  if (bench.mark_next_start) {
+    packet.tables_cleared = true;
+    bench.mark_next_start = false;
+    bench.first_cycle_start = index;
+  }
 }
 
 int tb_rx_merge(int index) { return bench.packets[index].merge_segment; }
@@ -771,6 +778,15 @@ int tb_final(int line_rate) {
       printf("reset did not land while the jumbo was leaving\n");
       bench.failures++;
     }
+    const Packet *first = bench.first_cycle_start >= 0 ? &bench.packets[bench.first_cycle_start] : nullptr;
+    if (first)
+      printf("packet started in the first cycle after reset: ID %u, PHV %s, error code %u, deparse error %d\n",
+             first->seq & 0xFFFF, first->phv_seen ? "seen" : "missing", first->phv.meta.err_code,
+             first->dp_error ? 1 : 0);
+    if (!first || !first->phv_seen || !first->dp_error) {
+      printf("no packet started in the first cycle after reset, or it lacks its PHV or its deparse error\n");
+      bench.failures++;
+    }
   }
   if (!bench.config.payload_offsets.empty() && bench.offsets_checked < static_cast<int>(bench.config.payload_offsets.size())) {
     printf("payload offsets checked on %d packets, expected %zu\n", bench.offsets_checked,
@@ -822,5 +838,11 @@ int tb_jumbo_leaving(int bytes) {
   return bench.tx_current >= 0 && bench.packets[bench.tx_current].edit_kind == kEditInsert64 &&
          static_cast<int>(bench.tx_bytes.size()) >= bytes;
 }
+
+// Packets handed to the receive driver so far
+int tb_sent_count() { return static_cast<int>(bench.next_send); }
+
+// The next start is the one driven in the last reset cycle
+void tb_mark_next_start() { bench.mark_next_start = true; }
 
 }  // extern "C"

@@ -87,6 +87,7 @@ struct Packet {
   uint8_t egress_port = 0;
   bool egress_err = false;
   bool dp_error = false;
+  bool tables_cleared = false;  // started in the first cycle after reset, before any table was loaded
 };
 
 // DIRECTED EDITS

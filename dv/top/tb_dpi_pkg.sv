@@ -42,6 +42,8 @@ package tb_dpi_pkg;
   import "DPI-C" function int      tb_graph_switch();
   import "DPI-C" function int      tb_graph_count(input int graph);
   import "DPI-C" function int      tb_jumbo_leaving(input int bytes);
+  import "DPI-C" function int      tb_sent_count();
+  import "DPI-C" function void     tb_mark_next_start();
 
   // REGISTER MAP, read from the C register header
   import "DPI-C" function int  tb_reg(input string name);

@@ -728,7 +728,9 @@ void model_parse(const Config &config, int graph, const Packet &packet, Phv &out
   uint8_t window[WINDOW_BYTES] = {0};
   std::copy(packet.bytes.begin(), packet.bytes.begin() + wlen, window);
   ppu::ParseOut result;
-  ppu::model_parse(config.tables[graph], window, wlen, packet.bytes.size() > WINDOW_BYTES, result);
+  const ppu::Tables cleared;
+  const ppu::Tables &tables = packet.tables_cleared ? cleared : config.tables[graph];
+  ppu::model_parse(tables, window, wlen, packet.bytes.size() > WINDOW_BYTES, result);
   std::copy(result.phv, result.phv + PHV_BYTES, out.data);
   const ppu::Meta &m = result.meta;
   Meta &o = out.meta;
@@ -756,7 +758,7 @@ bool model_deparse(const Config &config, int graph, const Packet &packet, const 
   meta_pack(rtn.meta, words);
   ppu::Meta meta = ppu::unpack_meta(words);
   ppu::DeparseOut out;
-  ppu::model_deparse(config.graph[graph].deparse, true, rtn.data, meta, packet.bytes, out);
+  ppu::model_deparse(config.graph[graph].deparse, !packet.tables_cleared, rtn.data, meta, packet.bytes, out);
   result.egress = out.bytes;
   result.egress_known = out.known;
   result.egress_header = out.header_len;

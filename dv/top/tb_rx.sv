@@ -33,6 +33,7 @@ module tb_rx
   int  fault_percent  = 0;                     // chance of a bus fault at a free segment
   bit  align_long     = 1'b0;                  // packets over 1,024 bytes start in segment 3
   bit  enable         = 1'b0;
+  bit  start_in_reset = 1'b0;                  // the last reset cycle drives a start
 
   // BUS FAULTS
   localparam int FAULT_IDLE_DATA = 0;
@@ -109,7 +110,7 @@ module tb_rx
     keep  = '0;
     keep_sop = '0;
 
-    if (!rst_n) begin
+    if (!rst_n && !start_in_reset) begin
       // A packet cut by reset is dropped from the expected streams
       if (open_index >= 0) begin
         tb_rx_cut(open_index);
@@ -120,6 +121,7 @@ module tb_rx
       balance    = 0;
       seen_sop   = 1'b0;
     end else begin
+      start_in_reset = 1'b0;
       balance = balance + WIRE_RATE;
       if (balance > CREDIT_CAP) balance = CREDIT_CAP;
 

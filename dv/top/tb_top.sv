@@ -469,9 +469,8 @@ module tb_top;
     finish_test(1'b0);
   endtask
 
-  // Reset in mid-traffic. The buffer and match-action models flush while
-  // rst_n is low, and the first cycle after reset carries an AXI write.
-  // Reset lands while a jumbo frame grown by 64 bytes is leaving.
+  // Reset in mid-traffic, landing while a jumbo frame grown by 64 bytes is
+  // leaving. The buffer and match-action models flush while rst_n is low.
   localparam int JUMBO_OUT_BYTES = 2048;    // jumbo bytes out on the egress before the reset
 
   task automatic test_reset();
@@ -496,7 +495,8 @@ module tb_top;
     // The epoch turns after the first reset edge, so the beats taken at that
     // edge still count in the old one. From then on the receive bus carries
     // starts, ends and data in every segment until reset ends, and the block
-    // must ignore them.
+    // must ignore them. The first cycle after reset carries one receive start,
+    // which meets cleared tables and no deparse program, and an AXI write.
     u_rx.enable = 1'b0;
     staged.delete();
     rst_n <= 1'b0;
@@ -507,7 +507,13 @@ module tb_top;
     force rx_eop   = '1;
     force rx_bytes = {SEGS{SEG_CNT_W'(SEG_BYTES)}};
     force rx_data  = {(BUS_W / 32){32'hA5C3_0F96}};
-    repeat (5) @(posedge clk);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    tb_send_limit(tb_sent_count() + (u_rx.have_next ? 0 : 1));
+    tb_mark_next_start();
+    u_rx.start_in_reset = 1'b1;
+    u_rx.enable = 1'b1;
+    @(posedge clk);
     if (rx_valid !== '1 || rx_sop !== '1) fail("the receive bus did not carry the starts forced in reset");
     release rx_valid;
     release rx_sop;
@@ -515,20 +521,35 @@ module tb_top;
     release rx_bytes;
     release rx_data;
     rst_n <= 1'b1;
+    fork
+      begin
+        @(posedge clk);
+        if (rst_n !== 1'b1 || rx_sop[0] !== 1'b1) fail("no receive start in the first cycle after reset");
+      end
+    join_none
     u_axi.write(16'(regs.reg_irq_enable), 32'h3F, resp_last);
     if (resp_last !== 2'd0) fail("write in the first cycle after reset refused");
     if (u_axi.write_wait != 1) fail($sformatf("write in the first cycle after reset taken after %0d edges", u_axi.write_wait));
     reg_expect(regs.reg_irq_enable, 32'h3F);
     reg_write(regs.reg_irq_enable, 32'h0);
 
-    // Every counter and status bit cleared, both banks not loaded, bank 0 active
-    for (int i = 0; i < 16; i++) reg_expect(regs.reg_count_base + 16'(4 * i), 0);
+    // Status bits cleared, both banks not loaded, bank 0 active. The counters
+    // hold only the first-cycle packet once it has gone: a no-match PHV and a
+    // deparse error for the missing program, whose status bit alone is set.
     reg_expect(regs.reg_status, 0);
+    waited = 0;
+    while ((tb_outstanding() != 0 || u_mau.pending() != 0) && waited < STALL_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (100) @(posedge clk);
+    check_counters();
+    reg_expect(regs.reg_irq_status, 32'h4);
+    reg_write(regs.reg_irq_status, 32'h4);
     reg_expect(regs.reg_irq_status, 0);
 
-    tb_send_limit(-1);
     configure();
-    u_rx.enable = 1'b1;
+    tb_send_limit(-1);
     wait_done();
     finish_test(1'b0);
   endtask
