@@ -491,7 +491,8 @@ end of the parse, with payload offset ``H``:
   they started at an even offset.
 - ``l4len[v] = len - (H - l4)``, modulo 2^16.
 - ``valid[2 + v]`` is set when the checksum word lies wholly below ``H`` and
-  is not a zero UDP checksum.
+  is not a zero UDP checksum. This holds over IPv6 as well, so a zero UDP
+  checksum leaves the deparser as zero whatever the IP version.
 
 Deparser
 --------
@@ -759,6 +760,11 @@ not cleared. The deparse banks are marked not loaded and bank 0 is active.
 Software must reload the parse graph, the start entry, the limits and the
 deparse program. The packet buffer and match-action pipeline must be flushed
 during reset (see pairing above).
+
+A frame that is leaving on the egress bus when ``rst_n`` falls ends there,
+without an EOP, and the rest of it is never sent. The egress MAC must abort
+such a frame, as it would a frame with ``tx_err`` set. A packet partly read
+from the buffer read port is dropped by the flush in the same way.
 
 Latency
 -------
