@@ -157,6 +157,25 @@ struct Bench {
   std::vector<int64_t> tx_sop_cycles;
   std::map<int, std::pair<int64_t, int64_t>> cleared;   // counter, clear write taken to response
   Rng rng{1};
+
+  // EGRESS THROUGHPUT
+  int64_t now = 0;
+  bool run_open = false;
+  int64_t run_start = 0;
+  int64_t run_cycles = 0;
+  int64_t run_bytes = 0;
+  int64_t runs = 0;
+  int64_t run_failures = 0;
+  int64_t run_worst = 0;               // largest shortfall of a run, in wire bytes
+  int64_t run_worst_start = -1;
+  int64_t run_worst_cycles = 0;
+  int64_t owed_cycles = 0;
+  int64_t owed_bytes = 0;
+  int64_t waiting_cycles = 0;
+  int64_t waiting_bytes = 0;
+  int64_t waiting_ready_low = 0;
+  std::map<std::string, Stats> class_latency;
+  int edits_at_max = 0;
 };
 
 Bench bench;
@@ -237,6 +256,25 @@ int compare_phv(const Phv &seen, const Phv &expected, bool report, const char *l
   field("egr_port", s.egr_port, e.egr_port);
   field("drop", s.drop, e.drop);
   return differences;
+}
+
+constexpr int64_t kWireRate = 150;
+constexpr int64_t kDueCycles = 32;
+constexpr int64_t kRunSlack = 5;
+
+void close_run() {
+  if (!bench.run_open) return;
+  bench.run_open = false;
+  bench.runs++;
+  int64_t shortfall = kWireRate * (bench.run_cycles - kRunSlack) - bench.run_bytes;
+  if (shortfall > 0) {
+    bench.run_failures++;
+    if (shortfall > bench.run_worst) {
+      bench.run_worst = shortfall;
+      bench.run_worst_start = bench.run_start;
+      bench.run_worst_cycles = bench.run_cycles;
+    }
+  }
 }
 
 }  // namespace
@@ -325,7 +363,10 @@ void tb_pbw_discard(unsigned int id) {
 
 void tb_pbw_kept(unsigned int id) {
   Packet *packet = packet_by_sequence(recent_sequence(id));
-  if (packet) packet->buffered = true;
+  if (packet) {
+    packet->buffered = true;
+    packet->buffered_cycle = bench.now;
+  }
 }
 
 void tb_lane_entry(unsigned int id, long long cycle) {
@@ -485,6 +526,53 @@ void tb_rtn_accept(unsigned int id, long long cycle, svBit isolated) {
   (void)seq;
 }
 
+// The first cycle a return is offered, whether taken or not
+void tb_rtn_offer(unsigned int id, long long cycle) {
+  Packet *packet = packet_by_sequence(recent_sequence(id));
+  if (packet && packet->offer_cycle < 0) packet->offer_cycle = cycle;
+}
+
+// EGRESS THROUGHPUT
+// A packet is due 32 cycles after the later of its return offer and its
+// buffer EOP. Cycles are owed while the oldest packet not yet sent whole is
+// due, and every run of N owed cycles must take 150 (N - 5) wire bytes.
+// Waiting cycles, whose head packet has its return taken and is whole in the
+// buffer, give the utilisation figure.
+int tb_egress_state(long long cycle) {
+  bench.now = cycle;
+  int head = bench.tx_current >= 0 ? bench.tx_current : bench.egress_queue.empty() ? -1 : bench.egress_queue.front();
+  if (head < 0) return 0;
+  const Packet &packet = bench.packets[head];
+  int state = 0;
+  if (packet.returned && packet.buffered) state |= 2;
+  if (packet.offer_cycle >= 0 && packet.buffered &&
+      cycle >= std::max(packet.offer_cycle, packet.buffered_cycle) + kDueCycles)
+    state |= 1;
+  return state;
+}
+
+void tb_egress_account(int state, svBit ready, int wire_bytes) {
+  if (state & 2) {
+    bench.waiting_cycles++;
+    bench.waiting_bytes += wire_bytes;
+    if (!ready) bench.waiting_ready_low++;
+  }
+  if (state & 1) {
+    if (!bench.run_open) {
+      bench.run_open = true;
+      bench.run_start = bench.now;
+      bench.run_cycles = 0;
+      bench.run_bytes = 0;
+    }
+    bench.run_cycles++;
+    bench.run_bytes += wire_bytes;
+    bench.owed_cycles++;
+    bench.owed_bytes += wire_bytes;
+  } else {
+    close_run();
+  }
+}
+
 // Takes one egress segment. A packet is compared whole at its EOP.
 int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitVecVal *data, long long cycle) {
   int before = bench.failures;
@@ -503,8 +591,11 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
     bench.tx_sop_cycle = cycle;
     bench.tx_sop_cycles.push_back(cycle);
     Packet *packet = bench.tx_current >= 0 ? &bench.packets[bench.tx_current] : nullptr;
-    if (packet && packet->rtn_isolated && packet->rtn_cycle >= 0)
+    if (packet && packet->rtn_isolated && packet->rtn_cycle >= 0) {
       bench.deparse_latency.add(cycle - packet->rtn_cycle);
+      for (const auto &name : bench.config.latency_classes)
+        if (packet->name == name) bench.class_latency[name].add(cycle - packet->rtn_cycle);
+    }
   }
   bench.tx_bytes.insert(bench.tx_bytes.end(), segment, segment + (eop ? bytes : 64));
   if (!eop) return bench.failures - before;
@@ -553,6 +644,9 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
     }
   }
   if (packet.edit_kind > 0 && packet.edit_kind < 16) bench.edits_sent[packet.edit_kind]++;
+  if ((packet.edit_kind == kEditInsert || packet.edit_kind == kEditRemove) && bench.config.edit_bytes_max > 0 &&
+      packet.edit_value == static_cast<uint32_t>(bench.config.edit_bytes_max))
+    bench.edits_at_max++;
   if (packet.name.find("ffff") != std::string::npos) {
     size_t at = static_cast<size_t>(packet.egress_header) - 2;
     bench.all_ones_checked++;
@@ -761,6 +855,52 @@ int tb_final(int line_rate) {
   if (bench.deparse_latency.count && bench.deparse_latency.max > 32) {
     printf("deparser latency above the 32-cycle limit\n");
     bench.failures++;
+  }
+
+  // DEPARSER THROUGHPUT AND LATENCY CLASSES
+  close_run();
+  if (bench.config.egress_rate_check || bench.waiting_cycles > 0) {
+    printf("egress while a paired packet waits: %lld cycles, %.4f of 400 Gb/s, ready low in %.4f of them\n",
+           static_cast<long long>(bench.waiting_cycles),
+           bench.waiting_cycles ? static_cast<double>(bench.waiting_bytes) / (kWireRate * bench.waiting_cycles) : 0.0,
+           bench.waiting_cycles ? static_cast<double>(bench.waiting_ready_low) / bench.waiting_cycles : 0.0);
+    printf("egress while owed: %lld cycles in %lld runs, %.4f of 400 Gb/s, %lld runs short of 150 (N - %lld)"
+           " bytes\n", static_cast<long long>(bench.owed_cycles), static_cast<long long>(bench.runs),
+           bench.owed_cycles ? static_cast<double>(bench.owed_bytes) / (kWireRate * bench.owed_cycles) : 0.0,
+           static_cast<long long>(bench.run_failures), static_cast<long long>(kRunSlack));
+  }
+  if (bench.config.egress_rate_check) {
+    if (bench.run_failures > 0) {
+      printf("deparser throughput: %lld owed runs below 400 Gb/s, the worst %lld wire bytes short over %lld cycles"
+             " from cycle %lld\n", static_cast<long long>(bench.run_failures), static_cast<long long>(bench.run_worst),
+             static_cast<long long>(bench.run_worst_cycles), static_cast<long long>(bench.run_worst_start));
+      bench.failures++;
+    }
+    if (bench.owed_cycles == 0) {
+      printf("deparser throughput: no owed cycle, the rule was never exercised\n");
+      bench.failures++;
+    }
+  }
+  if (bench.config.edit_bytes_max > 0) {
+    printf("packets edited by exactly %d bytes: %d\n", bench.config.edit_bytes_max, bench.edits_at_max);
+    if (bench.edits_at_max == 0) bench.failures++;
+  }
+  if (!bench.config.latency_classes.empty()) {
+    for (const auto &name : bench.config.latency_classes) {
+      const Stats &stats = bench.class_latency[name];
+      printf("deparser latency of %s: max %lld cycles over %lld isolated packets\n", name.c_str(),
+             static_cast<long long>(stats.max), static_cast<long long>(stats.count));
+      if (stats.count < bench.config.latency_per_class) {
+        printf("deparser latency of %s measured on %lld packets, %d needed\n", name.c_str(),
+               static_cast<long long>(stats.count), bench.config.latency_per_class);
+        bench.failures++;
+      }
+    }
+    if (bench.deparse_latency.count < bench.config.latency_total) {
+      printf("deparser latency measured on %lld isolated packets, %d needed\n",
+             static_cast<long long>(bench.deparse_latency.count), bench.config.latency_total);
+      bench.failures++;
+    }
   }
 
   if (!bench.capture.empty() || bench.config.need_capture) {

@@ -69,6 +69,8 @@ struct Packet {
   int64_t lane_cycle = -1;
   int64_t phv_cycle = -1;
   int64_t rtn_cycle = -1;
+  int64_t offer_cycle = -1;     // first cycle its return was offered
+  int64_t buffered_cycle = -1;  // cycle its EOP was kept by the packet buffer
   bool rtn_isolated = false;
   bool sent = false;
   bool buffered = false;        // whole in the packet buffer
@@ -100,6 +102,8 @@ enum EditKind {
   kEditInnerMac = 6,    // inner destination MAC rewritten
   kEditInnerAddr = 7,   // inner IPv4 source address becomes edit_value
   kEditDecap = 8,       // outer headers up to VXLAN removed
+  kEditInsert = 9,      // edit_value bytes inserted after the L4 header
+  kEditRemove = 10,     // the shim of edit_value bytes after UDP removed
 };
 
 // PACKET SOURCES

@@ -28,6 +28,9 @@ package tb_dpi_pkg;
   import "DPI-C" function int  tb_phv_check(input bit [4095:0] data, input bit [355:0] meta, input longint cycle);
   import "DPI-C" function void tb_mau_edit(inout bit [4095:0] data, inout bit [355:0] meta);
   import "DPI-C" function void tb_rtn_accept(input int unsigned id, input longint cycle, input bit isolated);
+  import "DPI-C" function void tb_rtn_offer(input int unsigned id, input longint cycle);
+  import "DPI-C" function int  tb_egress_state(input longint cycle);
+  import "DPI-C" function void tb_egress_account(input int state, input bit ready, input int wire_bytes);
   import "DPI-C" function int  tb_tx_seg(input bit sop, input bit eop, input int bytes, input bit err,
                                          input int port, input bit [511:0] data, input longint cycle);
 

@@ -549,6 +549,189 @@ bool alternate_start(Config &config, std::string &reason) {
   return true;
 }
 
+// UNIFORM MIX
+// Frame sizes drawn evenly from 64 to 9,216 bytes
+void uniform_packets(std::vector<Packet> &packets, int count, Rng &rng) {
+  for (int i = 0; i < count; i++) {
+    uint32_t frame = 64 + rng.below(9216 - 64 + 1);
+    int kind = static_cast<int>(rng.below(4));
+    packets.push_back(build_udp(frame - 4, i, kind == 3 ? 2 : kind, kind == 2));
+    packets.back().port = static_cast<uint8_t>(rng.below(256));
+  }
+}
+
+uint32_t small_frame(Rng &rng) {
+  uint32_t pick = rng.below(1000);
+  if (pick < 900) return 64;
+  if (pick < 980) return 65 + rng.below(1454);
+  if (pick < 995) return 1519 + rng.below(9216 - 1519);
+  return 9216;
+}
+
+uint32_t uniform_frame(Rng &rng) { return 64 + rng.below(9216 - 64 + 1); }
+
+// EDIT GRAPH
+// The fixed graph with a header to remove and a slot to insert with. UDP
+// destination port kShimPort leads to a shim whose first byte is its length
+// less one. No slot emits the shim, so the deparser leaves it out. The insert
+// slot follows the L4 header and emits up to 64 bytes that match-action
+// writes into PHV bytes no header uses, with their count in one more byte.
+constexpr int kShimPort = 7777;
+constexpr int kShimState = 60;
+constexpr int kHvInsert = 41;
+constexpr int kInsertLenByte = 447;
+constexpr int kInsertFirstByte = 448;
+constexpr int kEditMax = 64;
+
+ppu::Graph edit_graph() {
+  ppu::Graph g = ppu::fixed_graph();
+  g.name = "edit";
+  for (ppu::State &state : g.states) {
+    if (state.name != "udp") continue;
+    state.kctl.bytes = {{3, 0xFF}, {2, 0xFF}};
+    ppu::Transition to_shim = state.transitions.back();
+    to_shim.value = kShimPort;
+    to_shim.mask = 0xFFFF;
+    to_shim.action.accept = false;
+    to_shim.action.next_state = kShimState;
+    state.transitions.insert(state.transitions.begin(), to_shim);
+  }
+  ppu::State shim;
+  shim.name = "shim";
+  shim.id = kShimState;
+  shim.kctl.len_byte = 0;
+  shim.kctl.len_width = 8;
+  ppu::Transition skip;
+  skip.action.len_mode = 1;
+  skip.action.len_const = 1;
+  skip.action.accept = true;
+  shim.transitions = {skip};
+  g.states.push_back(shim);
+
+  ppu::DeparseSlot slot;
+  for (const ppu::DeparseSlot &previous : g.deparse.slots) slot.pos = std::max(slot.pos, previous.pos + previous.cap);
+  slot.en = true;
+  slot.hv_idx = kHvInsert;
+  slot.cap = kEditMax;
+  slot.len_mode = 1;
+  slot.len_byte = kInsertLenByte;
+  slot.len_width = 8;
+  slot.len_const = 0;
+  g.deparse.slots.push_back(slot);
+  for (int i = 0; i < kEditMax; i++) g.deparse.template_source[slot.pos + i] = kInsertFirstByte + i;
+  return g;
+}
+
+void put16(std::vector<uint8_t> &bytes, size_t at, uint32_t value) {
+  bytes[at] = static_cast<uint8_t>(value >> 8);
+  bytes[at + 1] = static_cast<uint8_t>(value);
+}
+
+uint32_t get16(const std::vector<uint8_t> &bytes, size_t at) { return (bytes[at] << 8) | bytes[at + 1]; }
+
+// IPv4 and TCP options of NOPs, in words of four bytes
+void add_options(Packet &packet, int tags, int ip_words, int tcp_words) {
+  std::vector<uint8_t> &b = packet.bytes;
+  size_t ip = 14 + 4 * tags;
+  bool tcp = b[ip + 9] == 6;
+  b.insert(b.begin() + static_cast<long>(ip + 20), 4 * ip_words, 0x01);
+  b[ip] = static_cast<uint8_t>(0x45 + ip_words);
+  size_t l4 = ip + 20 + 4 * ip_words;
+  if (tcp && tcp_words > 0) {
+    b.insert(b.begin() + static_cast<long>(l4 + 20), 4 * tcp_words, 0x01);
+    b[l4 + 12] = static_cast<uint8_t>((5 + tcp_words) << 4);
+  }
+  put16(b, ip + 2, static_cast<uint32_t>(b.size() - ip));
+  set_ipv4_checksum(b, static_cast<int>(ip));
+  set_l4_checksum(b, static_cast<int>(ip));
+}
+
+// A UDP packet of at least length bus bytes whose payload starts with a
+// shim of shim bytes
+Packet shim_packet(uint32_t length, uint32_t serial, int tags, int ip_words, int shim) {
+  uint32_t headers = 14 + 4 * tags + 20 + 8;
+  uint32_t built = std::max<uint32_t>(length > 4u * ip_words ? length - 4 * ip_words : 0, headers + shim);
+  Packet packet = build_udp(built, serial, tags, false);
+  add_options(packet, tags, ip_words, 0);
+  std::vector<uint8_t> &b = packet.bytes;
+  size_t ip = 14 + 4 * tags;
+  size_t l4 = ip + 20 + 4 * ip_words;
+  put16(b, l4 + 2, kShimPort);
+  b[l4 + 8] = static_cast<uint8_t>(shim - 1);
+  set_l4_checksum(b, static_cast<int>(ip));
+  packet.edit_kind = kEditRemove;
+  packet.edit_value = static_cast<uint32_t>(shim);
+  return packet;
+}
+
+// Edit length: exactly the maximum a quarter of the time, else 1 to the maximum
+int edit_length(Rng &rng, int limit) {
+  if (limit >= kEditMax && rng.chance(25)) return kEditMax;
+  return 1 + static_cast<int>(rng.below(static_cast<uint32_t>(std::min(limit, kEditMax))));
+}
+
+void insert_packets(std::vector<Packet> &packets, int count, Rng &rng, bool uniform) {
+  for (int i = 0; i < count; i++) {
+    uint32_t frame = uniform ? uniform_frame(rng) : small_frame(rng);
+    int tags = static_cast<int>(rng.below(3));
+    Packet packet = build_udp(frame - 4, i, tags, rng.chance(30));
+    packet.edit_kind = kEditInsert;
+    packet.edit_value = static_cast<uint32_t>(edit_length(rng, kEditMax));
+    packet.port = static_cast<uint8_t>(rng.below(256));
+    packets.push_back(packet);
+  }
+}
+
+void remove_packets(std::vector<Packet> &packets, int count, Rng &rng, bool uniform) {
+  for (int i = 0; i < count; i++) {
+    uint32_t frame = uniform ? uniform_frame(rng) : small_frame(rng);
+    int tags = static_cast<int>(rng.below(3));
+    int room = static_cast<int>(frame - 4) - (14 + 4 * tags + 20 + 8);
+    Packet packet = shim_packet(frame - 4, i, tags, 0, edit_length(rng, room));
+    packet.port = static_cast<uint8_t>(rng.below(256));
+    packets.push_back(packet);
+  }
+}
+
+// Deparser latency classes, one packet of each in turn
+void latency_packets(Config &config, std::vector<Packet> &packets, int count, Rng &rng) {
+  config.latency_classes = {"lat-none", "lat-insert64", "lat-remove64", "lat-largest-out", "lat-largest-in"};
+  for (int i = 0; i < count; i++) {
+    uint32_t length = 60 + rng.below(600);
+    int tags = static_cast<int>(rng.below(3));
+    Packet packet;
+    switch (i % 5) {
+      case 0:
+        packet = build_udp(length, i, tags, rng.chance(50));
+        packet.edit_kind = kEditNone;
+        break;
+      case 1:
+        packet = build_udp(length, i, tags, rng.chance(50));
+        packet.edit_kind = kEditInsert;
+        packet.edit_value = kEditMax;
+        break;
+      case 2:
+        packet = shim_packet(length, i, tags, 0, kEditMax);
+        break;
+      case 3:
+        // QinQ, IPv4 and TCP with 40 bytes of options each and 64 bytes
+        // inserted give the longest header region this program emits.
+        packet = build_udp(length, i, 2, true);
+        add_options(packet, 2, 10, 10);
+        packet.edit_kind = kEditInsert;
+        packet.edit_value = kEditMax;
+        break;
+      default:
+        // The shim ends at the window end, so the parsed region is 256 bytes.
+        packet = shim_packet(300 + rng.below(400), i, 2, 10, 256 - (14 + 8 + 60 + 8));
+        break;
+    }
+    packet.name = config.latency_classes[i % 5];
+    packet.port = static_cast<uint8_t>(rng.below(256));
+    packets.push_back(packet);
+  }
+}
+
 }  // namespace
 
 // Error code a generator kind expects, from its _e<N> suffix
@@ -563,8 +746,40 @@ bool make_config(const std::string &test, int seed, int count, Config &config, s
                  std::string &reason) {
   Rng rng(static_cast<uint64_t>(seed) * 1000003 + test.size());
   bool tunnels = test == "edit_tunnel" || test == "corner";
-  ppu::Graph graph = test == "bounds" ? loop_graph() : tunnels ? ppu::tunnel_graph() : ppu::fixed_graph();
+  bool deparse = test == "insert_small" || test == "insert_uniform" || test == "remove_small" ||
+                 test == "remove_uniform" || test == "dp_latency";
+  ppu::Graph graph = test == "bounds" ? loop_graph()
+                     : tunnels        ? ppu::tunnel_graph()
+                     : deparse        ? edit_graph()
+                                      : ppu::fixed_graph();
   if (!load_graph(config, 0, graph, reason)) return false;
+
+  if (test == "uniform") {
+    config.line_rate = true;
+    uniform_packets(packets, count > 0 ? count : 20000, rng);
+    return true;
+  }
+  if (deparse && test != "dp_latency") {
+    bool uniform = test.find("uniform") != std::string::npos;
+    config.line_rate = true;
+    config.egress_rate_check = true;
+    config.edit_bytes_max = kEditMax;
+    if (test[0] == 'i') {
+      insert_packets(packets, count > 0 ? count : 20000, rng, uniform);
+      config.required_edits = 1u << kEditInsert;
+    } else {
+      remove_packets(packets, count > 0 ? count : 20000, rng, uniform);
+      config.required_edits = 1u << kEditRemove;
+    }
+    return true;
+  }
+  if (test == "dp_latency") {
+    latency_packets(config, packets, count > 0 ? count : 250, rng);
+    config.latency_per_class = (count > 0 ? count : 250) / 5 * 4 / 5;
+    config.latency_total = 200;
+    config.required_edits = (1u << kEditNone) | (1u << kEditInsert) | (1u << kEditRemove);
+    return true;
+  }
 
   if (test == "bounds") {
     config.kind_errors = true;
@@ -821,6 +1036,30 @@ bool directed_edit(const Config &config, Packet &packet, const Phv &phv) {
       const ppu::HeaderInfo *inner = find_header(graph, "inner_ipv4");
       if (!inner || !has(phv, inner->hv_idx)) return false;
       write_field(inner, phv, edit, 12, 4, packet.edit_value);
+      return true;
+    }
+    case kEditInsert:
+    case kEditRemove: {
+      // The IPv4 total length and the UDP length follow the edit, so the
+      // frame stays well formed for the capture check.
+      const ppu::HeaderInfo *ipv4 = find_header(graph, "ipv4");
+      const ppu::HeaderInfo *udp = find_header(graph, "udp");
+      bool is_udp = has(phv, ppu::kHvUdp);
+      if (!ipv4 || !udp || !has(phv, ppu::kHvIpv4) || !(is_udp || has(phv, ppu::kHvTcp))) return false;
+      int change = static_cast<int>(packet.edit_value);
+      if (packet.edit_kind == kEditRemove) change = -change;
+      auto field16 = [&](const ppu::HeaderInfo *header, int first) {
+        return (phv.data[header->phv_byte[first]] << 8) | phv.data[header->phv_byte[first + 1]];
+      };
+      write_field(ipv4, phv, edit, 2, 2, static_cast<uint32_t>(field16(ipv4, 2) + change) & 0xFFFF);
+      if (is_udp) write_field(udp, phv, edit, 4, 2, static_cast<uint32_t>(field16(udp, 4) + change) & 0xFFFF);
+      if (packet.edit_kind == kEditInsert) {
+        Rng fill(packet.seq * 7919ull + packet.edit_value);
+        edit.bytes.push_back({kInsertLenByte, static_cast<uint8_t>(packet.edit_value)});
+        for (uint32_t i = 0; i < packet.edit_value; i++)
+          edit.bytes.push_back({kInsertFirstByte + static_cast<int>(i), static_cast<uint8_t>(fill.next())});
+        edit.hv_set |= 1ull << kHvInsert;
+      }
       return true;
     }
     case kEditDecap: {

@@ -48,6 +48,11 @@ struct Config {
   uint32_t required_edits = 0;          // directed edit kinds that must reach the egress, bit per kind
   bool kind_errors = false;             // a generator kind ending in _e<N> must parse with error code N
   std::vector<std::pair<std::string, uint32_t>> payload_offsets;   // kind and the payload offset it must get
+  bool egress_rate_check = false;       // the deparser throughput rule is checked
+  std::vector<std::string> latency_classes;   // name prefixes that need isolated latency samples
+  int latency_per_class = 0;
+  int latency_total = 0;
+  int edit_bytes_max = 0;               // an edit of exactly this many bytes must reach the egress
 };
 
 // SPARE IMAGES

@@ -276,6 +276,14 @@ module tb_top;
     end
   end
 
+  // RETURN OFFER, FOR THE DEPARSER THROUGHPUT
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int k = 0; k < 2; k++)
+        if (rtn_valid[k] === 1'b1) tb_rtn_offer(rtn_meta[k*META_W +: ID_W], cycle);
+    end
+  end
+
   // OUTPUTS IN RESET
   logic reset_seen;
 
@@ -998,6 +1006,43 @@ module tb_top;
     finish_test(1'b0);
   endtask
 
+  // DEPARSER THROUGHPUT
+  // Line rate in, every packet edited, the egress paced at 400 Gb/s and
+  // the packet buffer offering each packet whole and at once.
+  task automatic test_dp_rate();
+    u_rx.pace_mode      = 0;
+    u_pbuf.full_beats   = 1'b1;
+    u_mau.delay_min     = 2;
+    u_mau.delay_max     = 12;
+    u_mau.pair_percent  = 50;
+    u_tx.ready_mode     = 2;
+    configure();
+    u_rx.enable = 1'b1;
+    wait_done();
+    finish_test(1'b1);
+  endtask
+
+  // DEPARSER LATENCY
+  // One packet at a time, its return due well after its EOP reaches the
+  // buffer, so every return meets an idle egress and waiting data.
+  task automatic test_dp_latency();
+    int total;
+    u_mau.delay_min    = 40;
+    u_mau.delay_max    = 80;
+    u_mau.pair_percent = 0;
+    configure();
+    total = tb_rx_pending();
+    for (int i = 0; i < total; i++) begin
+      tb_send_limit(i + 1);
+      u_rx.enable = 1'b1;
+      do @(posedge clk);
+      while (tb_outstanding() != 0 || u_rx.open_index >= 0 || u_rx.have_next);
+      repeat (4) @(posedge clk);
+    end
+    wait_done();
+    finish_test(1'b0);
+  endtask
+
   initial begin
     rst_n          = 1'b0;
     cycle          = 0;
@@ -1025,6 +1070,9 @@ module tb_top;
       "bounds": test_errors();
       "ingress": test_ingress();
       "corner": test_corner();
+      "uniform": test_line(1'b1);
+      "insert_small", "insert_uniform", "remove_small", "remove_uniform": test_dp_rate();
+      "dp_latency": test_dp_latency();
       default:  $fatal(1, "no test named %s", test_name);
     endcase
   end

@@ -49,6 +49,7 @@ module tb_tx
     bit taken;
     int count;
     int debit;
+    int owed;
 
     if (!rst_n) begin
       tx_ready    <= 1'b0;
@@ -56,6 +57,7 @@ module tb_tx
       packet_open = 1'b0;
       held        = 1'b0;
     end else begin
+      owed = tb_egress_state(cycle);
       if (|tx_valid) begin
         count = 0;
         while (count < SEGS && tx_valid[count]) count++;
@@ -105,6 +107,8 @@ module tb_tx
       held_bytes = tx_bytes;
       held_port  = tx_port;
       held_data  = tx_data;
+
+      tb_egress_account(owed, tx_ready, debit);
 
       // READY
       balance = balance + WIRE_RATE - debit;
