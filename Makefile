@@ -48,6 +48,7 @@ lint-slang: rtl-list
 test:
 	@$(call require_tools,$(TEST_TOOLS) python3)
 	python3 dv/run_tests.py -j $(JOBS) $(TESTS)
+include dv/top/load.mk
 
 # ELABORATION
 elab: rtl-list
