@@ -600,6 +600,30 @@ The packet is discarded, ``DP_ERR`` counts it and the status bit is set.
 A return with ``drop`` set counts only in ``DROPS``, even when its program
 would also give a deparse error.
 
+Throughput
+~~~~~~~~~~
+
+The deparser must hold 400 Gb/s on the egress bus whatever the edits,
+including the insertion or removal of up to 64 bytes of headers. The rule is
+stated for an egress whose ready is paced by a deficit meter like the one of
+the receive bus. Each beat taken debits its valid bytes plus 24 for each SOP,
+the balance gains 150 bytes a cycle and is capped at ``4 x 84`` bytes, and
+``tx_ready`` is high in a cycle when the balance was at least zero at the end
+of the previous cycle. The packet buffer offers every kept packet, in full
+read beats and without holding a beat back, from the cycle after its EOP is
+written.
+
+A packet that leaves on the egress is due 32 cycles after the later of two
+cycles: the first cycle in which its return is offered (``rtn_valid`` high in
+its slot, taken or not) and the cycle in which its EOP is written to the
+packet buffer. A cycle is owed when the oldest packet not yet sent whole is
+due. Over every run of ``N`` consecutive owed cycles the egress must take at
+least ``150 x (N - 5)`` wire bytes, counted as for the meter. The five cycles
+cover the meter's balance at the two ends of the run.
+
+The rule covers streams without drops, deparse errors or resynchronisation
+discards, because a discarded packet reads the buffer but sends nothing.
+
 Registers
 ---------
 
