@@ -617,9 +617,9 @@ A packet that leaves on the egress is due 32 cycles after the later of two
 cycles: the first cycle in which its return is offered (``rtn_valid`` high in
 its slot, taken or not) and the cycle in which its EOP is written to the
 packet buffer. A cycle is owed when the oldest packet not yet sent whole is
-due. Over every run of ``N`` consecutive owed cycles the egress must take at
-least ``150 x (N - 5)`` wire bytes, counted as for the meter. The five cycles
-cover the meter's balance at the two ends of the run.
+due. Over every maximal run of ``N`` consecutive owed cycles the egress must
+take at least ``150 x (N - 5)`` wire bytes, counted as for the meter. The
+five cycles cover the meter's balance at the two ends of the run.
 
 The rule covers streams without drops, deparse errors or resynchronisation
 discards, because a discarded packet reads the buffer but sends nothing.

@@ -361,11 +361,11 @@ void tb_pbw_discard(unsigned int id) {
   bench.discards++;
 }
 
-void tb_pbw_kept(unsigned int id) {
+void tb_pbw_kept(unsigned int id, long long cycle) {
   Packet *packet = packet_by_sequence(recent_sequence(id));
   if (packet) {
     packet->buffered = true;
-    packet->buffered_cycle = bench.now;
+    packet->buffered_cycle = cycle;
   }
 }
 

@@ -23,7 +23,7 @@ package tb_dpi_pkg;
 
   // CHECKS
   import "DPI-C" function void tb_pbw_discard(input int unsigned id);
-  import "DPI-C" function void tb_pbw_kept(input int unsigned id);
+  import "DPI-C" function void tb_pbw_kept(input int unsigned id, input longint cycle);
   import "DPI-C" function void tb_lane_entry(input int unsigned id, input longint cycle);
   import "DPI-C" function int  tb_phv_check(input bit [4095:0] data, input bit [355:0] meta, input longint cycle);
   import "DPI-C" function void tb_mau_edit(inout bit [4095:0] data, inout bit [355:0] meta);

@@ -132,7 +132,7 @@ module tb_pbuf
           end else begin
             foreach (writing[i]) kept.push_back(writing[i]);
             kept_packets++;
-            tb_pbw_kept(writing[0].id);
+            tb_pbw_kept(writing[0].id, cycle);
           end
           writing.delete();
         end

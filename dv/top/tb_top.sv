@@ -1023,12 +1023,12 @@ module tb_top;
   endtask
 
   // DEPARSER LATENCY
-  // One packet at a time, its return due well after its EOP reaches the
-  // buffer, so every return meets an idle egress and waiting data.
+  // One packet at a time. The PHV leaves long after the packet's EOP reaches
+  // the buffer, so every return meets an idle egress and waiting data.
   task automatic test_dp_latency();
     int total;
-    u_mau.delay_min    = 40;
-    u_mau.delay_max    = 80;
+    u_mau.delay_min    = 4;
+    u_mau.delay_max    = 16;
     u_mau.pair_percent = 0;
     configure();
     total = tb_rx_pending();
