@@ -644,7 +644,8 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
     }
   }
   if (packet.edit_kind > 0 && packet.edit_kind < 16) bench.edits_sent[packet.edit_kind]++;
-  if ((packet.edit_kind == kEditInsert || packet.edit_kind == kEditRemove) && bench.config.edit_bytes_max > 0 &&
+  if ((packet.edit_kind == kEditInsert || packet.edit_kind == kEditRemove || packet.edit_kind == kEditStrip) &&
+      bench.config.edit_bytes_max > 0 &&
       packet.edit_value == static_cast<uint32_t>(bench.config.edit_bytes_max))
     bench.edits_at_max++;
   if (packet.name.find("ffff") != std::string::npos) {

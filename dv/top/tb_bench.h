@@ -104,6 +104,7 @@ enum EditKind {
   kEditDecap = 8,       // outer headers up to VXLAN removed
   kEditInsert = 9,      // edit_value bytes inserted after the L4 header
   kEditRemove = 10,     // the shim of edit_value bytes after UDP removed
+  kEditStrip = 11,      // edit_value bytes of VLAN tags, IPv4 and TCP options removed
 };
 
 // PACKET SOURCES

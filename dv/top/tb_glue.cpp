@@ -664,6 +664,16 @@ Packet shim_packet(uint32_t length, uint32_t serial, int tags, int ip_words, int
   return packet;
 }
 
+// QinQ, IPv4 and TCP with 40 bytes of options each, of which match-action
+// strips a multiple of four bytes: tags first, then IPv4 and TCP options.
+Packet strip_packet(uint32_t length, uint32_t serial, int bytes) {
+  Packet packet = build_udp(length > 80 ? length - 80 : 0, serial, 2, true);
+  add_options(packet, 2, 10, 10);
+  packet.edit_kind = kEditStrip;
+  packet.edit_value = static_cast<uint32_t>(bytes);
+  return packet;
+}
+
 // Edit length: exactly the maximum a quarter of the time, else 1 to the maximum
 int edit_length(Rng &rng, int limit) {
   if (limit >= kEditMax && rng.chance(25)) return kEditMax;
@@ -682,12 +692,17 @@ void insert_packets(std::vector<Packet> &packets, int count, Rng &rng, bool unif
   }
 }
 
+// A frame long enough for a stripped packet is one a quarter of the time.
 void remove_packets(std::vector<Packet> &packets, int count, Rng &rng, bool uniform) {
   for (int i = 0; i < count; i++) {
     uint32_t frame = uniform ? uniform_frame(rng) : small_frame(rng);
     int tags = static_cast<int>(rng.below(3));
     int room = static_cast<int>(frame - 4) - (14 + 4 * tags + 20 + 8);
-    Packet packet = shim_packet(frame - 4, i, tags, 0, edit_length(rng, room));
+    Packet packet;
+    if (frame - 4 >= 14 + 8 + 60 + 60 && rng.chance(25))
+      packet = strip_packet(frame - 4, i, rng.chance(25) ? kEditMax : 4 * (1 + static_cast<int>(rng.below(16))));
+    else
+      packet = shim_packet(frame - 4, i, tags, 0, edit_length(rng, room));
     packet.port = static_cast<uint8_t>(rng.below(256));
     packets.push_back(packet);
   }
@@ -695,12 +710,13 @@ void remove_packets(std::vector<Packet> &packets, int count, Rng &rng, bool unif
 
 // Deparser latency classes, one packet of each in turn
 void latency_packets(Config &config, std::vector<Packet> &packets, int count, Rng &rng) {
-  config.latency_classes = {"lat-none", "lat-insert64", "lat-remove64", "lat-largest-out", "lat-largest-in"};
+  config.latency_classes = {"lat-none", "lat-insert64", "lat-remove64", "lat-largest-out", "lat-largest-in",
+                            "lat-strip64"};
   for (int i = 0; i < count; i++) {
     uint32_t length = 60 + rng.below(600);
     int tags = static_cast<int>(rng.below(3));
     Packet packet;
-    switch (i % 5) {
+    switch (i % 6) {
       case 0:
         packet = build_udp(length, i, tags, rng.chance(50));
         packet.edit_kind = kEditNone;
@@ -721,12 +737,15 @@ void latency_packets(Config &config, std::vector<Packet> &packets, int count, Rn
         packet.edit_kind = kEditInsert;
         packet.edit_value = kEditMax;
         break;
-      default:
+      case 4:
         // The shim ends at the window end, so the parsed region is 256 bytes.
         packet = shim_packet(300 + rng.below(400), i, 2, 10, 256 - (14 + 8 + 60 + 8));
         break;
+      default:
+        packet = strip_packet(length + 142, i, kEditMax);
+        break;
     }
-    packet.name = config.latency_classes[i % 5];
+    packet.name = config.latency_classes[i % 6];
     packet.port = static_cast<uint8_t>(rng.below(256));
     packets.push_back(packet);
   }
@@ -774,10 +793,10 @@ bool make_config(const std::string &test, int seed, int count, Config &config, s
     return true;
   }
   if (test == "dp_latency") {
-    latency_packets(config, packets, count > 0 ? count : 250, rng);
-    config.latency_per_class = (count > 0 ? count : 250) / 5 * 4 / 5;
+    latency_packets(config, packets, count > 0 ? count : 300, rng);
+    config.latency_per_class = (count > 0 ? count : 300) / 6 * 4 / 5;
     config.latency_total = 200;
-    config.required_edits = (1u << kEditNone) | (1u << kEditInsert) | (1u << kEditRemove);
+    config.required_edits = (1u << kEditNone) | (1u << kEditInsert) | (1u << kEditRemove) | (1u << kEditStrip);
     return true;
   }
 
@@ -1060,6 +1079,37 @@ bool directed_edit(const Config &config, Packet &packet, const Phv &phv) {
           edit.bytes.push_back({kInsertFirstByte + static_cast<int>(i), static_cast<uint8_t>(fill.next())});
         edit.hv_set |= 1ull << kHvInsert;
       }
+      return true;
+    }
+    case kEditStrip: {
+      // Outer tags go first, then IPv4 options, then TCP options. The
+      // Ethernet type takes the type of the first tag left, or IPv4.
+      const ppu::HeaderInfo *ipv4 = find_header(graph, "ipv4");
+      const ppu::HeaderInfo *tcp = find_header(graph, "tcp");
+      const ppu::HeaderInfo *vlan = find_header(graph, "vlan");
+      if (!ipv4 || !tcp || !vlan || !has(phv, ppu::kHvVlan) || !has(phv, ppu::kHvVlan + 1) ||
+          !has(phv, ppu::kHvTcp))
+        return false;
+      int words = static_cast<int>(packet.edit_value) / 4;
+      int ihl = phv.data[ipv4->phv_byte[0]] & 15;
+      int offset = phv.data[tcp->phv_byte[12]] >> 4;
+      int tags = std::min(words, 2);
+      int ip_words = std::min(words - tags, ihl - 5);
+      int tcp_words = words - tags - ip_words;
+      if (tcp_words > offset - 5) return false;
+      if (tags == 2) {
+        write_field(eth, phv, edit, 12, 2, 0x0800);
+        edit.hv_clear |= (1ull << ppu::kHvVlan) | (1ull << (ppu::kHvVlan + 1));
+      } else if (tags == 1) {
+        pop_vlan(graph, phv, edit);
+      }
+      auto field16 = [&](const ppu::HeaderInfo *header, int first) {
+        return (phv.data[header->phv_byte[first]] << 8) | phv.data[header->phv_byte[first + 1]];
+      };
+      edit.bytes.push_back({ipv4->phv_byte[0], static_cast<uint8_t>(0x40 | (ihl - ip_words))});
+      write_field(ipv4, phv, edit, 2, 2, static_cast<uint32_t>(field16(ipv4, 2) - 4 * (ip_words + tcp_words)));
+      edit.bytes.push_back({tcp->phv_byte[12], static_cast<uint8_t>(((offset - tcp_words) << 4) |
+                                                                      (phv.data[tcp->phv_byte[12]] & 15))});
       return true;
     }
     case kEditDecap: {
