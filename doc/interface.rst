@@ -611,12 +611,12 @@ the balance gains 150 bytes a cycle and is capped at ``4 x 84`` bytes, and
 ``tx_ready`` is high in a cycle when the balance was at least zero at the end
 of the previous cycle. The packet buffer offers every kept packet, in full
 read beats and without holding a beat back, from the cycle after its EOP is
-written.
+on the write port.
 
 A packet that leaves on the egress is due 32 cycles after the later of two
 cycles: the first cycle in which its return is offered (``rtn_valid`` high in
-its slot, taken or not) and the cycle in which its EOP is written to the
-packet buffer. A cycle is owed when the oldest packet not yet sent whole is
+its slot, taken or not) and the cycle in which its EOP is on the packet
+buffer write port. A cycle is owed when the oldest packet not yet sent whole is
 due. Over every maximal run of ``N`` consecutive owed cycles the egress must
 take at least ``150 x (N - 5)`` wire bytes, counted as for the meter. The
 five cycles cover the meter's balance at the two ends of the run.
