@@ -775,6 +775,7 @@ bool make_config(const std::string &test, int seed, int count, Config &config, s
 
   if (test == "uniform") {
     config.line_rate = true;
+    config.egress_rate_check = true;
     uniform_packets(packets, count > 0 ? count : 20000, rng);
     return true;
   }
