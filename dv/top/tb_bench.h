@@ -69,6 +69,8 @@ struct Packet {
   int64_t lane_cycle = -1;
   int64_t phv_cycle = -1;
   int64_t rtn_cycle = -1;
+  int64_t offer_cycle = -1;     // first cycle its return was offered
+  int64_t buffered_cycle = -1;  // cycle its EOP was kept by the packet buffer
   bool rtn_isolated = false;
   bool sent = false;
   bool buffered = false;        // whole in the packet buffer
@@ -101,8 +103,11 @@ enum EditKind {
   kEditInnerMac = 6,    // inner destination MAC rewritten
   kEditInnerAddr = 7,   // inner IPv4 source address becomes edit_value
   kEditDecap = 8,       // outer headers up to VXLAN removed
-  kEditInnerVlanPop = 9,   // inner tag of a VXLAN or GENEVE frame removed, outer lengths mended
-  kEditInsert64 = 10,      // two tags, 40 bytes of IPv4 options and 16 of TCP options inserted
+  kEditInnerVlanPop = 9, // inner tag of a VXLAN or GENEVE frame removed, outer lengths mended
+  kEditInsert64 = 10,   // two tags, 40 bytes of IPv4 options and 16 of TCP options inserted
+  kEditInsert = 11,     // edit_value bytes inserted after the L4 header
+  kEditRemove = 12,     // the shim of edit_value bytes after UDP removed
+  kEditStrip = 13,      // edit_value bytes of VLAN tags, IPv4 and TCP options removed
 };
 
 // PACKET SOURCES
