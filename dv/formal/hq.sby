@@ -1,0 +1,26 @@
+[tasks]
+order
+slot_data
+
+[options]
+mode prove
+order: depth 4
+slot_data: depth 2
+
+[engines]
+order: abc pdr
+slot_data: smtbmc yices
+
+[script]
+order: read_slang --top hq_formal ppu_pkg.sv ppu_win_if.sv ppu_slot_if.sv ppu_lane_if.sv ppu_evt_if.sv ppu_hq.sv hq_formal.sv
+slot_data: read_slang --top hq_formal -DHQ_SLOT_DATA ppu_pkg.sv ppu_win_if.sv ppu_slot_if.sv ppu_lane_if.sv ppu_evt_if.sv ppu_hq.sv hq_formal.sv
+prep -top hq_formal
+
+[files]
+../../rtl/ppu_pkg.sv
+../../rtl/ppu_win_if.sv
+../../rtl/ppu_slot_if.sv
+../../rtl/ppu_lane_if.sv
+../../rtl/ppu_evt_if.sv
+../../rtl/ppu_hq.sv
+hq_formal.sv
