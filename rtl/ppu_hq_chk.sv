@@ -27,16 +27,30 @@ module ppu_hq_chk
   localparam int SHADOW = 64;
   localparam int SHADOW_PTR_W = $clog2(SHADOW);
 
-  logic [        ID_W-1:0] shadow_q [SHADOW];
+  logic [        ID_W-1:0] shadow_q[SHADOW];
+  logic [            15:0] stamp_q [SHADOW];  // busy cycles counted at the write
   logic [SHADOW_PTR_W-1:0] wr_q;
   logic [SHADOW_PTR_W-1:0] rd_q;
   logic [  SHADOW_PTR_W:0] held_q;
 
+  // WAIT BOUND
+  // A window is on its lane within DEPTH / 2 + 2 cycles of the cycle that
+  // accepted it, and each slot issued meanwhile adds one cycle. Slot cycles
+  // are left out of busy_q, so the bound on the busy cycles between the two
+  // is DEPTH / 2 + 1.
+  localparam int WAIT_BOUND = DEPTH / 2 + 1;
+
+  logic [15:0] busy_q;
+  logic [15:0] busy_next;
+
+  assign busy_next = busy_q + 16'(!slot_issue);
+
   // ACCEPTED AND SENT
-  logic [      ROOM_W-1:0] offered;
-  logic [      ROOM_W-1:0] accepted;
-  logic [      SENT_W-1:0] sent;
-  logic                    order_ok;
+  logic [ROOM_W-1:0] offered;
+  logic [ROOM_W-1:0] accepted;
+  logic [SENT_W-1:0] sent;
+  logic              order_ok;
+  logic              wait_ok;
 
   always_comb begin
     offered  = ROOM_W'($countones(win_valid));
@@ -45,6 +59,9 @@ module ppu_hq_chk
     order_ok = 1'b1;
     if (lane[0].pkt && lane[0].meta.id != shadow_q[rd_q]) order_ok = 1'b0;
     if (lane[1].pkt && lane[1].meta.id != shadow_q[rd_q+1'b1]) order_ok = 1'b0;
+    wait_ok = 1'b1;
+    if (lane[0].pkt && busy_q - stamp_q[rd_q] > 16'(WAIT_BOUND)) wait_ok = 1'b0;
+    if (lane[1].pkt && busy_q - stamp_q[rd_q+1'b1] > 16'(WAIT_BOUND)) wait_ok = 1'b0;
   end
 
   // LAST CYCLE
@@ -68,10 +85,15 @@ module ppu_hq_chk
       wr_q   <= '0;
       rd_q   <= '0;
       held_q <= '0;
+      busy_q <= '0;
     end else begin
       for (int k = 0; k < SEGS; k++) begin
-        if (k < int'(accepted)) shadow_q[wr_q+SHADOW_PTR_W'(k)] <= win_win[k].meta.id;
+        if (k < int'(accepted)) begin
+          shadow_q[wr_q+SHADOW_PTR_W'(k)] <= win_win[k].meta.id;
+          stamp_q[wr_q+SHADOW_PTR_W'(k)]  <= busy_next;
+        end
       end
+      busy_q <= busy_next;
       wr_q   <= wr_q + SHADOW_PTR_W'(accepted);
       rd_q   <= rd_q + SHADOW_PTR_W'(sent);
       held_q <= held_q + (SHADOW_PTR_W + 1)'(accepted) - (SHADOW_PTR_W + 1)'(sent);
@@ -86,12 +108,24 @@ module ppu_hq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     (SHADOW_PTR_W + 1)'(count_q) == held_q - (SHADOW_PTR_W + 1)'(sent));
 
+  a_no_dup :
+  assert property (@(posedge clk) disable iff (!rst_n) (SHADOW_PTR_W + 1)'(sent) <= held_q);
+
+  a_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_ok);
+
   a_not_over_full :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= COUNT_W'(DEPTH));
 
   a_room :
   assert property (@(posedge clk) disable iff (!rst_n)
     int'(win_room) <= DEPTH - int'(count_q) && win_room <= ROOM_W'(SEGS));
+
+  // The sampled reset is tested again because disable iff sees the new value
+  // in the cycle that leaves reset, where the sampled room is still zero.
+  a_room_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n |-> int'(win_room) == ((DEPTH - int'(count_q) < SEGS) ? DEPTH - int'(count_q) : SEGS));
 
   a_room_in_reset :
   assert property (@(posedge clk) !rst_n |-> win_room == '0);
@@ -125,6 +159,9 @@ module ppu_hq_chk
 
   a_issue_only_on_req :
   assert property (@(posedge clk) slot_issue |-> slot_req && rst_n);
+
+  a_slot_only_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) lane[0].slot || lane[1].slot |-> issued_q);
 
   a_slot_enters :
   assert property (@(posedge clk) disable iff (!rst_n) slot_issue |=> lane[0].slot);

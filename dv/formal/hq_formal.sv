@@ -148,6 +148,10 @@ module hq_formal
 
   always_comb begin
     if (check) begin
+`ifdef HQ_SLOT_DATA
+      a_slot_lane0 : assert (!issued_q || lanes.lane[0].data[SLOT_W-1:0] == slot_q);
+      a_slot_lane1 : assert (!issued_q || lanes.lane[1].data[SLOT_W-1:0] == slot_q);
+`else
       a_no_dup : assert (seen_n <= held_q);
       a_count : assert (HELD_W'(u_hq.count_q) == queued);
       a_not_over_full : assert (u_hq.count_q <= COUNT_W'(DEPTH));
@@ -159,12 +163,9 @@ module hq_formal
       a_issue : assert (slots.issue == slot_req_in);
       a_slot_both : assert (issued_q == lanes.lane[0].slot && issued_q == lanes.lane[1].slot);
       a_slot_no_packet : assert (!issued_q || seen == '0);
-`ifdef HQ_SLOT_DATA
-      a_slot_lane0 : assert (!issued_q || lanes.lane[0].data[SLOT_W-1:0] == slot_q);
-      a_slot_lane1 : assert (!issued_q || lanes.lane[1].data[SLOT_W-1:0] == slot_q);
-`endif
       a_progress : assert (!prog_one_q || seen[0]);
       a_progress_two : assert (!prog_two_q || seen[1]);
+`endif
     end
   end
 
