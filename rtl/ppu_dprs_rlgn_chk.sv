@@ -155,6 +155,8 @@ module ppu_dprs_rlgn_chk
     int unsigned id;
     int unsigned len;
     bit          done;  // EOP taken
+    bit          err;
+    byte         data [$];
   endclass
 
   class kept_pkt;
@@ -162,6 +164,7 @@ module ppu_dprs_rlgn_chk
     int unsigned port;
     int unsigned hold;
     int unsigned hnew;
+    byte         hdr    [$];
   endclass
 
   typedef struct {
@@ -170,6 +173,7 @@ module ppu_dprs_rlgn_chk
     int unsigned port;
     int unsigned hold;
     int unsigned hnew;
+    byte         hdr  [$];
   } rec_t;
 
   rec_t        rec_fifo    [$];
@@ -180,10 +184,14 @@ module ppu_dprs_rlgn_chk
   int unsigned tx_len;
   logic        order_ok;
   logic        conserve_ok;
+  logic        data_ok;
+  logic        err_ok;
 
   always_ff @(posedge clk) begin
     order_ok    <= 1'b1;
     conserve_ok <= 1'b1;
+    data_ok     <= 1'b1;
+    err_ok      <= 1'b1;
     if (!rst_n) begin
       rec_fifo.delete();
       buf_fifo.delete();
@@ -202,6 +210,7 @@ module ppu_dprs_rlgn_chk
             rec.port = hdr_rec[i].egr_port;
             rec.hold = hdr_rec[i].hlen_old;
             rec.hnew = hdr_rec[i].hlen_new;
+            for (int b = 0; b < int'(rec.hnew); b++) rec.hdr.push_back(hdr_rec[i].hdr[8*b+:8]);
             rec_fifo.push_back(rec);
           end
         end
@@ -215,8 +224,13 @@ module ppu_dprs_rlgn_chk
               buf_fifo.push_back(rd_open);
             end
             if (rd_open != null) begin
-              rd_open.len += pbr_eop[s] ? int'(pbr_bytes[s]) : SEG_BYTES;
-              if (pbr_eop[s]) rd_open.done = 1'b1;
+              automatic int n = pbr_eop[s] ? int'(pbr_bytes[s]) : SEG_BYTES;
+              for (int b = 0; b < n; b++) rd_open.data.push_back(pbr_data[s*SEG_W+8*b+:8]);
+              rd_open.len += n;
+              if (pbr_eop[s]) begin
+                rd_open.done = 1'b1;
+                rd_open.err  = pbr_err[s];
+              end
             end
           end
         end
@@ -232,6 +246,7 @@ module ppu_dprs_rlgn_chk
             kept.port   = rec_fifo[0].port;
             kept.hold   = rec_fifo[0].hold;
             kept.hnew   = rec_fifo[0].hnew;
+            kept.hdr    = rec_fifo[0].hdr;
             kept_fifo.push_back(kept);
           end
           void'(rec_fifo.pop_front());
@@ -244,7 +259,8 @@ module ppu_dprs_rlgn_chk
       end
 
       // Every packet sent must be the next kept pair, carry its egress port
-      // and hold max(60, H' + L - H) bytes.
+      // and hold max(60, H' + L - H) bytes: its new header region, its
+      // buffer bytes from H on and zero padding.
       if (tx_fire) begin
         for (int s = 0; s < EGRESS_SEGS; s++) begin
           if (tx_valid[s]) begin
@@ -257,6 +273,23 @@ module ppu_dprs_rlgn_chk
                 tx_open = kept_fifo.pop_front();
                 if (int'(tx_tag[s][PORT_W-1:0]) != tx_open.port) order_ok <= 1'b0;
               end
+            end
+            if (tx_open != null) begin
+              automatic int n = tx_eop[s] ? int'(tx_bytes[s]) : SEG_BYTES;
+              for (int b = 0; b < n; b++) begin
+                automatic int  at = int'(tx_len) + b;
+                automatic int  from = int'(tx_open.hold) + at - int'(tx_open.hnew);
+                automatic byte want_byte = 8'h00;
+                if (at < int'(tx_open.hnew)) begin
+                  want_byte = tx_open.hdr[at];
+                end else if (from < tx_open.buffer.data.size()) begin
+                  want_byte = tx_open.buffer.data[from];
+                end else if (!tx_open.buffer.done) begin
+                  data_ok <= 1'b0;
+                end
+                if (tx_data[s*SEG_W+8*b+:8] != want_byte) data_ok <= 1'b0;
+              end
+              if (tx_eop[s] && tx_err[s] != tx_open.buffer.err) err_ok <= 1'b0;
             end
             tx_len += tx_eop[s] ? int'(tx_bytes[s]) : SEG_BYTES;
             if (tx_eop[s] && tx_open != null) begin
@@ -281,5 +314,9 @@ module ppu_dprs_rlgn_chk
   assert property (@(posedge clk) disable iff (!rst_n) order_ok);
   a_conserve :
   assert property (@(posedge clk) disable iff (!rst_n) conserve_ok);
+  a_tx_data :
+  assert property (@(posedge clk) disable iff (!rst_n) data_ok);
+  a_tx_err :
+  assert property (@(posedge clk) disable iff (!rst_n) err_ok);
 
 endmodule
