@@ -54,6 +54,7 @@ elab: rtl-list
 	@$(call require_tools,$(ELAB_TOOLS))
 	@mkdir -p $(BUILD)
 	$(ELAB_CMD) 2>&1 | tee $(BUILD)/elab.log
+include dv/formal/formal.mk
 
 # SYNTHESIS
 include syn/units.mk

@@ -34,11 +34,11 @@ module ppu_hq_chk
   logic [  SHADOW_PTR_W:0] held_q;
 
   // WAIT BOUND
-  // A window is on its lane within DEPTH / 2 + 2 cycles of the cycle that
+  // A window is on its lane within DEPTH / 2 + 1 cycles of the cycle that
   // accepted it, and each slot issued meanwhile adds one cycle. Slot cycles
   // are left out of busy_q, so the bound on the busy cycles between the two
-  // is DEPTH / 2 + 1.
-  localparam int WAIT_BOUND = DEPTH / 2 + 1;
+  // is DEPTH / 2.
+  localparam int WAIT_BOUND = DEPTH / 2;
 
   logic [15:0] busy_q;
   logic [15:0] busy_next;

@@ -1,19 +1,29 @@
+# order: every property but the slot contents, by property-directed reachability
+# slot_data: the slot contents on both lanes, by 2-induction
+# reach: a window leaves on lane 1 at the wait bound, and the queue fills
 [tasks]
 order
 slot_data
+reach
 
 [options]
-mode prove
+order: mode prove
 order: depth 4
+slot_data: mode prove
 slot_data: depth 2
+reach: mode cover
+reach: depth 12
+timeout 480
 
 [engines]
 order: abc pdr
 slot_data: smtbmc yices
+reach: smtbmc yices
 
 [script]
 order: read_slang --top hq_formal ppu_pkg.sv ppu_win_if.sv ppu_slot_if.sv ppu_lane_if.sv ppu_evt_if.sv ppu_hq.sv hq_formal.sv
 slot_data: read_slang --top hq_formal -DHQ_SLOT_DATA ppu_pkg.sv ppu_win_if.sv ppu_slot_if.sv ppu_lane_if.sv ppu_evt_if.sv ppu_hq.sv hq_formal.sv
+reach: read_slang --top hq_formal -DHQ_COVER ppu_pkg.sv ppu_win_if.sv ppu_slot_if.sv ppu_lane_if.sv ppu_evt_if.sv ppu_hq.sv hq_formal.sv
 prep -top hq_formal
 
 [files]

@@ -20,9 +20,10 @@ module hq_formal
   localparam int ROOM_W = $clog2(SEGS + 1);
   localparam int HELD_W = $clog2(DEPTH + LANES + 1) + 1;
   localparam int WAIT_W = $clog2(DEPTH + 4) + 1;
-  // A window waits at most one cycle for every two windows ahead of it and
-  // one cycle in the lane register, not counting slot cycles.
-  localparam int WAIT_BOUND = DEPTH / 2 + 1;
+  // Counted from the cycle after its write to the cycle before it shows on
+  // a lane, slot cycles left out, a window waits one cycle for every two
+  // windows ahead of it and one in the lane register.
+  localparam int WAIT_BOUND = DEPTH / 2;
 
   // DESIGN
   ppu_win_if windows ();
@@ -117,6 +118,7 @@ module hq_formal
   logic [  ID_W-1:0] watch_id_q;
   logic [HELD_W-1:0] ahead_q;
   logic [WAIT_W-1:0] wait_q;
+  logic              slot_met_q;  // a slot was issued while it waited
   logic              watch_out;
   logic [  ID_W-1:0] watch_seen_id;
 
@@ -134,10 +136,12 @@ module hq_formal
       watch_id_q <= id_in[watch_pick];
       ahead_q    <= queued + HELD_W'(watch_pick);
       wait_q     <= '0;
+      slot_met_q <= 1'b0;
     end else if (armed_q) begin
       if (watch_out) armed_q <= 1'b0;
       ahead_q <= ahead_q - seen_n;
       wait_q  <= wait_q + WAIT_W'(!slots.issue);
+      if (slots.issue) slot_met_q <= 1'b1;
     end
   end
 
@@ -148,7 +152,11 @@ module hq_formal
 
   always_comb begin
     if (check) begin
-`ifdef HQ_SLOT_DATA
+`ifdef HQ_COVER
+      c_watch_lane1 : cover (watch_out && ahead_q == HELD_W'(1) && wait_q == WAIT_W'(WAIT_BOUND));
+      c_full : cover (u_hq.count_q == COUNT_W'(DEPTH) && events.hq_overflow != '0);
+      c_slot_delay : cover (watch_out && slot_met_q && wait_q == WAIT_W'(WAIT_BOUND));
+`elsif HQ_SLOT_DATA
       a_slot_lane0 : assert (!issued_q || lanes.lane[0].data[SLOT_W-1:0] == slot_q);
       a_slot_lane1 : assert (!issued_q || lanes.lane[1].data[SLOT_W-1:0] == slot_q);
 `else

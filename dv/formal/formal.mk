@@ -1,0 +1,17 @@
+# FORMAL
+# Each entry is FILE.sby:TASK. A task passes only when sby reports PASS.
+FORMAL_DIR   := dv/formal
+# The two long realigner checks go first, so that they start together.
+FORMAL_TASKS := $(FORMAL_DIR)/rlgn.sby:bytes $(FORMAL_DIR)/rlgn.sby:packets \
+    $(FORMAL_DIR)/hq.sby:order $(FORMAL_DIR)/hq.sby:slot_data \
+    $(FORMAL_DIR)/hq.sby:reach $(FORMAL_DIR)/rlgn.sby:reach
+FORMAL_JOBS  ?= $(JOBS)
+FORMAL_TOOLS  = sby yosys yosys-abc yices-smt2 python3
+
+.PHONY: formal
+
+formal:
+	@$(call require_tools,$(FORMAL_TOOLS))
+	@yosys -p 'help read_slang' >/dev/null 2>&1 || { echo "yosys has no read_slang" >&2; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	python3 $(FORMAL_DIR)/run_formal.py -j $(FORMAL_JOBS) --out $(BUILD)/formal $(FORMAL_TASKS)
