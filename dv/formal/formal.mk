@@ -6,7 +6,7 @@ FORMAL_TASKS := $(FORMAL_DIR)/rlgn.sby:bytes $(FORMAL_DIR)/rlgn.sby:packets \
     $(FORMAL_DIR)/hq.sby:order $(FORMAL_DIR)/hq.sby:slot_data \
     $(FORMAL_DIR)/hq.sby:reach $(FORMAL_DIR)/rlgn.sby:reach
 FORMAL_JOBS  ?= $(JOBS)
-FORMAL_TOOLS  = sby yosys yosys-abc yices-smt2 python3
+FORMAL_TOOLS  = sby yosys yosys-abc yices-smt2 bitwuzla python3
 
 .PHONY: formal
 

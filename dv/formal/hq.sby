@@ -18,7 +18,7 @@ timeout 480
 [engines]
 order: abc pdr
 slot_data: smtbmc yices
-reach: smtbmc yices
+reach: smtbmc bitwuzla
 
 [script]
 order: read_slang --top hq_formal ppu_pkg.sv ppu_win_if.sv ppu_slot_if.sv ppu_lane_if.sv ppu_evt_if.sv ppu_hq.sv hq_formal.sv
