@@ -1,6 +1,3 @@
-# order: every property but the slot contents, by property-directed reachability
-# slot_data: the slot contents on both lanes, by 2-induction
-# reach: a window leaves on lane 1 at the wait bound, and the queue fills
 [tasks]
 order
 slot_data

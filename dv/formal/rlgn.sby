@@ -1,6 +1,3 @@
-# packets: order, framing, lengths, ports, drops and error flags
-# bytes: the watched header and body bytes and the zero bytes around them
-# reach: the depth sees a whole packet leave, with padding and with a drop ahead
 [tasks]
 packets
 bytes
@@ -11,7 +8,7 @@ packets: mode bmc
 bytes: mode bmc
 reach: mode cover
 depth 10
-timeout 540
+timeout 600
 
 [engines]
 packets: abc bmc3

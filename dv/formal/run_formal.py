@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-"""Run SymbiYosys tasks in parallel and pass only if every one proves."""
-
 import argparse
 import concurrent.futures
 import pathlib
@@ -44,8 +42,10 @@ def read_options(sby_file, task):
 def run(sby_file, task, out_dir):
     work = out_dir / f"{sby_file.stem}_{task}"
     start = time.monotonic()
+    # The [files] paths of a .sby file are relative to its own folder
     result = subprocess.run(
-        ["sby", "-f", str(sby_file.resolve()), task, "-d", str(work.resolve())],
+        ["sby", "-f", sby_file.name, task, "-d", str(work.resolve())],
+        cwd=sby_file.resolve().parent,
         stdout=subprocess.PIPE,
         stderr=subprocess.STDOUT,
         text=True,
