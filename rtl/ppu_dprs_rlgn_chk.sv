@@ -156,7 +156,7 @@ module ppu_dprs_rlgn_chk
     int unsigned len;
     bit          done;  // EOP taken
     bit          err;
-    byte         data [$];
+    byte         data               [$];
   endclass
 
   class kept_pkt;
@@ -173,7 +173,7 @@ module ppu_dprs_rlgn_chk
     int unsigned port;
     int unsigned hold;
     int unsigned hnew;
-    byte         hdr  [$];
+    byte         hdr[$];
   } rec_t;
 
   rec_t        rec_fifo    [$];

@@ -4,15 +4,15 @@ module hq_formal
 #(
     parameter int DEPTH = 4
 ) (
-    input logic                       clk,
-    input logic                       rst_n,
-    input logic  [SEGS-1:0]           valid_in,
-    input logic  [SEGS-1:0][ID_W-1:0] id_in,
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic  [SEGS-1:0]            valid_in,
+    input logic  [SEGS-1:0][ ID_W-1:0] id_in,
     input logic  [SEGS-1:0][WIN_W-1:0] data_in,
-    input logic                       slot_req_in,
-    input slot_t                      slot_in,
-    input logic                       watch_in,
-    input logic  [     1:0]           watch_pick
+    input logic                        slot_req_in,
+    input slot_t                       slot_in,
+    input logic                        watch_in,
+    input logic  [     1:0]            watch_pick
 );
 
   localparam int LANES = 2;
@@ -60,19 +60,19 @@ module hq_formal
   end
 
   // SCOREBOARD
-  logic                  live_q = 1'b0;  // a reset has been seen
-  logic [  ROOM_W-1:0]   offered;
-  logic [  ROOM_W-1:0]   accepted;
-  logic [   LANES-1:0]   seen;
-  logic [  HELD_W-1:0]   seen_n;
-  logic [  HELD_W-1:0]   held_q;  // accepted and not yet on a lane
-  logic [  HELD_W-1:0]   queued;
-  logic [ROOM_W-1:0]     room_exp;
-  logic [   ROOM_W-1:0]  refused_q;
-  logic                  issued_q;
-  slot_t                 slot_q;
-  logic                  prog_one_q;
-  logic                  prog_two_q;
+  logic               live_q = 1'b0;  // a reset has been seen
+  logic  [ROOM_W-1:0] offered;
+  logic  [ROOM_W-1:0] accepted;
+  logic  [ LANES-1:0] seen;
+  logic  [HELD_W-1:0] seen_n;
+  logic  [HELD_W-1:0] held_q;  // accepted and not yet on a lane
+  logic  [HELD_W-1:0] queued;
+  logic  [ROOM_W-1:0] room_exp;
+  logic  [ROOM_W-1:0] refused_q;
+  logic               issued_q;
+  slot_t              slot_q;
+  logic               prog_one_q;
+  logic               prog_two_q;
 
   always_comb begin
     offered  = ROOM_W'($countones(valid_in));

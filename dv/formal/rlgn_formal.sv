@@ -2,32 +2,32 @@
 module rlgn_formal
   import ppu_pkg::*;
 #(
-    parameter int READ_SEGS     = 2,
-    parameter int EGRESS_SEGS   = 2,
+    parameter int READ_SEGS = 2,
+    parameter int EGRESS_SEGS = 2,
     parameter int SEGMENT_BYTES = 8,
-    parameter int HEADER_BYTES  = 16,
-    parameter int OFFSET_W      = 5,
-    parameter int HEADER_LEN_W  = 5,
-    parameter int MIN_BYTES     = 6,
-    parameter int PAIRS         = 2,
-    parameter int RECORDS       = 4,
-    parameter int STORE         = 8,
-    parameter int JOBS          = 4,
-    parameter int SEQUENCE_W    = 8,
-    parameter int PACKET_SEGS   = 4,   // longest buffer packet in segments
+    parameter int HEADER_BYTES = 16,
+    parameter int OFFSET_W = 5,
+    parameter int HEADER_LEN_W = 5,
+    parameter int MIN_BYTES = 6,
+    parameter int PAIRS = 2,
+    parameter int RECORDS = 4,
+    parameter int STORE = 8,
+    parameter int JOBS = 4,
+    parameter int SEQUENCE_W = 8,
+    parameter int PACKET_SEGS = 4,  // longest buffer packet in segments
     localparam int BYTE_COUNT_W = $clog2(SEGMENT_BYTES + 1),
-    localparam int LEN_W        = $clog2((PACKET_SEGS + 2) * SEGMENT_BYTES + HEADER_BYTES) + 1,
-    localparam int TAG_W        = 4   // packets a run may carry, more than the depth can pass
+    localparam int LEN_W = $clog2((PACKET_SEGS + 2) * SEGMENT_BYTES + HEADER_BYTES) + 1,
+    localparam int TAG_W = 4  // packets a run may carry, more than the depth can pass
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic [                    READ_SEGS-1:0]                   pbr_valid,
-    input logic [                    READ_SEGS-1:0]                   pbr_sop,
-    input logic [                    READ_SEGS-1:0]                   pbr_eop,
-    input logic [                    READ_SEGS-1:0][BYTE_COUNT_W-1:0] pbr_bytes,
-    input logic [                    READ_SEGS-1:0]                   pbr_err,
-    input logic [READ_SEGS*SEGMENT_BYTES*8-1:0]                       pbr_data_in,
+    input logic [                READ_SEGS-1:0]                   pbr_valid,
+    input logic [                READ_SEGS-1:0]                   pbr_sop,
+    input logic [                READ_SEGS-1:0]                   pbr_eop,
+    input logic [                READ_SEGS-1:0][BYTE_COUNT_W-1:0] pbr_bytes,
+    input logic [                READ_SEGS-1:0]                   pbr_err,
+    input logic [READ_SEGS*SEGMENT_BYTES*8-1:0]                   pbr_data_in,
 
     input logic [1:0]                     rec_valid,
     input logic [1:0][        PORT_W-1:0] rec_port,
@@ -58,22 +58,22 @@ module rlgn_formal
   // Only the watched bytes carry data, every other byte is zero. The
   // realigner never looks at data, so one free byte that must turn up once,
   // in its place, stands for them all.
-  logic [READ_SEGS*SEGMENT_BYTES*8-1:0] pbr_data;
-  logic [1:0][HEADER_BYTES*8-1:0] rec_hdr;
-  logic [READ_SEGS-1:0][ID_W-1:0] pbr_id;
-  logic                           pbr_ready;
-  logic [1:0][ID_W-1:0]           rec_id;
-  logic                           rec_ready;
-  logic [EGRESS_SEGS-1:0]         tx_valid;
-  logic [EGRESS_SEGS-1:0]         tx_sop;
-  logic [EGRESS_SEGS-1:0]         tx_eop;
-  logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] tx_bytes;
-  logic [EGRESS_SEGS-1:0]         tx_err;
-  logic [EGRESS_SEGS-1:0][PORT_W-1:0] tx_port;
-  logic [EGRESS_SEGS*SEGMENT_W-1:0] tx_data;
-  logic [EGRESS_COUNT_W-1:0]      pkts_out;
-  logic                           mismatch;
-  logic [1:0][BANK_DONE_W-1:0]    bank_done;
+  logic [READ_SEGS*SEGMENT_BYTES*8-1:0]                     pbr_data;
+  logic [                          1:0][HEADER_BYTES*8-1:0] rec_hdr;
+  logic [                READ_SEGS-1:0][          ID_W-1:0] pbr_id;
+  logic                                                     pbr_ready;
+  logic [                          1:0][          ID_W-1:0] rec_id;
+  logic                                                     rec_ready;
+  logic [              EGRESS_SEGS-1:0]                     tx_valid;
+  logic [              EGRESS_SEGS-1:0]                     tx_sop;
+  logic [              EGRESS_SEGS-1:0]                     tx_eop;
+  logic [              EGRESS_SEGS-1:0][  BYTE_COUNT_W-1:0] tx_bytes;
+  logic [              EGRESS_SEGS-1:0]                     tx_err;
+  logic [              EGRESS_SEGS-1:0][        PORT_W-1:0] tx_port;
+  logic [    EGRESS_SEGS*SEGMENT_W-1:0]                     tx_data;
+  logic [           EGRESS_COUNT_W-1:0]                     pkts_out;
+  logic                                                     mismatch;
+  logic [                          1:0][   BANK_DONE_W-1:0] bank_done;
 
   ppu_dprs_rlgn_core #(
       .READ_SEGS    (READ_SEGS),
@@ -155,31 +155,31 @@ module rlgn_formal
   // BUFFER STREAM
   // Packets arrive in tag order with consecutive IDs, contiguous, with full
   // segments up to the EOP.
-  logic                pbr_fire;
-  logic [TAG_W-1:0]    rec_tag_q;  // tag of the next record
-  logic [TAG_W-1:0]    buf_tag_q;  // tag of the next SOP
-  logic                buf_open_q;
-  logic [LEN_W-1:0]    buf_len_q;  // bytes of the open packet so far
-  logic                pbr_held_q;
-  logic [READ_SEGS-1:0] pbr_valid_q;
-  logic [READ_SEGS-1:0] pbr_sop_q;
-  logic [READ_SEGS-1:0] pbr_eop_q;
-  logic [READ_SEGS-1:0][BYTE_COUNT_W-1:0] pbr_bytes_q;
-  logic [READ_SEGS-1:0] pbr_err_q;
-  logic [READ_SEGS*SEGMENT_W-1:0] pbr_data_q;
+  logic                                             pbr_fire;
+  logic [              TAG_W-1:0]                   rec_tag_q;  // tag of the next record
+  logic [              TAG_W-1:0]                   buf_tag_q;  // tag of the next SOP
+  logic                                             buf_open_q;
+  logic [              LEN_W-1:0]                   buf_len_q;  // bytes of the open packet so far
+  logic                                             pbr_held_q;
+  logic [          READ_SEGS-1:0]                   pbr_valid_q;
+  logic [          READ_SEGS-1:0]                   pbr_sop_q;
+  logic [          READ_SEGS-1:0]                   pbr_eop_q;
+  logic [          READ_SEGS-1:0][BYTE_COUNT_W-1:0] pbr_bytes_q;
+  logic [          READ_SEGS-1:0]                   pbr_err_q;
+  logic [READ_SEGS*SEGMENT_W-1:0]                   pbr_data_q;
 
-  logic [READ_SEGS-1:0][TAG_W-1:0] seg_tag;
-  logic [READ_SEGS-1:0][LEN_W-1:0] seg_base;
-  logic [TAG_W-1:0]    buf_tag_next;
-  logic                buf_open_next;
-  logic [LEN_W-1:0]    buf_len_next;
-  logic                framing_ok;
+  logic [          READ_SEGS-1:0][       TAG_W-1:0] seg_tag;
+  logic [          READ_SEGS-1:0][       LEN_W-1:0] seg_base;
+  logic [              TAG_W-1:0]                   buf_tag_next;
+  logic                                             buf_open_next;
+  logic [              LEN_W-1:0]                   buf_len_next;
+  logic                                             framing_ok;
 
   // Packet lengths and payload offsets by tag, for the H <= L rule
-  logic [TAGS-1:0]            len_known_q;
-  logic [TAGS-1:0][LEN_W-1:0] len_q;
-  logic [TAGS-1:0]            hold_known_q;
-  logic [TAGS-1:0][LEN_W-1:0] hold_q;
+  logic [               TAGS-1:0]                   len_known_q;
+  logic [               TAGS-1:0][       LEN_W-1:0] len_q;
+  logic [               TAGS-1:0]                   hold_known_q;
+  logic [               TAGS-1:0][       LEN_W-1:0] hold_q;
 
   assign pbr_fire = pbr_ready && (|pbr_valid);
 
@@ -276,17 +276,17 @@ module rlgn_formal
 
   // RECORD STREAM
   // One record for every buffer packet, in the same order.
-  logic                rec_fire;
-  logic                rec_held_q;
-  logic [1:0]          rec_valid_q;
-  logic [1:0][PORT_W-1:0] rec_port_q;
-  logic [1:0]          rec_drop_q;
-  logic [1:0]          rec_err_q;
-  logic [1:0]          rec_bank_q;
-  logic [1:0][OFFSET_W-1:0] rec_hlen_old_q;
-  logic [1:0][HEADER_LEN_W-1:0] rec_hlen_new_q;
+  logic                           rec_fire;
+  logic                           rec_held_q;
+  logic [1:0]                     rec_valid_q;
+  logic [1:0][        PORT_W-1:0] rec_port_q;
+  logic [1:0]                     rec_drop_q;
+  logic [1:0]                     rec_err_q;
+  logic [1:0]                     rec_bank_q;
+  logic [1:0][      OFFSET_W-1:0] rec_hlen_old_q;
+  logic [1:0][  HEADER_LEN_W-1:0] rec_hlen_new_q;
   logic [1:0][HEADER_BYTES*8-1:0] rec_hdr_q;
-  logic                rec_ok;
+  logic                           rec_ok;
 
   assign rec_fire = rec_ready && rec_valid[0];
 
@@ -296,7 +296,8 @@ module rlgn_formal
       automatic logic [TAG_W-1:0] tag = rec_tag_q + TAG_W'(i);
       rec_id[i] = ID_W'(tag);
       if (rec_valid[i]) begin
-        if (rec_tag_q + TAG_W'(i) == TAG_W'(TAGS - 1) || rec_tag_q == TAG_W'(TAGS - 1)) rec_ok = 1'b0;
+        if (rec_tag_q + TAG_W'(i) == TAG_W'(TAGS - 1) || rec_tag_q == TAG_W'(TAGS - 1))
+          rec_ok = 1'b0;
         if (rec_hlen_new[i] > HEADER_LEN_W'(HEADER_BYTES)) rec_ok = 1'b0;
         if (len_known_q[tag] && LEN_W'(rec_hlen_old[i]) > len_q[tag]) rec_ok = 1'b0;
         if (LEN_W'(rec_hlen_old[i]) > LEN_W'(PACKET_BYTES)) rec_ok = 1'b0;
@@ -344,19 +345,19 @@ module rlgn_formal
   end
 
   // WATCHED PACKET ON THE WAY IN
-  logic             watch_rec_q;  // its record is in
-  logic             watch_keep_q;
+  logic              watch_rec_q;  // its record is in
+  logic              watch_keep_q;
   logic [PORT_W-1:0] watch_port_q;
-  logic [LEN_W-1:0] watch_hold_q;
-  logic [LEN_W-1:0] watch_hnew_q;
-  logic [7:0]       watch_hdr_byte_q;
-  logic [TAG_W:0]   kept_before_q;  // kept packets ahead of it
-  logic [TAG_W:0]   kept_q;  // kept records in all
-  logic             watch_seen_q;  // its EOP is in
-  logic [LEN_W-1:0] watch_len_q;
-  logic             watch_err_q;
-  logic             watch_byte_in_q;
-  logic [7:0]       watch_byte_q;
+  logic [ LEN_W-1:0] watch_hold_q;
+  logic [ LEN_W-1:0] watch_hnew_q;
+  logic [       7:0] watch_hdr_byte_q;
+  logic [   TAG_W:0] kept_before_q;  // kept packets ahead of it
+  logic [   TAG_W:0] kept_q;  // kept records in all
+  logic              watch_seen_q;  // its EOP is in
+  logic [ LEN_W-1:0] watch_len_q;
+  logic              watch_err_q;
+  logic              watch_byte_in_q;
+  logic [       7:0] watch_byte_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -409,11 +410,11 @@ module rlgn_formal
 
   // EGRESS
   logic             tx_fire;
-  logic [TAG_W:0]   sent_q;  // egress packets started
+  logic [  TAG_W:0] sent_q;  // egress packets started
   logic             tx_open_q;
   logic             tx_watch_q;  // the open egress packet is the watched one
   logic [LEN_W-1:0] tx_len_q;
-  logic [TAG_W:0]   sent_next;
+  logic [  TAG_W:0] sent_next;
   logic             tx_open_next;
   logic             tx_watch_next;
   logic [LEN_W-1:0] tx_len_next;
@@ -432,9 +433,9 @@ module rlgn_formal
   logic             body_hit;
   logic             header_hit;
 
-  assign tx_fire  = tx_ready && (|tx_valid);
+  assign tx_fire = tx_ready && (|tx_valid);
   assign want_len = watch_hnew_q + watch_len_q - watch_hold_q;
-  assign body_at  = watch_hnew_q + watch_offset - watch_hold_q;
+  assign body_at = watch_hnew_q + watch_offset - watch_hold_q;
   // A body byte, unless its packet has ended short of it
   assign body_checked = watch_offset >= watch_hold_q
       && !(watch_seen_q && watch_offset >= watch_len_q);
@@ -469,8 +470,9 @@ module rlgn_formal
           for (int b = 0; b < SEGMENT_BYTES; b++) begin
             automatic logic [LEN_W-1:0] at = tx_len_next + LEN_W'(b);
             automatic logic [7:0] out = tx_data[s*SEGMENT_W+8*b+:8];
-            automatic logic at_header = tx_watch_next && at == watch_header
-                && watch_header < watch_hnew_q;
+            automatic
+            logic
+            at_header = tx_watch_next && at == watch_header && watch_header < watch_hnew_q;
             automatic logic at_body = tx_watch_next && at == body_at && body_checked;
             if (!tx_eop[s] || BYTE_COUNT_W'(b) < tx_bytes[s]) begin
               if (at_header) header_hit = 1'b1;
