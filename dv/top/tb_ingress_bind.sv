@@ -1,6 +1,6 @@
 // RECEIVER CHECKER
-// The header queue checker also needs the queue count inside ppu_hq, which no
-// interface of the top level carries, so it is not bound here.
+// The header queue checker reads the queue count inside ppu_hq, so it is
+// bound into ppu_hq by rtl/ppu_hq_bind.sv instead of here.
 bind ppu_top ppu_seg_chk u_seg_chk (
   .clk         (clk),
   .rst_n       (rst_n),
