@@ -179,9 +179,9 @@ module ppu_dprs_rlgn_chk
   rec_t        rec_fifo    [$];
   buf_pkt      buf_fifo    [$];
   kept_pkt     kept_fifo   [$];
-  buf_pkt      rd_open;
-  kept_pkt     tx_open;
-  int unsigned tx_len;
+  buf_pkt      rd_open_q;
+  kept_pkt     tx_open_q;
+  int unsigned tx_len_q;
   logic        order_ok;
   logic        conserve_ok;
   logic        data_ok;
@@ -196,20 +196,24 @@ module ppu_dprs_rlgn_chk
       rec_fifo.delete();
       buf_fifo.delete();
       kept_fifo.delete();
-      rd_open = null;
-      tx_open = null;
-      tx_len  = 0;
+      rd_open_q <= null;
+      tx_open_q <= null;
+      tx_len_q  <= 0;
     end else begin
+      automatic buf_pkt rd_open = rd_open_q;
+      automatic kept_pkt tx_open = tx_open_q;
+      automatic int unsigned tx_len = tx_len_q;
+
       // Records and buffer packets in
       if (hdr_fire) begin
         for (int i = 0; i < 2; i++) begin
           if (hdr_valid[i]) begin
             automatic rec_t rec;
-            rec.id   = hdr_rec[i].id;
+            rec.id   = 32'(hdr_rec[i].id);
             rec.keep = !hdr_rec[i].drop && (hdr_rec[i].err == DPE_NONE);
-            rec.port = hdr_rec[i].egr_port;
-            rec.hold = hdr_rec[i].hlen_old;
-            rec.hnew = hdr_rec[i].hlen_new;
+            rec.port = 32'(hdr_rec[i].egr_port);
+            rec.hold = 32'(hdr_rec[i].hlen_old);
+            rec.hnew = 32'(hdr_rec[i].hlen_new);
             for (int b = 0; b < int'(rec.hnew); b++) rec.hdr.push_back(hdr_rec[i].hdr[8*b+:8]);
             rec_fifo.push_back(rec);
           end
@@ -220,7 +224,7 @@ module ppu_dprs_rlgn_chk
           if (pbr_valid[s]) begin
             if (pbr_sop[s]) begin
               rd_open    = new();
-              rd_open.id = pbr_tag[s];
+              rd_open.id = 32'(pbr_tag[s]);
               buf_fifo.push_back(rd_open);
             end
             if (rd_open != null) begin
@@ -307,6 +311,10 @@ module ppu_dprs_rlgn_chk
           end
         end
       end
+
+      rd_open_q <= rd_open;
+      tx_open_q <= tx_open;
+      tx_len_q  <= tx_len;
     end
   end
 

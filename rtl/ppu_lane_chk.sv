@@ -15,10 +15,12 @@ module ppu_lane_chk
   localparam int EDGE_CYCLES = 4;  // lane entry and lane end registers
   localparam int LATENCY = STAGE_CYCLES * STAGES + EDGE_CYCLES;
 
-  slot_t slot;
-  int    since_reset;
+  slot_op_e slot_op;
+  int       since_reset;
 
-  assign slot = slot_t'(lane_in[0].data[SLOT_W-1:0]);
+  // Only the command is checked here. It is the last field of slot_t, so it
+  // sits in the low bits of the slot word.
+  assign slot_op = slot_op_e'(lane_in[0].data[$bits(slot_op_e)-1:0]);
 
   // Cycles since reset
   // The lanes hold nothing from before reset until LATENCY cycles after it.
@@ -75,7 +77,7 @@ module ppu_lane_chk
   // holds two of them.
   a_slot_op :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lane_in[0].slot |-> slot.op inside {SLOT_COMMIT, SLOT_READBACK});
+    lane_in[0].slot |-> slot_op inside {SLOT_COMMIT, SLOT_READBACK});
 
   a_slot_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
