@@ -10,11 +10,12 @@ LINT_TOOLS = $(VERILATOR) $(SLANG)
 ELAB_TOOLS = $(GATESYN)
 
 # LINT
+# Called as $(call LINT_VERILATOR_CMD,file lists), and likewise for slang.
 # A plain '0 into a struct wider than 8192 bits trips WIDTHCONCAT, so the
 # replication limit is raised above the widest record in ppu_pkg.
 LINT_VERILATOR_CMD = $(VERILATOR) --lint-only -Wall --replication-limit 65536 \
-    rtl/lint.vlt --top-module $(TOP) -f $(RTL_LIST)
-LINT_SLANG_CMD = $(SLANG) -Wextra -Werror --top $(TOP) -f $(RTL_LIST)
+    rtl/lint.vlt --top-module $(TOP) $(addprefix -f ,$(1))
+LINT_SLANG_CMD = $(SLANG) -Wextra -Werror --top $(TOP) $(addprefix -f ,$(1))
 
 # ELABORATION
 # Clock gate cells are kept as black boxes, listed in ELAB_BLACKBOX.
