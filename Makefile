@@ -15,10 +15,11 @@ export TEST_BUILD_CMD TEST_RUN_CMD TEST_CXX_INCLUDE TEST_RANDINIT
 require_tools = for tool in $(1); do \
     command -v $$tool >/dev/null || { echo "$$tool not found on PATH" >&2; exit 1; }; done
 
-.PHONY: help lint lint-verilator lint-slang test elab check-tools clean rtl-list
+.PHONY: help lint lint-verilator lint-slang test elab check-tools clean rtl-list checker-lists
 
 help:
-	@echo "make lint         lint the design ($(RTL_LIST), top $(TOP)) with Verilator and slang"
+	@echo "make lint         lint the design ($(RTL_LIST), top $(TOP)) with Verilator and slang,"
+	@echo "                  then the simulation build, the design with every rtl/*_chk.f"
 	@echo "make test         run dv/tests.list on every seed (TESTS=\"a b\", JOBS=N, SIM=$(SIM))"
 	@echo "make elab         read the whole design in synthesis and refuse latches, loops,"
 	@echo "                  undriven and multiply driven nets"
@@ -34,15 +35,24 @@ rtl-list:
 	@test -f $(RTL_LIST) || { echo "$(RTL_LIST) missing" >&2; exit 1; }
 
 # LINT
+# The simulation build is the design with every checker list bound in.
+CHECKER_LISTS := $(sort $(wildcard rtl/*_chk.f))
+SIM_LISTS     := $(RTL_LIST) $(CHECKER_LISTS)
+
 lint: lint-verilator lint-slang
 
-lint-verilator: rtl-list
-	@$(call require_tools,$(VERILATOR))
-	$(LINT_VERILATOR_CMD)
+checker-lists:
+	@test -n "$(CHECKER_LISTS)" || { echo "no rtl/*_chk.f checker lists" >&2; exit 1; }
 
-lint-slang: rtl-list
+lint-verilator: rtl-list checker-lists
+	@$(call require_tools,$(VERILATOR))
+	$(call LINT_VERILATOR_CMD,$(RTL_LIST))
+	$(call LINT_VERILATOR_CMD,$(SIM_LISTS))
+
+lint-slang: rtl-list checker-lists
 	@$(call require_tools,$(SLANG))
-	$(LINT_SLANG_CMD)
+	$(call LINT_SLANG_CMD,$(RTL_LIST))
+	$(call LINT_SLANG_CMD,$(SIM_LISTS))
 
 # TEST
 test:
