@@ -34,7 +34,9 @@ TEST_RANDINIT    = --two-state=random:{seed} --two-state-module {module}
 else ifeq ($(SIM),verilator)
 TEST_TOOLS       = $(VERILATOR)
 TEST_BUILD_CMD   = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-initial unique \
-    --top {top} -f {files} {cxx} {cxx_includes} -Mdir {build_dir} -j 2 $(TEST_VERILATOR_FLAGS)
+    --top {top} -f {files} {cxx} {cxx_includes} -Mdir {build_dir} -j $(TEST_BUILD_JOBS) \
+    --output-split $(TEST_SPLIT) --output-split-cfuncs $(TEST_SPLIT_CFUNCS) \
+    $(foreach var,OPT_FAST OPT_SLOW OPT_GLOBAL,-MAKEFLAGS $(var)=$(TEST_CXX_OPT)) $(TEST_VERILATOR_FLAGS)
 TEST_RUN_CMD     = {build_dir}/V{top} +verilator+seed+{seed} {randinit} {plusargs}
 TEST_CXX_INCLUDE = -CFLAGS -I{dir}
 # Random reset values cover the whole design, whatever module is named.
@@ -45,6 +47,18 @@ endif
 
 # Line and branch coverage builds add --coverage-line --coverage-user here.
 TEST_VERILATOR_FLAGS ?=
+
+# COVERAGE
+VERILATOR_COVERAGE       ?= verilator_coverage
+COVERAGE_VERILATOR_FLAGS ?= --coverage-line --coverage-user
+
+# The top-level model is split into small C++ files compiled in parallel at
+# -O1, because the default optimisation of one large file outlasts the build
+# limit. Never -march=native, which gcc 12 miscompiles on some hosts.
+TEST_BUILD_JOBS   ?= 3
+TEST_SPLIT        ?= 20000
+TEST_SPLIT_CFUNCS ?= 2000
+TEST_CXX_OPT      ?= -O1
 
 # SYNTHESIS
 # Slow corner (SS, 0.63 V, 100 C) of the PDK's RVT cells, in the file order
