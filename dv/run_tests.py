@@ -136,7 +136,8 @@ def declares_module(sources, module):
 
 def prepare(test, build_root):
     folder = ROOT / test["dir"]
-    test["build_dir"] = build_root / test["name"]
+    # Tests of one folder and top share one build
+    test["build_dir"] = build_root / "build" / (test["dir"].strip("/").replace("/", "_") + "." + test["top"])
     test["build_dir"].mkdir(parents=True, exist_ok=True)
     words, sources = [], []
     flatten(folder / "files.f", ROOT, words, sources, set())
@@ -228,7 +229,7 @@ def judge(log):
 # RUNS
 
 class Builds:
-    """Builds each test once, for simulators that compile before they run."""
+    """Builds each folder and top once, for simulators that compile before they run."""
 
     def __init__(self, env, timeout):
         self.env = env
@@ -241,18 +242,19 @@ class Builds:
         template = self.env.get("TEST_BUILD_CMD", "").strip()
         if not template:
             return None
+        key = str(test["build_dir"])
         with self.lock:
-            test_lock = self.locks.setdefault(test["name"], threading.Lock())
+            test_lock = self.locks.setdefault(key, threading.Lock())
         with test_lock:
-            if test["name"] not in self.results:
+            if key not in self.results:
                 fields = command_fields(test, 0, self.env)
                 log = test["build_dir"] / "build.log"
                 code, problem = execute(render(template, fields), test["build_dir"], log,
                                         self.timeout, run_env(test, 0))
                 if problem is None and code != 0:
                     problem = f"build exit {code}"
-                self.results[test["name"]] = (problem, log)
-            return self.results[test["name"]]
+                self.results[key] = (problem, log)
+            return self.results[key]
 
 
 def run_env(test, seed):
@@ -305,7 +307,7 @@ def rel(path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("names", nargs="*", help="run only these tests")
+    parser.add_argument("names", nargs="*", help="run only these tests (name or name:seeds)")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--list", default=str(ROOT / "dv" / "tests.list"))
     parser.add_argument("--known-issues", default=str(ROOT / "dv" / "known_issues.list"))
@@ -334,12 +336,23 @@ def main():
         return 2
     known = read_known_issues(Path(args.known_issues))
 
-    unknown = [n for n in args.names if n not in {t["name"] for t in tests}]
+    # A name may carry its own seeds, as name:1,2
+    chosen = {}
+    try:
+        for word in args.names:
+            name, _, seeds = word.partition(":")
+            chosen[name] = parse_seeds(seeds, "the command line", 0) if seeds else None
+    except ListError as error:
+        print(error, file=sys.stderr)
+        return 2
+    unknown = [n for n in chosen if n not in {t["name"] for t in tests}]
     if unknown:
         print(f"not in {rel(args.list)}: {' '.join(unknown)}", file=sys.stderr)
         return 2
-    if args.names:
-        tests = [t for t in tests if t["name"] in args.names]
+    if chosen:
+        tests = [t for t in tests if t["name"] in chosen]
+        for test in tests:
+            test["seeds"] = chosen[test["name"]] or test["seeds"]
 
     build_root = Path(args.build).resolve()
     for test in tests:
