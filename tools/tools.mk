@@ -35,8 +35,9 @@ else ifeq ($(SIM),verilator)
 TEST_TOOLS       = $(VERILATOR)
 TEST_BUILD_CMD   = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-initial unique \
     --top {top} -f {files} {cxx} {cxx_includes} -Mdir {build_dir} -j $(TEST_BUILD_JOBS) \
-    --output-split $(TEST_SPLIT) --output-split-cfuncs $(TEST_SPLIT_CFUNCS) \
-    $(foreach var,OPT_FAST OPT_SLOW OPT_GLOBAL,-MAKEFLAGS $(var)=$(TEST_CXX_OPT)) $(TEST_VERILATOR_FLAGS)
+    --output-split $(TEST_SPLIT) --output-split-cfuncs $(TEST_SPLIT_CFUNCS) --output-groups 0 \
+    -MAKEFLAGS OPT_FAST=$(TEST_CXX_OPT) -MAKEFLAGS OPT_GLOBAL=$(TEST_CXX_OPT) \
+    -MAKEFLAGS OPT_SLOW=$(TEST_CXX_OPT_SLOW) $(TEST_VERILATOR_FLAGS)
 TEST_RUN_CMD     = {build_dir}/V{top} +verilator+seed+{seed} {randinit} {plusargs}
 TEST_CXX_INCLUDE = -CFLAGS -I{dir}
 # Random reset values cover the whole design, whatever module is named.
@@ -52,13 +53,16 @@ TEST_VERILATOR_FLAGS ?=
 VERILATOR_COVERAGE       ?= verilator_coverage
 COVERAGE_VERILATOR_FLAGS ?= --coverage-line --coverage-user
 
-# The top-level model is split into small C++ files compiled in parallel at
-# -O1, because the default optimisation of one large file outlasts the build
-# limit. Never -march=native, which gcc 12 miscompiles on some hosts.
+# The model is split into small C++ files, each compiled on its own and in
+# parallel, the code that runs every cycle at -O1 and the set-up code at -O0.
+# The set-up code of a coverage build registers every point of every
+# instance, and gcc spends most of the build optimising it. Never
+# -march=native, which gcc 12 miscompiles on some hosts.
 TEST_BUILD_JOBS   ?= 3
 TEST_SPLIT        ?= 20000
 TEST_SPLIT_CFUNCS ?= 2000
 TEST_CXX_OPT      ?= -O1
+TEST_CXX_OPT_SLOW ?= -O0
 
 # SYNTHESIS
 # Slow corner (SS, 0.63 V, 100 C) of the PDK's RVT cells, in the file order
