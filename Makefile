@@ -86,3 +86,4 @@ check-tools:
 
 clean:
 	rm -rf $(BUILD)
+include dv/coverage.mk

@@ -13,3 +13,6 @@ dv/top/tb_tx.sv
 dv/top/tb_axi.sv
 dv/top/tb_top.sv
 dv/top/tb_ingress_bind.sv
+dv/top/tb_cover.sv
+dv/top/tb_cover_csum.sv
+dv/top/tb_cover_bind.sv

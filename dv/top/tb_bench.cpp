@@ -825,6 +825,24 @@ int tb_graph_switch() { return bench.graph_switch_seq; }
 
 int tb_graph_count(int graph) { return graph == 0 || graph == 1 ? bench.graph_count[graph] : 0; }
 
+// COVER POINTS
+// Whether the latest packet sent with this ID has the text in its kind label
+int tb_cover_kind(unsigned int id, const char *text) {
+  uint32_t seq = recent_sequence(id & 0xFFFF);
+  const Packet *packet = packet_by_sequence(seq);
+  return packet && packet->name.find(text) != std::string::npos ? 1 : 0;
+}
+
+// Egress checks against the model, as counted so far
+int tb_cover_count(const char *what) {
+  std::string name = what;
+  if (name == "tails") return bench.tails_checked;
+  if (name == "runts") return bench.runts_padded;
+  if (name == "all_ones") return bench.all_ones_checked;
+  if (name == "err_frames") return bench.err_frames;
+  return -1;
+}
+
 int tb_entry_word(int stage, int index, int word) {
   return static_cast<int>(entry_image_word(bench.config, stage, index, word));
 }

@@ -1,0 +1,179 @@
+// Test plan cover points seen at the ports and unit boundaries of ppu_top.
+module tb_cover
+  import ppu_pkg::*;
+(
+  input logic                           clk,
+  input logic                           rst_n,
+  input logic [SEGS-1:0]                rx_valid,
+  input logic [SEGS-1:0]                rx_sop,
+  input logic [SEGS-1:0]                rx_eop,
+  input logic [SEGS*SEG_CNT_W-1:0]      rx_bytes,
+  input logic [SEGS-1:0]                rx_err,
+  input logic [SEGS-1:0]                tx_valid,
+  input logic [SEGS-1:0]                tx_eop,
+  input logic [SEGS*SEG_CNT_W-1:0]      tx_bytes,
+  input logic [SEGS-1:0]                tx_err,
+  input logic                           tx_ready,
+  input logic [1:0]                     phv_valid,
+  input logic [2*META_W-1:0]            phv_meta,
+  input logic                           slot_issue,
+  input slot_t                          slot,
+  input lane_in_t [1:0]                 lanes,
+  input logic                           bank_pending,
+  input logic [2:0]                     ev_pkts_in,
+  input logic [2:0]                     ev_bus_idle_data,
+  input logic [2:0]                     ev_bus_sop_open,
+  input logic [2:0]                     ev_bus_eop_idle,
+  input logic [2:0]                     ev_hq_overflow,
+  input logic                           ev_tbl_parity,
+  input logic [1:0]                     ev_phvs_out,
+  input logic [ERR_CLASSES-1:0][1:0]    ev_err_class,
+  input logic [2:0]                     ev_pkts_out,
+  input logic [1:0]                     ev_dp_err,
+  input logic [1:0]                     ev_mau_mismatch,
+  input logic [1:0]                     ev_drops
+);
+
+  import "DPI-C" function int tb_cover_kind(input int unsigned id, input string text);
+  import "DPI-C" function int tb_cover_count(input string what);
+
+  // header-valid bits of the test graphs
+  localparam int HV_IPV6_EXT = 10;
+  localparam int HV_MPLS     = 7;
+  localparam int HV_GENEVE   = 12;
+
+  // BUS
+  logic four_min_starts;
+
+  always_comb begin
+    four_min_starts = &rx_valid && &rx_sop && &rx_eop;
+    for (int s = 0; s < SEGS; s++) begin
+      if (rx_bytes[s*SEG_CNT_W+:SEG_CNT_W] != SEG_CNT_W'(64)) four_min_starts = 1'b0;
+    end
+  end
+
+  logic rx_err_seen;
+  logic tx_err_frame;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rx_err_seen <= 1'b0;
+    end else if (|(rx_valid & rx_eop & rx_err)) begin
+      rx_err_seen <= 1'b1;
+    end
+  end
+
+  assign tx_err_frame = |(tx_valid & tx_eop & tx_err) && tx_ready;
+
+  // PHV PORT
+  phv_meta_t [1:0] meta;
+  logic      [1:0] ipv6_ext_across;
+  logic      [1:0] mpls_deep;
+  logic      [1:0] geneve_zero;
+  logic      [1:0] geneve_max;
+  logic      [1:0][ERR_CLASSES:0] err_seen;
+
+  assign meta = phv_meta;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      ipv6_ext_across[l] = phv_valid[l] && meta[l].err_code == ERR_OVERRUN && meta[l].hv_parse[HV_IPV6_EXT];
+      mpls_deep[l]       = phv_valid[l] && meta[l].err_code == ERR_DEPTH && meta[l].hv_parse[HV_MPLS];
+      for (int e = 0; e <= ERR_CLASSES; e++) begin
+        err_seen[l][e] = phv_valid[l] && meta[l].err_code == err_code_e'(e);
+      end
+    end
+  end
+
+  // The packet kind is asked of the bench only for a GENEVE PHV
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < 2; l++) begin
+      geneve_zero[l] <= 1'b0;
+      geneve_max[l]  <= 1'b0;
+      if (phv_valid[l] && meta[l].hv_parse[HV_GENEVE]) begin
+        geneve_zero[l] <= meta[l].err_code == ERR_NONE && tb_cover_kind(32'(meta[l].id), "geneve0") != 0;
+        geneve_max[l]  <= meta[l].err_code == ERR_OVERRUN && tb_cover_kind(32'(meta[l].id), "geneve63") != 0;
+      end
+    end
+  end
+
+  // MAINTENANCE SLOTS
+  logic [1:0] lane_pkt;
+  logic       commit_issue;
+  logic       line_rate_beat;
+
+  assign lane_pkt       = {lanes[1].pkt, lanes[0].pkt};
+  assign commit_issue   = slot_issue && slot.op == SLOT_COMMIT;
+  assign line_rate_beat = &rx_valid;
+
+  // RESET
+  logic busy_q;
+  logic rst_n_q;
+
+  always_ff @(posedge clk) begin
+    rst_n_q <= rst_n;
+    busy_q  <= |rx_valid || |tx_valid || |phv_valid;
+  end
+
+  // EGRESS CHECKS
+  int tails;
+  int runts;
+  int all_ones;
+
+  always_ff @(posedge clk) begin
+    tails    <= tb_cover_count("tails");
+    runts    <= tb_cover_count("runts");
+    all_ones <= tb_cover_count("all_ones");
+  end
+
+  // CORNER CASES
+  c_four_min_starts: cover property (@(posedge clk) rst_n && four_min_starts);
+  c_ipv6_ext_across: cover property (@(posedge clk) rst_n && |ipv6_ext_across);
+  c_geneve_opt_zero: cover property (@(posedge clk) rst_n && |geneve_zero);
+  c_geneve_opt_max: cover property (@(posedge clk) rst_n && |geneve_max);
+  c_mpls_deeper: cover property (@(posedge clk) rst_n && |mpls_deep);
+  c_commit_among_packets: cover property (@(posedge clk) rst_n && |lane_pkt ##1 commit_issue ##1 |lane_pkt);
+  c_decap_tail1: cover property (@(posedge clk) rst_n && tails > 0 && $changed(tails));
+
+  // PARSE ERRORS
+  c_err_none: cover property (@(posedge clk) rst_n && (err_seen[0][ERR_NONE] || err_seen[1][ERR_NONE]));
+  c_err_no_match: cover property (@(posedge clk) rst_n && (err_seen[0][ERR_NO_MATCH] || err_seen[1][ERR_NO_MATCH]));
+  c_err_overrun: cover property (@(posedge clk) rst_n && (err_seen[0][ERR_OVERRUN] || err_seen[1][ERR_OVERRUN]));
+  c_err_depth: cover property (@(posedge clk) rst_n && (err_seen[0][ERR_DEPTH] || err_seen[1][ERR_DEPTH]));
+  c_err_parity: cover property (@(posedge clk) rst_n && (err_seen[0][ERR_PARITY] || err_seen[1][ERR_PARITY]));
+  c_err_csum: cover property (@(posedge clk) rst_n && (err_seen[0][ERR_CSUM] || err_seen[1][ERR_CSUM]));
+
+  // EGRESS
+  c_runt_padded: cover property (@(posedge clk) rst_n && runts > 0 && $changed(runts));
+  c_udp_all_ones_checked: cover property (@(posedge clk) rst_n && all_ones > 0 && $changed(all_ones));
+  c_rx_err_to_tx_err: cover property (@(posedge clk) rst_n && rx_err_seen && tx_err_frame);
+  c_bank_switch_held: cover property (@(posedge clk) rst_n && bank_pending && !tx_ready);
+
+  // BUS FAULTS
+  c_fault_data_idle: cover property (@(posedge clk) rst_n && ev_bus_idle_data != '0);
+  c_fault_sop_open: cover property (@(posedge clk) rst_n && ev_bus_sop_open != '0);
+  c_fault_eop_idle: cover property (@(posedge clk) rst_n && ev_bus_eop_idle != '0);
+
+  // SLOTS AND RESET
+  c_slot_at_line_rate: cover property (@(posedge clk) rst_n && slot_issue && line_rate_beat);
+  c_reset_mid_traffic: cover property (@(posedge clk) rst_n_q && !rst_n && busy_q);
+
+  // COUNTERS
+  c_cnt_pkts_in: cover property (@(posedge clk) rst_n && ev_pkts_in != '0);
+  c_cnt_phvs_out: cover property (@(posedge clk) rst_n && ev_phvs_out != '0);
+  c_cnt_pkts_out: cover property (@(posedge clk) rst_n && ev_pkts_out != '0);
+  c_cnt_hq_overflow: cover property (@(posedge clk) rst_n && ev_hq_overflow != '0);
+  c_cnt_bus_idle_data: cover property (@(posedge clk) rst_n && ev_bus_idle_data != '0);
+  c_cnt_bus_sop_open: cover property (@(posedge clk) rst_n && ev_bus_sop_open != '0);
+  c_cnt_bus_eop_idle: cover property (@(posedge clk) rst_n && ev_bus_eop_idle != '0);
+  c_cnt_err_no_match: cover property (@(posedge clk) rst_n && ev_err_class[ERR_NO_MATCH-1] != '0);
+  c_cnt_err_overrun: cover property (@(posedge clk) rst_n && ev_err_class[ERR_OVERRUN-1] != '0);
+  c_cnt_err_depth: cover property (@(posedge clk) rst_n && ev_err_class[ERR_DEPTH-1] != '0);
+  c_cnt_err_parity: cover property (@(posedge clk) rst_n && ev_err_class[ERR_PARITY-1] != '0);
+  c_cnt_err_csum: cover property (@(posedge clk) rst_n && ev_err_class[ERR_CSUM-1] != '0);
+  c_cnt_dp_err: cover property (@(posedge clk) rst_n && ev_dp_err != '0);
+  c_cnt_mau_mismatch: cover property (@(posedge clk) rst_n && ev_mau_mismatch != '0);
+  c_cnt_drops: cover property (@(posedge clk) rst_n && ev_drops != '0);
+  c_cnt_tbl_parity: cover property (@(posedge clk) rst_n && ev_tbl_parity);
+
+endmodule
