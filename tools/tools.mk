@@ -6,6 +6,9 @@ POPPY     ?= poppy
 
 SIM ?= poppy
 
+# The runner reads known issues of one simulator by this name
+export TEST_SIM = $(SIM)
+
 LINT_TOOLS = $(VERILATOR) $(SLANG)
 ELAB_TOOLS = $(GATESYN)
 
