@@ -1,9 +1,11 @@
 # COVERAGE
 # Line and branch coverage of rtl/ and the test plan's cover points, over
 # the unit tests and the top-level tests under Verilator. One seed a test
-# keeps the run near ten minutes on eight cores.
-COVERAGE_RUNS ?= benes:1 xtr:1 csum_parse:1 phv:1 seg_hq:1 cfg:1 rlgn:1 rlgn_randinit:5 \
-    lane:1 lane4:1 dprs_hdr:1 top_smoke:1 top_line64:1 top_edit:1 top_cfg:1 top_reset:1 \
+# keeps the run near ten minutes on eight cores. The top-level model takes
+# longest to build, so a top-level test comes first and its build starts at
+# once.
+COVERAGE_RUNS ?= top_smoke:1 benes:1 xtr:1 csum_parse:1 phv:1 seg_hq:1 cfg:1 rlgn:1 \
+    rlgn_randinit:5 lane:1 lane4:1 dprs_hdr:1 top_line64:1 top_edit:1 top_cfg:1 top_reset:1 \
     top_errors:1 top_edit_tunnel:1 top_ingress:1 top_corner:1 top_errors_bounds:1
 COVERAGE_JOBS ?= 3
 

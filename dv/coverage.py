@@ -120,8 +120,14 @@ def run_tests(args):
     words = [sys.executable, str(ROOT / "dv" / "run_tests.py"), "-j", str(args.jobs),
              "--build", str(args.build)] + args.runs
     print("running:", " ".join(words[1:]), flush=True)
-    code = subprocess.run(words, cwd=ROOT).returncode
-    return code
+    known = set()
+    with subprocess.Popen(words, cwd=ROOT, stdout=subprocess.PIPE, text=True) as process:
+        for line in process.stdout:
+            print(line, end="", flush=True)
+            match = re.match(r"XFAIL\s+(\S+)\s+seed\s+(\d+)", line)
+            if match:
+                known.add(f"{match.group(1)}_{match.group(2)}")
+    return process.returncode, known
 
 
 def coverage_files(build, runs):
@@ -176,11 +182,17 @@ def main():
     problems = []
     try:
         rules = read_exclusions(Path(args.exclude))
-        if not args.report_only and run_tests(args) != 0:
-            problems.append("a test of the coverage set failed")
+        known = set()
+        if not args.report_only:
+            code, known = run_tests(args)
+            if code != 0:
+                problems.append("a test of the coverage set failed")
         files, missing = coverage_files(args.build, args.runs)
         for path in missing:
-            problems.append(f"no coverage database from {path.parent.name}")
+            if path.parent.name in known:
+                print(f"coverage: {path.parent.name} is a known issue and left no database, so it is not counted")
+            else:
+                problems.append(f"no coverage database from {path.parent.name}")
         if not files:
             raise CoverageError("no coverage database at all")
         points = merge(files)

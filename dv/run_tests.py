@@ -89,11 +89,15 @@ def parse_seeds(text, path, number):
     return seeds
 
 
-def read_known_issues(path):
+def read_known_issues(path, simulator):
+    # A name as name:simulator is a known issue under that simulator alone
     names = set()
     if path.exists():
         for line in path.read_text().splitlines():
-            names.update(line.split("#", 1)[0].split())
+            for word in line.split("#", 1)[0].split():
+                name, _, only = word.partition(":")
+                if not only or only == simulator:
+                    names.add(name)
     return names
 
 
@@ -334,7 +338,7 @@ def main():
     except (ListError, OSError, ValueError) as error:
         print(error, file=sys.stderr)
         return 2
-    known = read_known_issues(Path(args.known_issues))
+    known = read_known_issues(Path(args.known_issues), env.get("TEST_SIM", ""))
 
     # A name may carry its own seeds, as name:1,2
     chosen = {}
