@@ -354,7 +354,9 @@ def main():
         print(f"not in {rel(args.list)}: {' '.join(unknown)}", file=sys.stderr)
         return 2
     if chosen:
-        tests = [t for t in tests if t["name"] in chosen]
+        # in the order given, so a long build can be started first
+        order = list(chosen)
+        tests = sorted((t for t in tests if t["name"] in chosen), key=lambda t: order.index(t["name"]))
         for test in tests:
             test["seeds"] = chosen[test["name"]] or test["seeds"]
 
