@@ -170,7 +170,8 @@ def main():
     parser.add_argument("-j", "--jobs", type=int, default=3)
     parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
     parser.add_argument("--exclude", default=str(ROOT / "dv" / "coverage_exclude.txt"))
-    parser.add_argument("--covers", nargs="*", default=[str(ROOT / "dv" / "top" / "tb_cover.sv")],
+    parser.add_argument("--covers", nargs="*",
+                        default=[str(ROOT / "dv" / "top" / name) for name in ("tb_cover.sv", "tb_cover_csum.sv")],
                         help="sources whose labelled cover properties must all be hit")
     parser.add_argument("--line-target", type=float, default=90.0)
     parser.add_argument("--branch-target", type=float, default=90.0)
