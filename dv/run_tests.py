@@ -149,7 +149,10 @@ def prepare(test, build_root):
         if not declares_module(sources, module):
             raise ListError(f"randinit module {module} is not in the sources")
     files = test["build_dir"] / "files.f"
-    files.write_text("".join(shlex.quote(w) + "\n" for w in words))
+    text = "".join(shlex.quote(w) + "\n" for w in words)
+    # Rewritten only when it changes, so a build that is up to date is kept
+    if not files.is_file() or files.read_text() != text:
+        files.write_text(text)
     test["files"] = files
     cxx_dirs = [d for d in (folder, ROOT / "dv" / "lib") if d.is_dir()]
     test["cxx"] = [p for d in cxx_dirs for p in sorted(d.glob("*.cpp"))]
