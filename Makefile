@@ -96,3 +96,4 @@ check-tools:
 
 clean:
 	rm -rf $(BUILD)
+include dv/coverage.mk

@@ -89,11 +89,15 @@ def parse_seeds(text, path, number):
     return seeds
 
 
-def read_known_issues(path):
+def read_known_issues(path, simulator):
+    # A name as name:simulator is a known issue under that simulator alone
     names = set()
     if path.exists():
         for line in path.read_text().splitlines():
-            names.update(line.split("#", 1)[0].split())
+            for word in line.split("#", 1)[0].split():
+                name, _, only = word.partition(":")
+                if not only or only == simulator:
+                    names.add(name)
     return names
 
 
@@ -136,7 +140,8 @@ def declares_module(sources, module):
 
 def prepare(test, build_root):
     folder = ROOT / test["dir"]
-    test["build_dir"] = build_root / test["name"]
+    # Tests of one folder and top share one build
+    test["build_dir"] = build_root / "build" / (test["dir"].strip("/").replace("/", "_") + "." + test["top"])
     test["build_dir"].mkdir(parents=True, exist_ok=True)
     words, sources = [], []
     flatten(folder / "files.f", ROOT, words, sources, set())
@@ -144,7 +149,10 @@ def prepare(test, build_root):
         if not declares_module(sources, module):
             raise ListError(f"randinit module {module} is not in the sources")
     files = test["build_dir"] / "files.f"
-    files.write_text("".join(shlex.quote(w) + "\n" for w in words))
+    text = "".join(shlex.quote(w) + "\n" for w in words)
+    # Rewritten only when it changes, so a build that is up to date is kept
+    if not files.is_file() or files.read_text() != text:
+        files.write_text(text)
     test["files"] = files
     cxx_dirs = [d for d in (folder, ROOT / "dv" / "lib") if d.is_dir()]
     test["cxx"] = [p for d in cxx_dirs for p in sorted(d.glob("*.cpp"))]
@@ -228,7 +236,7 @@ def judge(log):
 # RUNS
 
 class Builds:
-    """Builds each test once, for simulators that compile before they run."""
+    """Builds each folder and top once, for simulators that compile before they run."""
 
     def __init__(self, env, timeout):
         self.env = env
@@ -241,18 +249,19 @@ class Builds:
         template = self.env.get("TEST_BUILD_CMD", "").strip()
         if not template:
             return None
+        key = str(test["build_dir"])
         with self.lock:
-            test_lock = self.locks.setdefault(test["name"], threading.Lock())
+            test_lock = self.locks.setdefault(key, threading.Lock())
         with test_lock:
-            if test["name"] not in self.results:
+            if key not in self.results:
                 fields = command_fields(test, 0, self.env)
                 log = test["build_dir"] / "build.log"
                 code, problem = execute(render(template, fields), test["build_dir"], log,
                                         self.timeout, run_env(test, 0))
                 if problem is None and code != 0:
                     problem = f"build exit {code}"
-                self.results[test["name"]] = (problem, log)
-            return self.results[test["name"]]
+                self.results[key] = (problem, log)
+            return self.results[key]
 
 
 def run_env(test, seed):
@@ -305,7 +314,7 @@ def rel(path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("names", nargs="*", help="run only these tests")
+    parser.add_argument("names", nargs="*", help="run only these tests (name or name:seeds)")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--list", default=str(ROOT / "dv" / "tests.list"))
     parser.add_argument("--known-issues", default=str(ROOT / "dv" / "known_issues.list"))
@@ -332,14 +341,27 @@ def main():
     except (ListError, OSError, ValueError) as error:
         print(error, file=sys.stderr)
         return 2
-    known = read_known_issues(Path(args.known_issues))
+    known = read_known_issues(Path(args.known_issues), env.get("TEST_SIM", ""))
 
-    unknown = [n for n in args.names if n not in {t["name"] for t in tests}]
+    # A name may carry its own seeds, as name:1,2
+    chosen = {}
+    try:
+        for word in args.names:
+            name, _, seeds = word.partition(":")
+            chosen[name] = parse_seeds(seeds, "the command line", 0) if seeds else None
+    except ListError as error:
+        print(error, file=sys.stderr)
+        return 2
+    unknown = [n for n in chosen if n not in {t["name"] for t in tests}]
     if unknown:
         print(f"not in {rel(args.list)}: {' '.join(unknown)}", file=sys.stderr)
         return 2
-    if args.names:
-        tests = [t for t in tests if t["name"] in args.names]
+    if chosen:
+        # in the order given, so a long build can be started first
+        order = list(chosen)
+        tests = sorted((t for t in tests if t["name"] in chosen), key=lambda t: order.index(t["name"]))
+        for test in tests:
+            test["seeds"] = chosen[test["name"]] or test["seeds"]
 
     build_root = Path(args.build).resolve()
     for test in tests:
