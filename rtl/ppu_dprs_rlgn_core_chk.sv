@@ -36,7 +36,7 @@ module ppu_dprs_rlgn_core_chk #(
       end else begin
         rem = wr - base - SEQUENCE_W'(job_shift[job] != '0);
       end
-      if (int'(visible) - int'(head) > k) begin
+      if (int'((JOB_W + 1)'(visible - head)) > k) begin
         if ($signed(rem) >= 2 ** (REMAINING_W - 1) || $signed(rem) < -(2 ** (REMAINING_W - 1)))
           reach_ok = 1'b0;
       end
