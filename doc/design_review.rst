@@ -51,7 +51,8 @@ Findings
        ``seg_hq`` (slots at the highest rate during 64-byte line rate, no
        overflow), ``top_cfg`` (back-to-back commands under traffic, responses
        16 cycles apart, overflow counter 0), the lane checker on slot
-       spacing.
+       spacing, ``make formal`` (a slot takes both lanes and delays a window
+       by at most one cycle, proved at a queue depth of 4).
    * - R4
      - The staging buffer could be rewritten while a commit's slot was in
        flight, and a deparse commit held in a stalled deparser blocked the
@@ -71,8 +72,10 @@ Findings
      - The deparser rate is the 400 Gb/s of the egress port, and the buffer
        read port is six segments wide.
      - ``rlgn`` (egress paced at 400 Gb/s, 1.00 utilisation for +64 and -64
-       byte changes and for 129 to 65 bytes), ``top_mix`` (paced egress,
-       1.000 utilisation).
+       byte changes and for 129 to 65 bytes), ``top_insert_small``,
+       ``top_remove_small`` and their uniform-mix forms (every packet edited
+       by 1 to 64 bytes, paced egress, throughput rule of the specification),
+       with the 20,000-packet runs in ``make load``.
    * - R6
      - Stage cycle c3 chained the action read, two adds, a round-up add and a
        compare, about 3.9 ns against 3.0 ns.
@@ -88,7 +91,9 @@ Findings
      - Medium
      - Line rate is a deficit meter with the credit capped at four minimum
        frames.
-     - ``seg_hq`` and ``top_mix`` (the generator implements the meter).
+     - ``seg_hq``, ``top_mix`` and ``top_uniform_short`` (the generator
+       implements the meter), ``make load`` (20,000 frames drawn uniformly
+       from 64 to 9,216 bytes on two seeds, no overflow).
    * - R8
      - An upset in a matching entry made packets match a later good entry
        with no error, and reset from a random state left about half of the
@@ -115,8 +120,9 @@ Findings
      - Medium
      - Each egress byte is selected on its own.
      - ``rlgn`` (every H and H' alignment), ``top_corner`` (a decapsulation
-       leaving a one-byte tail segment). The formal byte-conservation proof
-       is not yet run.
+       leaving a one-byte tail segment), ``make formal`` (byte conservation
+       of the realigner core at two segments of 8 bytes, bounded at 10
+       cycles).
    * - R11
      - The storage table left out the held lookahead, the Benes pipeline and
        the deparser image pipeline.
@@ -142,8 +148,8 @@ Findings
        to H', with alignment and the pseudo-header length.
      - ``phv`` and ``dprs_hdr`` at unit level, ``top_edit_tunnel`` (VNI,
        inner MAC and inner address edits with the outer UDP checksum
-       validated by tshark). Inner VLAN removal is not covered, because the
-       tunnel graph has no inner VLAN.
+       validated by tshark, and an inner VLAN tag popped behind VXLAN and
+       GENEVE).
    * - S3
      - A cut-through MAC idles inside long packets, and a receiver that took
        the next cycle as the packet's next beat misparsed it.
@@ -165,7 +171,8 @@ Findings
      - High
      - The packet buffer and the match-action pipeline must be flushed
        whenever ``rst_n`` is asserted.
-     - ``top_reset``.
+     - ``top_reset`` (reset while a grown 9,216-byte frame is leaving,
+       both models flushed).
    * - S6
      - Removing a VLAN tag from a minimum frame sent a 56-byte runt.
      - Medium
