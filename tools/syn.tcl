@@ -11,6 +11,7 @@ set threads 1
 set effort medium
 set path_count 20
 set report_to {}
+set stages ""
 
 set words $argv
 while {[llength $words] > 0} {
@@ -32,6 +33,7 @@ while {[llength $words] > 0} {
         -effort   { set effort $value }
         -paths    { set path_count $value }
         -report_to { lappend report_to $value }
+        -stages   { set stages $value }
         default   { error "syn.tcl: unknown option $flag" }
     }
 }
@@ -104,7 +106,12 @@ read_sdc $sdc
 
 # SYNTHESIS
 file mkdir $out
-synthesize -effort $effort
+# The inner stages guide the equivalence checker and leave the netlist as it is.
+if {$stages eq ""} {
+    synthesize -effort $effort
+} else {
+    synthesize -effort $effort -stages $stages
+}
 
 # REPORTS
 report_results > $out/results.txt
