@@ -94,6 +94,8 @@ check-tools:
 	@$(call require_tools,$(LINT_TOOLS) $(ELAB_TOOLS) $(TEST_TOOLS) python3)
 	@echo "all tools found"
 
+include tools/pnr.mk
+
 clean:
 	rm -rf $(BUILD)
 include dv/coverage.mk
