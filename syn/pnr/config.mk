@@ -1,0 +1,35 @@
+# Layout of one unit of the block. PNR_UNIT names the unit's top module and
+# SYNTH_NETLIST_FILES its synthesized netlist.
+PNR_DIR := $(patsubst %/,%,$(dir $(realpath $(DESIGN_CONFIG))))
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
+export SDC_FILE        = $(PNR_DIR)/../ppu.sdc
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM MACROS
+PNR_MACROS = fakeram7_64x256 fakeregfile_64x64 fakeregfile_128x64
+
+export ADDITIONAL_LEFS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
+export TNS_END_PERCENT    = 100
+
+# HOOKS
+export PRE_FLOORPLAN_TCL   = $(PNR_DIR)/reset_untimed.tcl
+export POST_FLOORPLAN_TCL  = $(PNR_DIR)/reset_timed.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
