@@ -29,7 +29,13 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 export TNS_END_PERCENT    = 100
 
+# TIMING REPAIR
+# Hold is repaired with some slack in hand, because the detailed routes add
+# delay that the global routes did not show.
+export HOLD_SLACK_MARGIN  = 10
+
 # HOOKS
 export PRE_FLOORPLAN_TCL   = $(PNR_DIR)/reset_untimed.tcl
 export POST_FLOORPLAN_TCL  = $(PNR_DIR)/reset_timed.tcl
+export POST_CTS_TCL        = $(PNR_DIR)/hold_repair.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl
