@@ -23,11 +23,15 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION  ?= 40
+export CORE_UTILIZATION   = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
-export PLACE_DENSITY     ?= 0.60
+export PLACE_DENSITY      = 0.60
 export TNS_END_PERCENT    = 100
+
+# The stage has some 12,700 ports, which need a die perimeter of at least
+# 1,220 um.
+PNR_UTILIZATION_ppu_stage = 28
 
 # TIMING REPAIR
 # Hold is repaired with some slack in hand, because the detailed routes add
