@@ -5,7 +5,8 @@ LAYPNR   ?= laypnr
 EQCHECK  ?= eqcheck
 PNR_MAKE ?= make
 
-PNR_UNITS  ?= ppu_cfg ppu_seg ppu_hq ppu_phv ppu_dprs_eng ppu_dprs_rlgn_core ppu_stage
+include syn/pnr/units.mk
+
 PNR_BUILD  ?= $(BUILD)/pnr
 PNR_CONFIG ?= syn/pnr/config.mk
 PNR_CORES  ?= 4
