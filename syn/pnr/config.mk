@@ -29,9 +29,12 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY      = 0.60
 export TNS_END_PERCENT    = 100
 
-# The stage has some 12,700 ports, which need a die perimeter of at least
-# 1,220 um.
+# Units with many ports are sized by the die perimeter that their pins need
+# on the two pin layers, about one pin each 0.1 um.
 PNR_UTILIZATION_ppu_stage = 28
+PNR_UTILIZATION_ppu_seg   = 8
+PNR_UTILIZATION_ppu_hq    = 22
+PNR_UTILIZATION_ppu_phv   = 8
 
 # TIMING REPAIR
 # Hold is repaired with some slack in hand, because the detailed routes add
