@@ -1,1 +1,4 @@
-unset_path_exceptions -from [get_ports rst_n]
+set reset_ports [get_ports -quiet rst_n]
+if {[llength $reset_ports] > 0} {
+  unset_path_exceptions -from $reset_ports
+}
