@@ -41,7 +41,11 @@ PNR_UTILIZATION_ppu_dprs_pair = 6
 # TIMING REPAIR
 # Hold is repaired with some slack in hand, because the detailed routes add
 # delay that the global routes did not show.
-export HOLD_SLACK_MARGIN  = 10
+export HOLD_SLACK_MARGIN  = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),10)
+
+# The stage's RAM write pins sit at the end of long wires, whose detailed
+# routes took up to 15 ps of hold slack that the global routes had shown.
+PNR_HOLD_MARGIN_ppu_stage = 30
 
 # HOOKS
 export PRE_FLOORPLAN_TCL   = $(PNR_DIR)/reset_untimed.tcl
