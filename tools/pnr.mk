@@ -40,13 +40,16 @@ PNR_EQ_BUDGET ?= 3600
 PNR_REF_CMD = $(GATESYN) ref --top $(1) $(addprefix --lib ,$(PNR_MACRO_LIBS)) \
     -o $(call pnr_dir,$(1))/eq/in/ref.v --findings $(call pnr_dir,$(1))/eq/in/findings.txt \
     $(call pnr_sources,$(1))
+# The macros are cells of their own Liberty files in the reference, so the
+# checker reads those files too.
+PNR_EQ_LIBS = $(SYN_LIBS) $(PNR_MACRO_LIBS)
 PNR_EQ_JOB = printf '%s\n' \
     "input_paths:" \
     "  - ['in/ref.v', 'in/ref.v.boxes']" \
     "  - ['in/net.v', 'in/ref.v.boxes']" \
     "verilog_design1_top: '$(1)'" \
     "verilog_design2_top: '$(1)'" \
-    "liberty_files: [$(subst $(space),$(comma)$(space),$(strip $(foreach lib,$(SYN_LIBS),'in/lib/$(notdir $(lib:.gz=))')))]" \
+    "liberty_files: [$(subst $(space),$(comma)$(space),$(strip $(foreach lib,$(PNR_EQ_LIBS),'in/lib/$(notdir $(lib:.gz=))')))]" \
     "mode: replace" \
     "golden_x: free" \
     "coarse_cells: true" \
@@ -89,7 +92,7 @@ pnr-eq-%:
 	rm -rf $(call pnr_dir,$*)/eq/in/ref.v* $(call pnr_dir,$*)/eq/in/net.v $(call pnr_dir,$*)/eq/in/lib/*
 	$(call PNR_REF_CMD,$*) > $(call pnr_dir,$*)/eq/ref.log 2>&1
 	cp $(call pnr_results,$*)/6_final.v $(call pnr_dir,$*)/eq/in/net.v
-	for lib in $(SYN_LIBS); do \
+	for lib in $(PNR_EQ_LIBS); do \
 	    case $$lib in *.gz) gunzip -c $$lib ;; *) cat $$lib ;; esac \
 	    > $(call pnr_dir,$*)/eq/in/lib/$$(basename $$lib .gz); done
 	$(call PNR_EQ_JOB,$*) > $(call pnr_dir,$*)/eq/job.yaml
