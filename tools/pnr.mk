@@ -89,7 +89,8 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	$(MAKE) pnr-eq-$*
 
 pnr-eq-%:
-	rm -rf $(call pnr_dir,$*)/eq/in/ref.v* $(call pnr_dir,$*)/eq/in/net.v $(call pnr_dir,$*)/eq/in/lib/*
+	rm -rf $(call pnr_dir,$*)/eq/in/ref.v* $(call pnr_dir,$*)/eq/in/net.v $(call pnr_dir,$*)/eq/in/lib/* \
+	    $(call pnr_dir,$*)/eq/exit_code.txt
 	$(call PNR_REF_CMD,$*) > $(call pnr_dir,$*)/eq/ref.log 2>&1
 	cp $(call pnr_results,$*)/6_final.v $(call pnr_dir,$*)/eq/in/net.v
 	for lib in $(PNR_EQ_LIBS); do \
