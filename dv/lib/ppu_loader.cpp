@@ -78,8 +78,10 @@ static bool doomed_alike(const State &s) {
   return true;
 }
 
-std::string build_tables(const Graph &graph, Tables &tables) {
+std::string build_tables(const Graph &graph, Tables &tables, int stages) {
   tables = Tables();
+  if (stages < 1 || stages > kStages) return "stage count " + std::to_string(stages) + " out of range";
+  tables.stages = stages;
   const State *start = graph.find(graph.start_state);
   if (!start) return "no start state";
   for (const State &s : graph.states) {
@@ -107,7 +109,7 @@ std::string build_tables(const Graph &graph, Tables &tables) {
     }
   };
   std::set<Reach> reach = {{start->id, 0, 0}};
-  for (int stage = 0; stage < kStages; stage++) {
+  for (int stage = 0; stage < tables.stages; stage++) {
     std::set<int> here;
     std::set<int> lives;   // states some path leaves without exceeding a limit
     std::set<Reach> next;
@@ -287,7 +289,7 @@ std::vector<RegWrite> entry_writes(const Tables &tables, int stage, int index) {
 
 std::vector<RegWrite> parser_writes(const Tables &tables, bool clear_unused) {
   std::vector<RegWrite> out;
-  for (int s = 0; s < kStages; s++) {
+  for (int s = 0; s < tables.stages; s++) {
     for (int i = 0; i < kEntries; i++) {
       if (tables.entry[s][i].valid) {
         std::vector<RegWrite> one = entry_writes(tables, s, i);
@@ -306,7 +308,7 @@ std::vector<RegWrite> parser_writes(const Tables &tables, bool clear_unused) {
   ppu_limits_t limits{};
   limits.vlan = static_cast<uint8_t>(tables.vlan_limit);
   limits.mpls = static_cast<uint8_t>(tables.mpls_limit);
-  for (int s = 0; s < kStages; s++) {
+  for (int s = 0; s < tables.stages; s++) {
     out.push_back({PPU_REG_STAGE(PPU_STAGE_LIMITS_WORD), ppu_limits_word(&limits)});
     out.push_back(commit(PPU_TABLE_LIMITS, 0, false, s, 0));
   }

@@ -155,12 +155,14 @@ struct Tables {
   KeyControl start_kctl;
   int vlan_limit = 0;
   int mpls_limit = 0;
+  int stages = kStages;   // stages built, fewer only for the layout sizing
 };
 
 // Places each state at every stage where a path from the start reaches it
 // with both stack counters within the graph's limits, so the tables suit
-// those limits only. Returns an empty string, or why the graph does not fit.
-std::string build_tables(const Graph &graph, Tables &tables);
+// those limits only, in the first stages of the design. Returns an empty
+// string, or why the graph does not fit.
+std::string build_tables(const Graph &graph, Tables &tables, int stages = kStages);
 
 // ENCODING
 // Images use the staging layout of the register header, word 0 first.

@@ -111,7 +111,7 @@ void model_parse(const Tables &tables, const uint8_t *window, int wlen, bool tru
 
   auto with_mark = [&](int at) { return mark >= 0 ? std::min(at, mark) : at; };
 
-  for (int s = 0; s < kStages && !ended; s++) {
+  for (int s = 0; s < tables.stages && !ended; s++) {
     uint8_t LA[kLookahead];
     for (int i = 0; i < kLookahead; i++) LA[i] = W(off + i);
 
@@ -231,7 +231,7 @@ void model_parse(const Tables &tables, const uint8_t *window, int wlen, bool tru
 
   if (!ended) {
     set_error(m, kErrDepth);
-    m.stop_stage = kStages;
+    m.stop_stage = static_cast<uint32_t>(tables.stages);
     H = with_mark(off);
   }
   m.pay_off = static_cast<uint32_t>(H);

@@ -289,8 +289,13 @@ void close_run() {
 
 using namespace tb;
 
+// Stages of the design, set before the setup of a test
+static int stage_count = ppu::kStages;
+
 // DPI FUNCTIONS
 extern "C" {
+
+void tb_stages(int count) { stage_count = count; }
 
 int tb_setup(const char *test, int seed, int count) {
   // The runner's seed, when there is one, so every seed draws its own traffic
@@ -300,6 +305,7 @@ int tb_setup(const char *test, int seed, int count) {
   bench.test = test;
   bench.seed = seed;
   bench.rng = Rng(static_cast<uint64_t>(seed) * 7919 + 17);
+  bench.config.stages = stage_count;
   std::string reason;
   if (!make_config(bench.test, seed, count, bench.config, bench.packets, reason)) {
     printf("setup of %s failed: %s\n", test, reason.c_str());

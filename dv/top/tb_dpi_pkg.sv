@@ -1,6 +1,7 @@
 package tb_dpi_pkg;
 
   // SETUP
+  import "DPI-C" function void tb_stages(input int count);
   import "DPI-C" function int  tb_setup(input string test, input int seed, input int count);
   import "DPI-C" function int  tb_cfg_count(input int which);
   import "DPI-C" function void tb_cfg_get(input int which, input int index, output int addr, output int data);

@@ -26,7 +26,7 @@ const ppu::HeaderInfo *find_header(const ppu::Graph &graph, const std::string &n
 // Parser tables and the deparse bank as word index and data
 bool load_graph(Config &config, int which, const ppu::Graph &graph, std::string &reason) {
   config.graph[which] = graph;
-  reason = ppu::build_tables(graph, config.tables[which]);
+  reason = ppu::build_tables(graph, config.tables[which], config.stages);
   if (!reason.empty()) return false;
   if (which != 0) return true;
   config.graph_name = graph.name;

@@ -31,6 +31,7 @@ enum ListKind {
 struct Config {
   std::string graph_name;
   int graphs = 1;                       // graph 1 is the one a test switches to
+  int stages = ppu::kStages;            // stages of the design under test
   size_t send_limit = SIZE_MAX;
   bool need_capture = true;
   bool line_rate = false;

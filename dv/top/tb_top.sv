@@ -1,6 +1,9 @@
-module tb_top;
+module tb_top
   import ppu_pkg::*;
   import tb_dpi_pkg::*;
+#(
+    parameter int STAGES = ppu_pkg::STAGES  // lowered only with the layout sizing
+);
 
   localparam longint TS_BASE      = 64'h0123_4567_0000_0000;
   localparam int     STALL_LIMIT  = 20000;    // cycles without progress while work is owed
@@ -90,7 +93,9 @@ module tb_top;
   logic                         irq;
 
   // DUT
-  ppu_top u_dut (
+  ppu_top #(
+    .STAGES(STAGES)
+  ) u_dut (
     .clk           (clk),
     .rst_n         (rst_n),
     .rx_valid      (rx_valid),
@@ -1103,6 +1108,7 @@ module tb_top;
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom & 32'h7FFF_FFFF);
     if (!$value$plusargs("packets=%d", packet_count)) packet_count = 0;
     if (!$value$plusargs("max_cycles=%d", cycle_limit)) cycle_limit = 2_000_000;
+    tb_stages(STAGES);
     if (tb_setup(test_name, seed, packet_count) != 0) $fatal(1, "setup of test %s failed", test_name);
 
     reset_dut(8);
