@@ -1,0 +1,3 @@
+../../rtl/ppu_pkg.sv
+../../rtl/ppu_lane_if.sv
+gates_ppu_top.sv
