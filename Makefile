@@ -54,6 +54,8 @@ lint-slang: rtl-list checker-lists
 	$(call LINT_SLANG_CMD,$(RTL_LIST))
 	$(call LINT_SLANG_CMD,$(SIM_LISTS))
 
+include tools/gates.mk
+
 # TEST
 test:
 	@$(call require_tools,$(TEST_TOOLS) python3)
