@@ -1,15 +1,23 @@
 # GATE-LEVEL CHECKS
-# Outside the per-landing CI. The top is synthesized at GATES_STAGES stages,
-# and the netlist runs in Poppy with the PDK's cell models, without timing
-# (-nospecify) and from an unknown state. The fixed parse graph of top_smoke
-# reaches stage 10, so it needs at least 11 stages.
-GATES_STAGES   ?= 11
+# Outside the per-landing CI. The netlist of the top runs in Poppy with the
+# PDK's cell models, without timing (-nospecify) and from an unknown state.
+# At the full stage count it is the netlist of make synth. A lower
+# GATES_STAGES gets a synthesis of its own, and the fixed parse graph of
+# top_smoke reaches stage 10, so it needs at least 11 stages.
+# The netlist at 12 stages needs more than 4 GB in the simulator.
+GATES_FULL_STAGES := $(shell sed -n 's/^ *localparam int STAGES = \([0-9]*\);.*/\1/p' rtl/ppu_pkg.sv)
+$(if $(GATES_FULL_STAGES),,$(error no STAGES in rtl/ppu_pkg.sv))
+GATES_STAGES   ?= $(GATES_FULL_STAGES)
 GATES_SEEDS    ?= 1 2
 GATES_THREADS  ?= 2
 GATES_TIMEOUT  ?= 7200
 GATES_BUILD    ?= $(BUILD)/gates
 GATES_SYN_DIR   = $(GATES_BUILD)/syn_$(GATES_STAGES)
+ifeq ($(GATES_STAGES),$(GATES_FULL_STAGES))
+GATES_NETLIST   = $(BUILD)/syn/$(TOP)/$(TOP).v
+else
 GATES_NETLIST   = $(GATES_SYN_DIR)/$(TOP).v
+endif
 GATES_SIM_NET   = $(GATES_SYN_DIR)/$(TOP)_netlist.v
 GATES_CELLS    ?= $(sort $(wildcard $(SYN_PLATFORM_DIR)/verilog/stdcell/*_$(SYN_VT)_*.v)) \
     $(SYN_PLATFORM_DIR)/verilog/stdcell/empty.v
@@ -22,7 +30,8 @@ GATES_CHECK_CYCLES ?= 300
 # wrapper that stands in for the RTL top.
 GATES_SIM_FILES = -F $(CURDIR)/dv/gates/netlist.f \
     $(abspath $(GATES_MACRO_MODELS) $(GATES_SIM_NET) $(GATES_CELLS))
-GATES_POPPY = $(POPPY) sim -nospecify --timescale 1ns/1ps -G STAGES=$(GATES_STAGES) \
+GATES_POPPY = $(POPPY) sim -nospecify --timescale 1ns/1ps --threads $(GATES_THREADS) \
+    --build-threads $(GATES_THREADS) -G STAGES=$(GATES_STAGES) \
     +define+GATES_STAGES=$(GATES_STAGES) +incdir+$(abspath $(GATES_SYN_DIR))
 
 .PHONY: gates gates-syn gates-smoke gates-smoke-rtl gates-reset gates-reset-rtl
@@ -33,6 +42,10 @@ gates: gates-smoke gates-reset gates-reset-rtl
 # The RAM models are read too, and the macro libraries take their place.
 gates-syn: $(GATES_SIM_NET)
 
+ifeq ($(GATES_STAGES),$(GATES_FULL_STAGES))
+$(GATES_NETLIST):
+	@echo "$@ missing: run make synth first" >&2; exit 1
+else
 $(GATES_NETLIST): $(wildcard rtl/*.sv rtl/*.f rtl/ram/*.sv) $(SYN_SDC)
 	@$(call require_tools,$(GATESYN) python3)
 	@mkdir -p $(GATES_SYN_DIR)
@@ -44,8 +57,10 @@ $(GATES_NETLIST): $(wildcard rtl/*.sv rtl/*.f rtl/ram/*.sv) $(SYN_SDC)
 	    --stat $(GATES_SYN_DIR)/cells.txt -o $@.part -f $(RTL_LIST) \
 	    2>&1 | tee $(GATES_SYN_DIR)/syn.log
 	mv $@.part $@
+endif
 
 $(GATES_SIM_NET): $(GATES_NETLIST) dv/gates/prepare_netlist.py
+	@mkdir -p $(GATES_SYN_DIR)
 	python3 dv/gates/prepare_netlist.py $< --top $(TOP) --rename $(TOP)_netlist \
 	    --out $@ --probe $(GATES_SYN_DIR)/lane_probe.svh
 
