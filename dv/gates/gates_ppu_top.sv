@@ -158,7 +158,7 @@ module ppu_top
   // lanes. Their flip-flops are found by name in the netlist, and a bit that
   // synthesis removed stays unknown.
   ppu_lane_if lanes ();
-  logic [$bits(lanes.lane)-1:0] lane_bits;
+  logic [2*$bits(lane_in_t)-1:0] lane_bits;
 
   `include "lane_probe.svh"
 
