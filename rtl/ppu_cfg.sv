@@ -358,6 +358,14 @@ module ppu_cfg
     end
     if (rd_mux_q) begin
       rdata_q <= rd_is_dp_q ? dcfg.rdata : rd_local_q;
+    end
+  end
+
+  // The response is reset because it is a control output, even while rvalid is low
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rresp_q <= RESP_OKAY;
+    end else if (rd_mux_q) begin
       rresp_q <= rd_err_q ? RESP_SLVERR : RESP_OKAY;
     end
   end
