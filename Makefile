@@ -23,11 +23,18 @@ help:
 	@echo "make test         run dv/tests.list on every seed (TESTS=\"a b\", JOBS=N, SIM=$(SIM))"
 	@echo "make elab         read the whole design in synthesis and refuse latches, loops,"
 	@echo "                  undriven and multiply driven nets"
+	@echo "make coverage     line, branch and cover-point coverage under Verilator"
+	@echo "make formal       the SymbiYosys proofs of dv/formal"
+	@echo "make mutants      run the RTL mutants of dv/mutants/mutants.tsv against their tests"
+	@echo "make load         the 20,000-packet throughput runs of dv/top/load.list"
 	@echo "make synth        synthesize $(TOP) at the slow corner against syn/ppu.sdc into"
 	@echo "                  $(BUILD)/syn/$(TOP)/"
 	@echo "make synth-unit   synthesize one unit (UNIT=<module>, FILES=\"<lists>\" unless"
 	@echo "                  syn/units.mk lists it) into $(BUILD)/syn/<module>/, with the"
 	@echo "                  worst path to each endpoint pattern of PATHS=\"<patterns>\""
+	@echo "make pnr          lay out and prove equal every unit of syn/pnr/units.mk"
+	@echo "                  (make pnr-unit UNIT=<module> for one)"
+	@echo "make gates        gate-level smoke test and reset from an unknown state"
 	@echo "make check-tools  check that every tool of these targets is on PATH"
 	@echo "make clean        remove $(BUILD)/"
 
@@ -60,6 +67,7 @@ include tools/gates.mk
 test:
 	@$(call require_tools,$(TEST_TOOLS) python3)
 	python3 dv/run_tests.py -j $(JOBS) $(TESTS)
+
 include dv/top/load.mk
 
 # ELABORATION
@@ -67,6 +75,7 @@ elab: rtl-list
 	@$(call require_tools,$(ELAB_TOOLS))
 	@mkdir -p $(BUILD)
 	$(ELAB_CMD) 2>&1 | tee $(BUILD)/elab.log
+
 include dv/formal/formal.mk
 
 # SYNTHESIS
@@ -98,6 +107,7 @@ check-tools:
 
 include tools/pnr.mk
 
+include dv/coverage.mk
+
 clean:
 	rm -rf $(BUILD)
-include dv/coverage.mk
