@@ -34,7 +34,6 @@ module ppu_dprs_rlgn_chk
   logic hdr_fire;
   logic pbr_fire;
   logic tx_fire;
-  logic in_reset_q;
 
   assign hdr_fire = hdr_valid[0] && hdr_ready;
   assign pbr_fire = (|pbr_valid) && pbr_ready;
@@ -73,16 +72,16 @@ module ppu_dprs_rlgn_chk
   assign pbr_beat = {pbr_valid, pbr_sop, pbr_eop, pbr_bytes, pbr_err, pbr_tag, pbr_data};
   assign tx_beat  = {tx_valid, tx_sop, tx_eop, tx_bytes, tx_err, tx_tag, tx_data};
 
-  always_ff @(posedge clk) in_reset_q <= !rst_n;
-
   function automatic logic is_prefix(logic [15:0] valid);
     return ((valid & (valid + 16'd1)) == '0);
   endfunction
 
   // RESET
+  // Checked from the second edge of reset on, once the outputs have been
+  // reset. A sequence holds no register, so no start value can fire it.
   a_reset_quiet :
   assert property (@(posedge clk)
-    (!rst_n && in_reset_q) |-> (!hdr_ready && !pbr_ready && tx_valid == '0));
+    !rst_n ##1 !rst_n |-> (!hdr_ready && !pbr_ready && tx_valid == '0));
 
   // HANDSHAKES
   a_hdr_order :
