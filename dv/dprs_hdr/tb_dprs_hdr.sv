@@ -68,15 +68,9 @@ module tb_dprs_hdr;
 
   // SETTINGS
   int packets;
-  int seed;
   int failures;
   int checked;
   int cycle;
-
-  initial begin
-    if (!$value$plusargs("pkts=%d", packets)) packets = 1500;
-    seed = $urandom;
-  end
 
   // BANK SHADOWS
   // What the testbench wrote, and its own idea of the bank state.
@@ -223,6 +217,14 @@ module tb_dprs_hdr;
   int    read_bank;
   bit    read_pending;
 
+  task automatic apply_write();
+    if (write_pending) begin
+      shadow_mem[write_bank][write_addr]     = write_data;
+      shadow_written[write_bank][write_addr] = 1'b1;
+    end
+    write_pending = 1'b0;
+  endtask
+
   task automatic reset_model();
     exp_q.delete();
     pair_q.delete();
@@ -264,6 +266,9 @@ module tb_dprs_hdr;
     int drain;
     int got_seen;
     int last_record;
+    // Read here, not in an initial block of its own, because the reset point
+    // below is taken from it at time zero.
+    if (!$value$plusargs("pkts=%d", packets)) packets = 1500;
     rst_n        = 1'b0;
     rtn.valid    = '0;
     hdr.ready    = 1'b0;
@@ -322,6 +327,9 @@ module tb_dprs_hdr;
         reset_at = 0;
         #0.5;
         rst_n = 1'b0;
+        // Program storage keeps its words through reset, so the write taken
+        // at the last edge goes into the shadow before the model is cleared.
+        apply_write();
         reset_model();
         drive_idle();
         sent = got;
@@ -356,6 +364,10 @@ module tb_dprs_hdr;
     end
     if (dprs_cases_missed() != 0) begin
       $error("coverage: a checksum case never came up");
+      failures++;
+    end
+    if (reset_at > 0) begin
+      $error("the reset in mid-traffic never came (at %0d of %0d packets)", reset_at, packets);
       failures++;
     end
     if (cap_errs == 0 || no_prog_errs == 0 || switches < 2 || backpressured == 0) begin
@@ -410,10 +422,7 @@ module tb_dprs_hdr;
         failures++;
       end
     end
-    if (write_pending) begin
-      shadow_mem[write_bank][write_addr]     = write_data;
-      shadow_written[write_bank][write_addr] = 1'b1;
-    end
+    apply_write();
     read_pending  = dcfg.re;
     read_bank     = int'(dcfg.rbank);
     read_addr     = int'(dcfg.raddr);
@@ -447,6 +456,7 @@ module tb_dprs_hdr;
       for (int s = 0; s < 2; s++) begin
         if (hdr.valid[s]) begin
           exp_t want;
+          int   done_at;
           if (exp_q.size() == 0) begin
             $error("record id %0d with nothing expected", hdr.rec[s].id);
             failures++;
@@ -458,7 +468,10 @@ module tb_dprs_hdr;
             failures++;
           end
           compare(hdr.rec[s], want);
-          done_sched[want.rec.bank][(cycle + 1 + $urandom_range(0, 20)) % 64]++;
+          // Drawn once into a variable. Verilator evaluates the index of
+          // x[i]++ twice, so a call there moves a completion to another cycle.
+          done_at = (cycle + 1 + $urandom_range(0, 20)) % 64;
+          done_sched[want.rec.bank][done_at]++;
           got++;
         end
       end
