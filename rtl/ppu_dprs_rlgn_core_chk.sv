@@ -31,12 +31,13 @@ module ppu_dprs_rlgn_core_chk #(
       automatic logic [JOB_W-1:0] job = JOB_W'(head + (JOB_W + 1)'(k));
       automatic logic [SEQUENCE_W-1:0] base = (k == 0 && started) ? seg : job_start[job];
       automatic logic [SEQUENCE_W-1:0] rem;
+      automatic logic [JOB_W:0] ahead = visible - head;
       if (job_full[job]) begin
         rem = job_end[job] - base;
       end else begin
         rem = wr - base - SEQUENCE_W'(job_shift[job] != '0);
       end
-      if (int'((JOB_W + 1)'(visible - head)) > k) begin
+      if (int'(ahead) > k) begin
         if ($signed(rem) >= 2 ** (REMAINING_W - 1) || $signed(rem) < -(2 ** (REMAINING_W - 1)))
           reach_ok = 1'b0;
       end
