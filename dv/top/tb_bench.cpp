@@ -146,6 +146,10 @@ struct Bench {
   int dp_errors = 0;
   int cut = 0;
   int err_count[5] = {0, 0, 0, 0, 0};
+  int code_count[8] = {};              // PHVs by error code
+  int mismatches = 0;                  // returns and buffer packets the pairing rule discards
+  int faults[4] = {0, 0, 0, 0};        // returns withheld, duplicated and given a wrong ID
+  int last_fault = -1000;              // sequence of the last faulted return
   int runts_padded = 0;
   int err_frames = 0;
   int all_ones_checked = 0;
@@ -468,6 +472,7 @@ int tb_phv_check(const svBitVecVal *data, const svBitVecVal *meta, long long cyc
     bench.graph_count[graph_used]++;
     for (int c = 0; c < 5; c++)
       if (seen.meta.err_flags & (1u << c)) bench.err_count[c]++;
+    if (graph_used == 0) bench.code_count[seen.meta.err_code & 7]++;
     // The generator's own expectations, apart from the model
     if (bench.config.kind_errors && graph_used == 0) {
       uint32_t code = static_cast<uint32_t>(kind_error(packet->name));
@@ -499,13 +504,21 @@ int tb_phv_check(const svBitVecVal *data, const svBitVecVal *meta, long long cyc
 }
 
 // Applies the match-action edits of the test and works out the egress packet.
-void tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
+// Returns the fault the match-action model puts on this return (MauFault).
+// Only a return of a packet that is kept is faulted, at most one in three
+// sequences and never among the last three, so each fault is resolved by the
+// next return alone. A withheld return leaves its buffer packet without a
+// return (one discard). A duplicate has the ID before the buffer head (one
+// discard). A wrong ID is the packet's own ID plus 2^15, the smallest
+// distance read as a return without a buffer packet, and the next return then
+// finds the packet's buffer entry without a return (two discards).
+int tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
   Phv phv;
   get_bytes(data, phv.data, PHV_BYTES);
   phv.meta = meta_unpack(meta);
   uint32_t seq = sequence_of(phv.meta.id, bench.egress_next);
   Packet *packet = packet_by_sequence(seq);
-  if (!packet) return;
+  if (!packet) return kFaultNone;
 
   choose_edit(bench.config, bench.rng, *packet, phv);
   const Edit &edit = packet->edit;
@@ -521,11 +534,22 @@ void tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
   for (int i = 0; i < META_WORDS; i++) meta[i] = words[i];
 
   bool kept = model_deparse(bench.config, packet->graph, *packet, phv, *packet);
+  int fault = kFaultNone;
+  if (kept && bench.config.fault_percent > 0 && static_cast<int>(seq) >= bench.last_fault + 3 &&
+      seq + 3 < bench.packets.size() && bench.rng.chance(bench.config.fault_percent)) {
+    int total = bench.faults[1] + bench.faults[2] + bench.faults[3];
+    fault = kFaultWithhold + total % 3;
+    bench.faults[fault]++;
+    bench.last_fault = static_cast<int>(seq);
+    bench.mismatches += fault == kFaultWrongId ? 2 : 1;
+    if (fault != kFaultDuplicate) kept = false;
+  }
   packet->expect_egress = kept;
   if (edit.drop) bench.drops++;
   if (packet->dp_error) bench.dp_errors++;
   bench.egress_next = seq + 1;
   if (kept) bench.egress_queue.push_back(bench.order[seq]);
+  return fault;
 }
 
 void tb_rtn_accept(unsigned int id, long long cycle, svBit isolated) {
@@ -747,7 +771,9 @@ void tb_reset_epoch() {
   bench.discards = 0;
   bench.drops = 0;
   bench.dp_errors = 0;
+  bench.mismatches = 0;
   for (int &count : bench.err_count) count = 0;
+  for (int &count : bench.code_count) count = 0;
   bench.tx_sop_cycles.clear();
   bench.cleared.clear();
   for (int &count : bench.bus_faults) count = 0;
@@ -766,7 +792,7 @@ long long tb_expect_counter(int index) {
     case 4: case 5: case 6: return bench.bus_faults[index - 4];
     case 7: case 8: case 9: case 10: case 11: return bench.err_count[index - 7];
     case 12: return bench.dp_errors;
-    case 13: return 0;
+    case 13: return bench.mismatches;
     case 14: return bench.drops;
     default: return bench.config.table_parity_expected;
   }
@@ -820,6 +846,8 @@ int tb_cleared_check(int index, int value) {
 int tb_spare_word(int which, int word) { return static_cast<int>(spare_word(bench.config, which, word)); }
 
 int tb_spare_parity(int which) { return spare_parity(bench.config, which); }
+
+int tb_parity_info() { return static_cast<int>(bench.config.parity_info); }
 
 int tb_phase_end(int phase) {
   const auto &ends = bench.config.phase_end;
@@ -890,6 +918,22 @@ int tb_final(int line_rate) {
     printf("%d all-ones and %d zero outer UDP checksums checked, expected 3 and at least 1\n", bench.tunnel_all_ones,
            bench.tunnel_zero);
     bench.failures++;
+  }
+  if (bench.test == "errors") {
+    printf("PHVs with the parity code: %d, model %d\n", bench.code_count[4], bench.config.parity_phvs);
+    if (bench.code_count[4] == 0 || bench.code_count[4] != bench.config.parity_phvs) {
+      printf("the PHVs with the parity code do not match the model's count, or there are none\n");
+      bench.failures++;
+    }
+  }
+  if (bench.config.fault_percent > 0) {
+    printf("returns withheld %d, duplicated %d, with a wrong ID %d; pairing discards expected %d\n",
+           bench.faults[kFaultWithhold], bench.faults[kFaultDuplicate], bench.faults[kFaultWrongId],
+           bench.mismatches);
+    if (bench.faults[kFaultWithhold] == 0 || bench.faults[kFaultDuplicate] == 0 || bench.faults[kFaultWrongId] == 0) {
+      printf("not every return fault was made\n");
+      bench.failures++;
+    }
   }
   if (bench.test == "reset") {
     printf("jumbo on the egress when reset came: %lld bytes out\n", static_cast<long long>(bench.jumbo_cut_bytes));

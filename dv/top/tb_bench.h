@@ -110,6 +110,14 @@ enum EditKind {
   kEditStrip = 13,      // edit_value bytes of VLAN tags, IPv4 and TCP options removed
 };
 
+// RETURN FAULTS OF THE MATCH-ACTION MODEL
+enum MauFault {
+  kFaultNone = 0,
+  kFaultWithhold = 1,   // the return is never sent
+  kFaultDuplicate = 2,  // the return is sent twice
+  kFaultWrongId = 3,    // the return carries its ID plus 2^15
+};
+
 // PACKET SOURCES
 Packet build_udp(uint32_t length, uint32_t serial, int vlan_tags, bool tcp);
 Packet build_udp6(uint32_t length, uint32_t serial);

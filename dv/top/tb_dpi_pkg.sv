@@ -10,6 +10,7 @@ package tb_dpi_pkg;
   import "DPI-C" function int  tb_entry_valid(input int stage, input int index);
   import "DPI-C" function int  tb_spare_word(input int which, input int word);
   import "DPI-C" function int  tb_spare_parity(input int which);
+  import "DPI-C" function int  tb_parity_info();
   import "DPI-C" function int  tb_phase_end(input int phase);
 
   // RECEIVE TRAFFIC
@@ -27,7 +28,7 @@ package tb_dpi_pkg;
   import "DPI-C" function void tb_pbw_kept(input int unsigned id, input longint cycle);
   import "DPI-C" function void tb_lane_entry(input int unsigned id, input longint cycle);
   import "DPI-C" function int  tb_phv_check(input bit [4095:0] data, input bit [355:0] meta, input longint cycle);
-  import "DPI-C" function void tb_mau_edit(inout bit [4095:0] data, inout bit [355:0] meta);
+  import "DPI-C" function int  tb_mau_edit(inout bit [4095:0] data, inout bit [355:0] meta);
   import "DPI-C" function void tb_rtn_accept(input int unsigned id, input longint cycle, input bit isolated);
   import "DPI-C" function void tb_rtn_offer(input int unsigned id, input longint cycle);
   import "DPI-C" function int  tb_egress_state(input longint cycle);

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cctype>
 #include <cstdio>
+#include <cstdlib>
 
 #include "../../sw/ppu_regs.h"
 #include "ppu_graph.h"
@@ -136,9 +137,25 @@ Packet jumbo_packet(uint32_t serial) {
 }
 
 // ERROR CLASSES
+// Packets that the model parses to the parity code with tables
+int parity_packets(const ppu::Tables &tables, const std::vector<Packet> &packets) {
+  int count = 0;
+  for (const Packet &packet : packets) {
+    int wlen = static_cast<int>(std::min<size_t>(packet.bytes.size(), WINDOW_BYTES));
+    uint8_t window[WINDOW_BYTES] = {0};
+    std::copy(packet.bytes.begin(), packet.bytes.begin() + wlen, window);
+    ppu::ParseOut result;
+    ppu::model_parse(tables, window, wlen, packet.bytes.size() > WINDOW_BYTES, result);
+    if (result.meta.err_code == ppu::kErrParity) count++;
+  }
+  return count;
+}
+
 // Stage 0 loses its default Ethernet entry, so an unknown ethertype misses.
-// The last valid entry of stage 1 is committed with bad parity.
-bool error_tables(Config &config, std::string &reason) {
+// One valid entry of stage 1 is committed with a bad TCAM parity bit. Of the
+// candidates, the one that gives the parity code to the share of packets
+// nearest one half is taken, so packets both below and at or above it match.
+bool error_tables(Config &config, const std::vector<Packet> &packets, std::string &reason) {
   ppu::Tables &tables = config.tables[0];
   bool removed = false;
   for (auto &entry : tables.entry[0]) {
@@ -147,16 +164,30 @@ bool error_tables(Config &config, std::string &reason) {
       removed = true;
     }
   }
-  int last = -1;
-  for (int i = 0; i < ppu::kEntries; i++)
-    if (tables.entry[1][i].valid) last = i;
-  if (!removed || last < 0) {
-    reason = "the fixed graph has no default Ethernet entry or no stage 1 entry";
+  int chosen = -1;
+  int chosen_hits = 0;
+  int half = static_cast<int>(packets.size() / 2);
+  for (int i = 0; i < ppu::kEntries; i++) {
+    if (!tables.entry[1][i].valid) continue;
+    tables.entry[1][i].bad_tcam = true;
+    int hits = parity_packets(tables, packets);
+    tables.entry[1][i].bad_tcam = false;
+    if (hits > 0 && (chosen < 0 || std::abs(hits - half) < std::abs(chosen_hits - half))) {
+      chosen = i;
+      chosen_hits = hits;
+    }
+  }
+  if (!removed || chosen < 0) {
+    reason = "the fixed graph has no default Ethernet entry, or no stage 1 entry that packets meet";
     return false;
   }
-  tables.entry[1][last].bad_tcam = true;
+  tables.entry[1][chosen].bad_tcam = true;
   config.lists[kListParser] = to_list(ppu::parser_writes(tables, false));
-  config.table_parity_expected = -1;
+  config.table_parity_expected = 1;
+  config.parity_info = 0x80000000u | (static_cast<uint32_t>(chosen) << 8) | 1u;
+  config.parity_phvs = chosen_hits;
+  printf("stage 1 entry %d committed with bad TCAM parity, %d of %zu packets expect the parity code\n", chosen,
+         chosen_hits, packets.size());
   return true;
 }
 
@@ -873,8 +904,19 @@ bool make_config(const std::string &test, int seed, int count, Config &config, s
     return true;
   }
   if (test == "errors") {
-    if (!error_tables(config, reason)) return false;
     error_packets(packets, count > 0 ? count : 300, rng);
+    return error_tables(config, packets, reason);
+  }
+  if (test == "mismatch") {
+    config.drop_percent = 10;
+    config.port_percent = 30;
+    config.fault_percent = 10;
+    int total = count > 0 ? count : 200;
+    for (int i = 0; i < total; i++) {
+      packets.push_back(build_udp(60 + rng.below(600), static_cast<uint32_t>(i), static_cast<int>(rng.below(2)),
+                                  rng.chance(30)));
+      packets.back().port = static_cast<uint8_t>(rng.below(256));
+    }
     return true;
   }
   if (test == "cfg") {

@@ -36,7 +36,10 @@ struct Config {
   bool need_capture = true;
   bool line_rate = false;
   long long table_parity_expected = 0;
+  uint32_t parity_info = 0;             // PARITY_INFO expected at the end of the run
+  int parity_phvs = 0;                  // PHVs the model gives the parity code
   int drop_percent = 0;
+  int fault_percent = 0;                // returns the match-action model withholds, duplicates or mislabels
   int port_percent = 0;
   int vlan_pop_percent = 0;
   int ttl_percent = 0;

@@ -16,6 +16,11 @@ module tb_mau
   output logic [2*META_W-1:0]  rtn_meta
 );
 
+  // Return faults, as the model numbers them
+  localparam int FAULT_WITHHOLD  = 1;
+  localparam int FAULT_DUPLICATE = 2;
+  localparam int FAULT_WRONG_ID  = 3;
+
   typedef struct {
     bit [PHV_W-1:0]  data;
     bit [META_W-1:0] meta;
@@ -32,6 +37,7 @@ module tb_mau
   longint last_due;
   int     phvs;
   int     returns;
+  int     faults;
   int     phv_failures;
   int     backlog_max;
 
@@ -39,6 +45,7 @@ module tb_mau
   always @(posedge clk) begin
     entry_t entry;
     longint due;
+    int     fault;
 
     if (!rst_n) begin
       queue.delete();
@@ -54,12 +61,25 @@ module tb_mau
           phv_failures++;
           fail($sformatf("PHV of packet %0d differs from the model at cycle %0d", entry.meta[ID_W-1:0], cycle));
         end
-        tb_mau_edit(entry.data, entry.meta);
+        fault = tb_mau_edit(entry.data, entry.meta);
         due = cycle + longint'($urandom_range(delay_max, delay_min));
         if (due < last_due) due = last_due;
         entry.due = due;
         last_due = due;
-        queue.push_back(entry);
+        case (fault)
+          FAULT_WITHHOLD: faults++;
+          FAULT_DUPLICATE: begin
+            queue.push_back(entry);
+            queue.push_back(entry);
+            faults++;
+          end
+          FAULT_WRONG_ID: begin
+            entry.meta[ID_W-1] = ~entry.meta[ID_W-1];
+            queue.push_back(entry);
+            faults++;
+          end
+          default: queue.push_back(entry);
+        endcase
       end
       if (queue.size() > backlog_max) backlog_max = queue.size();
     end
@@ -102,6 +122,7 @@ module tb_mau
     last_due     = 0;
     phvs         = 0;
     returns      = 0;
+    faults       = 0;
     phv_failures = 0;
     backlog_max  = 0;
   end

@@ -550,6 +550,7 @@ module tb_top
     // hold only the first-cycle packet once it has gone: a no-match PHV and a
     // deparse error for the missing program, whose status bit alone is set.
     reg_expect(regs.reg_status, 0);
+    reg_expect(regs.reg_parity_info, 0);
     waited = 0;
     while ((tb_outstanding() != 0 || u_mau.pending() != 0) && waited < STALL_LIMIT) begin
       @(posedge clk);
@@ -1048,14 +1049,55 @@ module tb_top
     finish_test(1'b0);
   endtask
 
+  // An interrupt status bit and the irq output it drives, then its W1C clear
+  task automatic expect_irq(input int bit_index, input bit expected, input string what);
+    bit [31:0] value;
+    reg_read(regs.reg_irq_status, value);
+    repeat (2) @(posedge clk);
+    if (value[bit_index] !== expected || irq !== expected)
+      fail($sformatf("%s: IRQ_STATUS %h and irq %b, expected bit %0d and irq %b", what, value, irq, bit_index,
+                     expected));
+    if (!expected) return;
+    reg_write(regs.reg_irq_status, 32'(1) << bit_index);
+    reg_expect(regs.reg_irq_status, 32'h0, 32'(1) << bit_index);
+    repeat (2) @(posedge clk);
+    if (irq !== 1'b0) fail($sformatf("%s: irq still set after its status was cleared", what));
+  endtask
+
+  // The parity status, PARITY_INFO and irq follow the entry committed with
+  // bad parity, or stay clear where there is none.
   task automatic test_errors();
+    bit [31:0] parity_info;
     u_rx.pace_mode      = 2;
     u_rx.idle_percent   = 20;
     u_rx.start_percent  = 40;
     u_tx.ready_mode     = 1;
+    reg_write(regs.reg_irq_enable, 32'h1);
     configure();
     u_rx.enable = 1'b1;
     wait_done();
+    parity_info = 32'(tb_parity_info());
+    reg_expect(regs.reg_parity_info, parity_info);
+    expect_irq(0, parity_info[31], "table parity");
+    finish_test(1'b0);
+  endtask
+
+  // RETURN PAIRING
+  // The match-action model withholds, duplicates and mislabels returns.
+  task automatic test_mismatch();
+    u_rx.pace_mode      = 2;
+    u_rx.idle_percent   = 30;
+    u_rx.start_percent  = 40;
+    u_mau.delay_min     = 4;
+    u_mau.delay_max     = 30;
+    u_mau.pair_percent  = 50;
+    u_tx.ready_mode     = 1;
+    reg_write(regs.reg_irq_enable, 32'h2);
+    configure();
+    u_rx.enable = 1'b1;
+    wait_done();
+    $display("returns faulted by the match-action model: %0d", u_mau.faults);
+    expect_irq(1, u_mau.faults != 0, "return mismatch");
     finish_test(1'b0);
   endtask
 
@@ -1122,6 +1164,7 @@ module tb_top
       "cfg":    test_cfg();
       "errors": test_errors();
       "bounds": test_errors();
+      "mismatch": test_mismatch();
       "ingress": test_ingress();
       "corner": test_corner();
       "uniform": test_line(1'b1);
