@@ -150,6 +150,8 @@ struct Bench {
   int mismatches = 0;                  // returns and buffer packets the pairing rule discards
   int faults[4] = {0, 0, 0, 0};        // returns withheld, duplicated and given a wrong ID
   int last_fault = -1000;              // sequence of the last faulted return
+  int withheld_pairs = 0;              // two returns in a row withheld
+  bool withhold_next = false;
   int runts_padded = 0;
   int err_frames = 0;
   int all_ones_checked = 0;
@@ -508,7 +510,8 @@ int tb_phv_check(const svBitVecVal *data, const svBitVecVal *meta, long long cyc
 // Only a return of a packet that is kept is faulted, at most one in three
 // sequences and never among the last three, so each fault is resolved by the
 // next return alone. A withheld return leaves its buffer packet without a
-// return (one discard). A duplicate has the ID before the buffer head (one
+// return (one discard). Two withheld in a row put the next return two ahead
+// of the buffer head, whatever the second packet's edit (two discards). A duplicate has the ID before the buffer head (one
 // discard). A wrong ID is the packet's own ID plus 2^15, the smallest
 // distance read as a return without a buffer packet, and the next return then
 // finds the packet's buffer entry without a return (two discards).
@@ -535,18 +538,27 @@ int tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
 
   bool kept = model_deparse(bench.config, packet->graph, *packet, phv, *packet);
   int fault = kFaultNone;
-  if (kept && bench.config.fault_percent > 0 && static_cast<int>(seq) >= bench.last_fault + 3 &&
-      seq + 3 < bench.packets.size() && bench.rng.chance(bench.config.fault_percent)) {
-    int total = bench.faults[1] + bench.faults[2] + bench.faults[3];
-    fault = kFaultWithhold + total % 3;
-    bench.faults[fault]++;
-    bench.last_fault = static_cast<int>(seq);
-    bench.mismatches += fault == kFaultWrongId ? 2 : 1;
-    if (fault != kFaultDuplicate) kept = false;
+  if (bench.withhold_next) {
+    bench.withhold_next = false;
+    fault = kFaultWithhold;
+  } else if (kept && bench.config.fault_percent > 0 && static_cast<int>(seq) >= bench.last_fault + 3 &&
+             seq + 3 < bench.packets.size() && bench.rng.chance(bench.config.fault_percent)) {
+    int pick = (bench.faults[1] + bench.faults[2] + bench.faults[3] + bench.withheld_pairs) % 4;
+    fault = pick == 3 ? kFaultWithhold : kFaultWithhold + pick;
+    if (pick == 3) {
+      bench.withheld_pairs++;
+      bench.withhold_next = true;
+    } else {
+      bench.faults[fault]++;
+    }
+    bench.last_fault = static_cast<int>(seq) + (pick == 3 ? 1 : 0);
   }
+  if (fault != kFaultNone) bench.mismatches += fault == kFaultWrongId ? 2 : 1;
+  bool returned = fault != kFaultWithhold && fault != kFaultWrongId;
+  if (!returned) kept = false;
   packet->expect_egress = kept;
-  if (edit.drop) bench.drops++;
-  if (packet->dp_error) bench.dp_errors++;
+  if (edit.drop && returned) bench.drops++;
+  if (packet->dp_error && returned) bench.dp_errors++;
   bench.egress_next = seq + 1;
   if (kept) bench.egress_queue.push_back(bench.order[seq]);
   return fault;
@@ -927,10 +939,11 @@ int tb_final(int line_rate) {
     }
   }
   if (bench.config.fault_percent > 0) {
-    printf("returns withheld %d, duplicated %d, with a wrong ID %d; pairing discards expected %d\n",
-           bench.faults[kFaultWithhold], bench.faults[kFaultDuplicate], bench.faults[kFaultWrongId],
-           bench.mismatches);
-    if (bench.faults[kFaultWithhold] == 0 || bench.faults[kFaultDuplicate] == 0 || bench.faults[kFaultWrongId] == 0) {
+    printf("returns withheld %d, two in a row %d, duplicated %d, with a wrong ID %d; pairing discards expected %d\n",
+           bench.faults[kFaultWithhold], bench.withheld_pairs, bench.faults[kFaultDuplicate],
+           bench.faults[kFaultWrongId], bench.mismatches);
+    if (bench.faults[kFaultWithhold] == 0 || bench.withheld_pairs == 0 || bench.faults[kFaultDuplicate] == 0 ||
+        bench.faults[kFaultWrongId] == 0) {
       printf("not every return fault was made\n");
       bench.failures++;
     }
