@@ -54,7 +54,7 @@ by the match-action pipeline and the packet held in an external buffer. One
 
 ## Running
 
-Test command: `make lint test elab`
+Test command: `make lint test elab coverage formal mutants`
 
 | Target | What it does |
 | --- | --- |
