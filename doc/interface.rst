@@ -454,7 +454,7 @@ Code Error            Cause
 3    Depth exceeded   A stack counter above its limit, or no accept in 12
                       stages
 4    Parity           Bad parity in the TCAM word or short action of any entry
-                     at or below the matched index (every entry on a miss), or
+                      at or below the matched index (every entry on a miss), or
                       in the matched wide action
 5    IPv4 checksum    Bad IPv4 header checksum, the parse goes on
 ==== ================ =========================================================
@@ -631,23 +631,23 @@ Registers
 Map
 ~~~
 
-============= ====== ==== =========================================================
-Address       Name   Type Description
-============= ====== ==== =========================================================
-0x0000        ID     RO   0x50505531
-0x0004        STATUS RO   Status bits (below)
-0x0008        IRQ_STATUS W1C Interrupt status (below)
-0x000C        IRQ_ENABLE RW Interrupt enable, same bits
-0x0010        PARITY_INFO RO Last table parity fault
-0x0014        DP_CTRL WO  Bit 0 requests a deparse bank switch
-0x0018        CNT_CLEAR WO Bit ``n`` clears counter ``n``
-0x0020        CMD    WO   Commit or readback command (below)
-0x0100-0x01FC STAGE  RW   Entry staging buffer, 64 words
-0x0200-0x02FC RDBK   RO   Readback buffer, 64 words
-0x0400-0x043C COUNT  RO   Counters 0 to 15
-0x1000-0x131C DP0    RW   Deparse bank 0, 200 words
-0x1800-0x1B1C DP1    RW   Deparse bank 1, 200 words
-============= ====== ==== =========================================================
+============= =========== ====== =========================================================
+Address       Name        Type   Description
+============= =========== ====== =========================================================
+0x0000        ID          RO     0x50505531
+0x0004        STATUS      RO     Status bits (below)
+0x0008        IRQ_STATUS  W1C    Interrupt status (below)
+0x000C        IRQ_ENABLE  RW     Interrupt enable, same bits
+0x0010        PARITY_INFO RO     Last table parity fault
+0x0014        DP_CTRL     WO     Bit 0 requests a deparse bank switch
+0x0018        CNT_CLEAR   WO     Bit ``n`` clears counter ``n``
+0x0020        CMD         WO     Commit or readback command (below)
+0x0100-0x01FC STAGE       RW     Entry staging buffer, 64 words
+0x0200-0x02FC RDBK        RO     Readback buffer, 64 words
+0x0400-0x043C COUNT       RO     Counters 0 to 15
+0x1000-0x131C DP0         RW     Deparse bank 0, 200 words
+0x1800-0x1B1C DP1         RW     Deparse bank 1, 200 words
+============= =========== ====== =========================================================
 
 Reads of write-only registers return zero. Any access outside the map, a write
 to a read-only register, and the refusals listed below end with SLVERR and
