@@ -84,7 +84,9 @@ Findings
        one one-hot read, a select, a constant add and one 10-bit add.
      - Synthesis at the slow corner (``make synth-unit UNIT=ppu_stage``,
        ``make synth-unit UNIT=ppu_parser`` and ``make synth``), with the
-       stage loop paths reported and met.
+       stage loop paths reported and met, and the layout of one stage with
+       both lanes (``make pnr-unit UNIT=ppu_stage``), setup and hold met at
+       the WC and BC corners.
    * - R7
      - A plain token bucket deep enough to start a jumbo frame let about 30
        beats of four starts through, overflowing the queue.
