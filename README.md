@@ -154,8 +154,10 @@ Gate level:
   the run then stops on the watchdog. The RTL passes the same test. The
   cause is not found yet. Suspects are unknown values in unreset data
   storage that the cell models spread more widely than the RTL does, and
-  the 5,843 register bits that synthesis turned into constants. Until it
-  is explained, the netlist is not known to carry data correctly.
+  the 5,843 register bits that synthesis turned into constants. A run of
+  the netlist from a random two-state start, to tell these apart, needed
+  more than 18 GB and was stopped. Until the failure is explained, the
+  netlist is not known to carry data correctly.
 
 Layout and timing:
 
