@@ -136,13 +136,13 @@ sign-off deck here.
 | `ppu_csum_upd` | 104,091 | +604.6 ps | +75.5 ps | +1536.9 ps | +9.5 ps | 0 | 0 | yes |
 | `ppu_dprs_cmp` | 187,770 | -21.5 ps | +57.1 ps | +1241.5 ps | +5.9 ps | 0 | 0 | yes |
 | `ppu_hq` (second run) | 510,868 | +223.3 ps | +61.5 ps | +1153.7 ps | +6.9 ps | 0 | 0 | yes |
+| `ppu_phv` (second run) | 548,581 | -115.4 ps | +43.2 ps | +1167.8 ps | -0.7 ps | 0 | 0 | yes |
 | `ppu_dprs_pair` (second run) | 699,394 | -169.6 ps | +66.4 ps | +986.4 ps | +0.8 ps | 0 | 0 | yes |
 
 `ppu_stage` met BC hold on its second run, with a 30 ps hold margin for the
-RAM write pins, resumed from global routing. `ppu_hq` and `ppu_dprs_pair`
-finished on their second runs, when the machine was less loaded, and
-`ppu_dprs_pair` misses WC setup. `ppu_phv` did not finish (see the known
-issues).
+RAM write pins, resumed from global routing. `ppu_hq`, `ppu_phv` and
+`ppu_dprs_pair` finished on their second runs, when the machine was less
+loaded. `ppu_phv` and `ppu_dprs_pair` miss timing (see the known issues).
 
 ## Known issues
 
@@ -161,12 +161,12 @@ Gate level:
 
 Layout and timing:
 
-- `ppu_phv` did not finish layout, and `ppu_dprs_pair` misses WC setup
-  by 169.6 ps after layout (TNS -1,016 ps), with hold met. On the first
-  runs of `ppu_phv`, `ppu_hq` and `ppu_dprs_pair`, hold repair after the
-  clock tree ran past an hour on each, with the worst hold slack still at
-  -104 ps, -251 ps and -774 ps when the runs were stopped. `ppu_hq`
-  passed on a second run, and `ppu_phv` has had one run.
+- After two layout runs each, `ppu_phv` misses WC setup by 115.4 ps (TNS
+  -5,249 ps) and BC hold by 0.7 ps, and `ppu_dprs_pair` misses WC setup by
+  169.6 ps (TNS -1,016 ps) with hold met. On the first runs of `ppu_phv`,
+  `ppu_hq` and `ppu_dprs_pair`, hold repair after the clock tree ran past
+  an hour on each, with the worst hold slack still at -104 ps, -251 ps and
+  -774 ps when the runs were stopped. `ppu_hq` passed on its second run.
   The runs point to the port hold budget of `syn/ppu.sdc` (50 ps of clock
   uncertainty on hold, minimum input delays from the ideal clock while the
   routed clock trees reach 170 to 250 ps), which makes every input bit of
