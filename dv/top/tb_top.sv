@@ -409,6 +409,12 @@ module tb_top
     repeat (50) @(posedge clk);
   endtask
 
+  task automatic run_traffic();
+    configure();
+    u_rx.enable = 1'b1;
+    wait_done();
+  endtask
+
   task automatic check_counters();
     bit [31:0] value;
     longint    expected;
@@ -450,9 +456,7 @@ module tb_top
     u_mau.delay_min     = 30;
     u_mau.delay_max     = 60;
     u_mau.pair_percent  = 50;
-    configure();
-    u_rx.enable = 1'b1;
-    wait_done();
+    run_traffic();
     finish_test(1'b0);
   endtask
 
@@ -463,9 +467,7 @@ module tb_top
     u_mau.delay_max     = 12;
     u_mau.pair_percent  = 100;
     u_tx.ready_mode     = mix ? 2 : 0;
-    configure();
-    u_rx.enable = 1'b1;
-    wait_done();
+    run_traffic();
     finish_test(1'b1);
   endtask
 
@@ -476,9 +478,7 @@ module tb_top
     u_pbuf.stall_percent = 20;
     u_mau.stall_percent  = 20;
     u_tx.ready_mode      = 1;
-    configure();
-    u_rx.enable = 1'b1;
-    wait_done();
+    run_traffic();
     finish_test(1'b0);
   endtask
 
@@ -1073,9 +1073,7 @@ module tb_top
     u_rx.start_percent  = 40;
     u_tx.ready_mode     = 1;
     reg_write(regs.reg_irq_enable, 32'h1);
-    configure();
-    u_rx.enable = 1'b1;
-    wait_done();
+    run_traffic();
     parity_info = 32'(tb_parity_info());
     reg_expect(regs.reg_parity_info, parity_info);
     expect_irq(0, parity_info[31], "table parity");
@@ -1093,9 +1091,7 @@ module tb_top
     u_mau.pair_percent  = 50;
     u_tx.ready_mode     = 1;
     reg_write(regs.reg_irq_enable, 32'h2);
-    configure();
-    u_rx.enable = 1'b1;
-    wait_done();
+    run_traffic();
     $display("returns faulted by the match-action model: %0d", u_mau.faults);
     expect_irq(1, u_mau.faults != 0, "return mismatch");
     finish_test(1'b0);
@@ -1111,9 +1107,7 @@ module tb_top
     u_mau.delay_max     = 12;
     u_mau.pair_percent  = 50;
     u_tx.ready_mode     = 2;
-    configure();
-    u_rx.enable = 1'b1;
-    wait_done();
+    run_traffic();
     finish_test(1'b1);
   endtask
 
