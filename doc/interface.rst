@@ -144,7 +144,7 @@ Port         Width    Dir Description
 ============ ======== === ==============================================
 phv_valid    2        out Slot valid, ``phv_valid[1]`` only with ``[0]``
 phv_data     2x4096   out PHV containers, slot ``k`` at bits ``4096k+4095:4096k``
-phv_meta     2x356    out Metadata, slot ``k`` at bits ``356k+355:356k``
+phv_meta     2x357    out Metadata, slot ``k`` at bits ``357k+356:357k``
 ============ ======== === ==============================================
 
 Slot 0 is older than slot 1. PHVs leave in packet ID order, one for every
@@ -159,7 +159,7 @@ Port         Width    Dir Description
 rtn_valid    2        in  Slot valid, ``rtn_valid[1]`` only with ``[0]``
 rtn_ready    1        out Both slots are taken when ``rtn_ready`` and ``rtn_valid[0]``
 rtn_data     2x4096   in  PHV containers
-rtn_meta     2x356    in  Metadata
+rtn_meta     2x357    in  Metadata
 ============ ======== === ==============================================
 
 Returns come back in packet order, one for each PHV, at most two a cycle.
@@ -257,6 +257,7 @@ pay_off    246:238   Payload offset ``H``, 0 to 256
 csum       346:247   Checksum state (below)
 egr_port   354:347   Egress port, 0 from the parser, set by match-action
 drop       355       Drop, 0 from the parser, set by match-action
+bank       356       Configuration bank that parsed the packet, read only
 ========== ========= ==============================================================
 
 The ``csum`` field holds, from its least significant bit:
@@ -274,8 +275,8 @@ sum[3]         99:84   Inner L4 body sum
 ============== ======= ==========================================================
 
 On return the deparser reads ``id``, ``hv``, ``hv_parse``, ``pay_off``,
-``csum``, ``egr_port`` and ``drop``. A return must give back ``id``,
-``hv_parse``, ``pay_off`` and ``csum`` unchanged.
+``csum``, ``egr_port``, ``drop`` and ``bank``. A return must give back ``id``,
+``hv_parse``, ``pay_off``, ``csum`` and ``bank`` unchanged.
 
 Parse graph
 -----------
@@ -283,7 +284,9 @@ Parse graph
 A packet is parsed by up to 12 stages. Each stage holds 32 entries, and each
 entry has a TCAM word, a short action and a wide action. A start entry gives
 the state and key control of stage 0. Stack limits bound the VLAN and MPLS
-stacks.
+stacks. The block holds all of these twice, once in each configuration bank,
+and a packet uses only the bank it was given at lane entry (see
+Configuration banks).
 
 Entry formats
 ~~~~~~~~~~~~~
@@ -497,8 +500,8 @@ Deparser
 Program
 ~~~~~~~
 
-The deparse program has two banks. Each holds the 4,352-bit Benes control
-and 32 slots in emit order:
+Each configuration bank holds a deparse program of the 4,352-bit Benes
+control and 32 slots in emit order:
 
 ========== ======= =====================================================
 Field      Bits    Description
@@ -523,8 +526,9 @@ a slot's upper word are not stored and read as zero.
 Rebuilding a packet
 ~~~~~~~~~~~~~~~~~~~
 
-A return is paired with the head packet of the buffer read stream. The bank
-that takes the return (see Deparse banks) serves it to the end. Then:
+A return is paired with the head packet of the buffer read stream. The
+deparse program of the bank that the return's ``bank`` field names serves it
+(see Configuration banks). Then:
 
 1. The Benes network routes the 512 PHV bytes into a 512-byte template image.
 2. Slot ``k`` is emitted when ``en`` and ``hv[hv_idx]`` are set. Its length is
@@ -601,7 +605,10 @@ Error                 Cause
 ===================== ========================================================
 Capacity              An emitted slot is longer than its capacity, or the
                       emitted slots add up to more than 512 bytes
-No program            The active bank has not been loaded since reset
+No program            The return's bank has not been loaded since reset
+Bank mismatch         The return and its buffer packet carry one ID but the
+                      return names another bank than the buffer packet's
+                      (see Configuration banks)
 ===================== ========================================================
 
 The packet is discarded, ``DP_ERR`` counts it and the status bit is set.
@@ -646,14 +653,14 @@ Address       Name        Type   Description
 0x0008        IRQ_STATUS  W1C    Interrupt status (below)
 0x000C        IRQ_ENABLE  RW     Interrupt enable, same bits
 0x0010        PARITY_INFO RO     Last table parity fault
-0x0014        DP_CTRL     WO     Bit 0 requests a deparse bank switch
+0x0014        DP_CTRL     WO     Bit 0 requests a bank switch, bit 1 forces its end
 0x0018        CNT_CLEAR   WO     Bit ``n`` clears counter ``n``
 0x0020        CMD         WO     Commit or readback command (below)
 0x0100-0x01FC STAGE       RW     Entry staging buffer, 64 words
 0x0200-0x02FC RDBK        RO     Readback buffer, 64 words
 0x0400-0x043C COUNT       RO     Counters 0 to 15
-0x1000-0x131C DP0         RW     Deparse bank 0, 200 words
-0x1800-0x1B1C DP1         RW     Deparse bank 1, 200 words
+0x1000-0x131C DP0         RW     Deparse program of bank 0, 200 words
+0x1800-0x1B1C DP1         RW     Deparse program of bank 1, 200 words
 ============= =========== ====== =========================================================
 
 Reads of write-only registers return zero. Any access outside the map, a write
@@ -663,15 +670,16 @@ have no effect.
 ``irq`` is ``|(IRQ_STATUS & IRQ_ENABLE)`` registered, so it follows a
 change of either register one cycle later.
 
-STATUS: bit 0 readback data valid, bit 1 active deparse bank, bit 2 bank
-switch pending, bit 3 bank 0 loaded, bit 4 bank 1 loaded.
+STATUS: bit 0 readback data valid, bit 1 active bank, bit 2 bank switch
+pending, bit 3 deparse program of bank 0 loaded, bit 4 deparse program of
+bank 1 loaded.
 
 IRQ_STATUS and IRQ_ENABLE: bit 0 table parity, bit 1 return mismatch, bit 2
 deparse error, bit 3 bus fault, bit 4 header queue overflow, bit 5 readback
-done.
+done, bit 6 bank switch ended.
 
 PARITY_INFO: bits 3:0 stage, bits 5:4 part (0 TCAM, 1 short action, 2 wide
-action), bits 12:8 index, bit 31 valid.
+action), bits 12:8 index, bit 16 bank, bit 31 valid.
 
 Counters
 ~~~~~~~~
@@ -696,7 +704,7 @@ Index Name             Counts                                       Event
 11    ERR_CSUM         PHVs with the IPv4 checksum flag             ``phv_valid`` cycle
 12    DP_ERR           Packets discarded by a deparse error         Pairing of the return with its packet
 13    MAU_MISMATCH     Returns or buffer packets discarded by       Pairing step that discards it
-                       resynchronisation
+                       resynchronisation or by a forced switch end
 14    DROPS            Packets dropped by match-action              Pairing of the return with its packet
 15    TBL_PARITY       Table parity detections (below)              The detection
 ===== ================ ============================================ ==========================================
@@ -718,7 +726,8 @@ A table parity detection is an entry's TCAM word or short action that newly
 shows bad parity, or a wide action read with bad parity. ``TBL_PARITY`` adds
 every detection of a cycle. Detections are found as follows:
 
-- TCAM words and short actions are checked all the time. A part committed
+- TCAM words and short actions of both banks are checked all the time,
+  whichever bank is active. A part committed
   with bad parity is found when the commit slot writes it, whether or not a
   packet ever looks it up. A slot writes the TCAM word before the short
   action, because the match comes first, so a commit that makes both bad
@@ -730,9 +739,10 @@ every detection of a cycle. Detections are found as follows:
 - A readback reads the parts without checking them and is never a
   detection.
 
-``PARITY_INFO`` describes the most recent detection. Of the detections of one
-cycle it keeps the lowest stage, and within a stage the TCAM word ahead of the
-short action ahead of the wide action, then lane 0 ahead of lane 1.
+``PARITY_INFO`` describes the most recent detection and names the bank of the
+part. Of the detections of one cycle it keeps the lowest stage, and within a
+stage the TCAM word ahead of the short action ahead of the wide action, then
+lane 0 ahead of lane 1.
 
 Commit and readback
 ~~~~~~~~~~~~~~~~~~~
@@ -751,6 +761,7 @@ table     3:2    0 entry, 1 start entry, 2 stack limits
 parts     6:4    Entry parts: bit 4 TCAM word, bit 5 short action, bit 6 wide action
 bad_par   7      Commit with inverted parity, to test parity detection
 stage     11:8   Stage of the entry or of the limits read back
+bank      12     Configuration bank of the entry, start entry or limits
 index     20:16  Entry, 0 to 31
 ========= ====== =============================================================
 
@@ -770,11 +781,14 @@ or stages 0 to ``STAGES - 1`` in a block built with fewer stages for a
 layout run (the ``STAGES`` parameter of ``ppu_top``). The stage field is
 checked for entries and stack limits, and ignored for the start entry. A
 limits commit that passes the check writes every stage whatever its stage
-field, and a limits readback reads the named stage.
+field, and a limits readback reads the named stage. While a bank switch is
+pending, a commit that names the old bank also ends with SLVERR (see
+Configuration banks).
 
 A readback returns, in the readback buffer with the staging layout, the
-entry parts named in ``parts`` as stored (wide action from lane 0), the
-start entry, or the limits of the named stage. Every other word reads as
+entry parts named in ``parts`` as stored in the named bank (wide action from
+lane 0), that bank's start entry, or its limits of the named stage. Either
+bank can be read back at any time. Every other word reads as
 zero. Word 63 holds the stored parity bits (bit 0 TCAM
 word, bit 1 short action, bit 2 wide action). A new readback command
 clears ``STATUS`` bit 0. Readbacks complete in order, and ``STATUS`` bit 0
@@ -783,20 +797,89 @@ command arrives, so the buffer then holds that command's data. Reset does
 not clear the readback buffer, so its words are undefined until the first
 readback after reset returns.
 
-Deparse banks
-~~~~~~~~~~~~~
+Configuration banks
+~~~~~~~~~~~~~~~~~~~
 
-Bank words 0 to 135 hold the Benes control, bit ``i`` in word ``i / 32`` bit
-``i mod 32``. Slot ``k`` sits in words ``136 + 2k`` (bits 31:0) and
-``137 + 2k`` (bits 55:32). Software writes the inactive bank and then writes
-``DP_CTRL`` bit 0. The request cycle is the cycle in which that write is
-taken, the later of its address and data handshakes. A return accepted in
-the request cycle or earlier is served by the old bank, and a return
-accepted in any later cycle by the new bank. The switch stays pending until
-the last packet on the old bank has left the deparser, and the written bank
-is marked loaded. Writes to the active bank, writes to either bank while a
-switch is pending, and a switch request while one is pending end with
-SLVERR.
+The block holds two configuration banks. A bank is a whole parse graph (the
+TCAM words, short actions and wide actions of every stage, the start entry
+and the stack limits) together with a whole deparse program. One bank is
+active at a time. Every packet is parsed and deparsed wholly by one bank,
+the one that was active when its window entered the lanes, and its PHV
+carries that bank in the ``bank`` metadata field.
+
+Software loads the standby bank while traffic runs on the active one, and
+then writes ``DP_CTRL`` bit 0 to switch. The request cycle is the cycle in
+which that write is taken, the later of its address and data handshakes. A
+window that enters the lanes in the third cycle after the request cycle or
+later takes the new bank, and a window that enters earlier takes the old
+one. Lane entry is observed on the dispatcher interface instance ``lanes`` of
+``ppu_top``. Both lanes of one cycle always take the same bank. A switch
+costs no slot, stall or window of capacity, and it marks the new bank's
+deparse program loaded.
+
+Packets finish in lane entry order. A packet finishes when its last segment
+is taken on the egress bus, or when its buffer packet is discarded at
+pairing (a drop, a deparse error, a resynchronisation discard or a forced
+switch end). The packets that entered the lanes with the old bank and had
+not finished at the request are the old bank's, and the switch stays pending
+until the last of them finishes. Then ``STATUS`` bit 2 reads low and
+``IRQ_STATUS`` bit 6 is set, both within 64 cycles of that finish. A switch
+with no unfinished packet of the old bank ends within 64 cycles of its
+request cycle. No packet ID is compared to decide a bank, so the IDs in
+flight may span any range.
+
+The deparser knows the bank of each buffer packet without its ID. Buffer
+packets are paired or discarded in lane entry order, so the ``n``-th buffer
+packet that pairing takes (paired with its return, or discarded without one)
+since reset has the bank of the ``n``-th packet that entered the lanes since
+reset. A return is served by the deparse program of the bank that its
+``bank`` field names. When a return and its buffer packet carry one ID but
+the return names the other bank, the packet is discarded as a bank mismatch
+deparse error, so a return that names a bank being rewritten never sends a
+packet. A paired return with ``drop`` set counts in ``DROPS`` alone, as
+under Deparse errors.
+
+While a switch is pending, each of the following ends with SLVERR and has no
+effect: a further switch request, a commit (``CMD`` op 1) that names the old
+bank, and every deparse program write. A commit to the active bank is a live
+commit, atomic for each entry as under Commit and readback, also during a
+switch. Readbacks of either bank are always taken.
+
+Force-complete ends a switch that waits for returns that will never come,
+for example when the last return of the old bank was lost and traffic
+stopped. Writing ``DP_CTRL`` bit 1 while a switch is pending makes pairing
+discard every buffer packet of the old bank that reaches the pairing head
+while no return is waiting there. Each discard counts in ``MAU_MISMATCH``
+and sets ``IRQ_STATUS`` bit 1, and the switch ends when the last old packet
+has finished. Because a packet of the old bank can still be in the lanes
+for 64 cycles after the request cycle, these discards start no earlier than
+that, and a force-complete written earlier takes effect then. A return of
+the old bank that arrives after its buffer packet was discarded is older
+than the buffer head and is discarded by resynchronisation. A force-complete
+while no switch is pending, and a ``DP_CTRL`` write with both bits set, end
+with SLVERR and have no effect.
+
+Deparse program words 0 to 135 hold the Benes control, bit ``i`` in word
+``i / 32`` bit ``i mod 32``. Slot ``k`` sits in words ``136 + 2k`` (bits
+31:0) and ``137 + 2k`` (bits 55:32). Software writes the program of the
+standby bank only, and a write to the active bank's program ends with
+SLVERR. Parse graph commits and readbacks name their bank in ``CMD`` bit 12.
+A commit to the standby bank also travels as a maintenance slot, because a
+wide action memory holds both banks behind one port.
+
+Parity of both banks is checked (see Counters). A packet takes the parity
+code only from entries of its own bank, so a fault in a bank that no packet
+holds is counted, sets ``IRQ_STATUS`` bit 0 and ``PARITY_INFO``, and gives no
+packet a code. A readback of the standby bank shows the parity of its wide
+actions before a switch.
+
+After reset bank 0 is active, no switch is pending, the TCAM words, short
+actions, start entries and stack limits of both banks are zero, and neither
+deparse program is loaded. To bring the block up, software commits the parse
+graph into bank 1, writes bank 1's deparse program and switches. Release 1.0
+held one parse graph, committed live, and switched the deparse program
+alone. Its rule that a return accepted in the request cycle took the old
+deparse program is replaced by the ``bank`` field of each return.
 
 Where requests meet
 -------------------
@@ -832,13 +915,27 @@ A part committed with bad parity                 Found when the slot writes it, 
                                                  (see Counters).
 Parity detections of several stages in a cycle   Every one counts, and ``PARITY_INFO`` keeps one (see
                                                  Counters).
-A bank switch pending and a bank write           SLVERR, the bank is unchanged (see Deparse banks).
-A bank switch request and a return               A return accepted in the request cycle is served by the
-                                                 old bank, and one accepted in the next cycle or later by
-                                                 the new bank (see Deparse banks).
-A switch request or bank write as a switch ends  In the cycle a pending switch completes it may be taken
-                                                 or refused, which is free. Software waits for ``STATUS``
-                                                 bit 2 to read low.
+A switch pending and a program write             SLVERR, the program is unchanged (see Configuration
+                                                 banks).
+A switch pending and a commit to the old bank    SLVERR, no slot is sent (see Configuration banks).
+A switch pending and a commit to the active bank A live commit, taken as when no switch is pending.
+A switch request and windows entering the lanes  A window entering the lanes in the third cycle after the
+                                                 request cycle or later takes the new bank, an earlier
+                                                 one the old bank (see Configuration banks).
+A bank request in the cycle a switch ends        A switch request, force-complete, commit to the old bank
+                                                 or program write may be taken or refused, which is free.
+                                                 Software waits for STATUS bit 2 to read low.
+A return naming the other bank than its packet   The packet is discarded as a bank mismatch deparse
+                                                 error, or counted in DROPS alone when the return carries
+                                                 drop.
+Force-complete and a late old-bank return        A buffer packet discarded for want of a return stays
+                                                 discarded, and the late return is discarded by
+                                                 resynchronisation.
+A header queue discard next to a switch request  The window never enters the lanes, so it takes no bank
+                                                 and is not waited for.
+A packet ID wrap during a pending switch         No effect, because no ID is compared to decide a bank.
+Reset while a switch is pending                  The switch is dropped. After reset bank 0 is active and
+                                                 neither program is loaded (see Reset).
 A discarded return that carries ``drop``         Counted in ``MAU_MISMATCH`` alone (see Pairing and
                                                  resynchronisation).
 A return or buffer packet, other stream empty    Pairing waits without a time limit (see Pairing and
@@ -861,8 +958,8 @@ both lanes, the deparser, every counter, ``STATUS``, ``IRQ_STATUS``,
 ``IRQ_ENABLE``, ``PARITY_INFO``, the entry staging buffer, the start entry,
 the stack limits, and every TCAM word and short action to zero with good
 parity, so every lookup misses until entries are committed. Wide action
-contents are not cleared. The deparse banks are marked not loaded and bank 0
-is active. Software must reload the parse graph, the start entry, the limits
+contents are not cleared. Both banks are cleared in this way, neither deparse
+program is marked loaded, bank 0 is active and no bank switch is pending. Software must reload the parse graph, the start entry, the limits
 and the deparse program. The packet buffer and the match-action pipeline
 must be flushed (see Pairing and resynchronisation).
 
