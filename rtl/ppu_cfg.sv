@@ -281,6 +281,7 @@ module ppu_cfg
   assign dcfg.wdata      = rmw_write ? ((dcfg.rdata & ~byte_mask) | cmd_data) : w_data_q;
   assign dcfg.re         = rst_n & (rd_dp_re | rmw_read);
   assign dcfg.switch_req = rst_n & switch_now;
+  assign dcfg.force_req  = 1'b0;
 
   // READ PIPELINE
   logic                  ar_take;

@@ -1,4 +1,4 @@
-// Deparse program writes and bank switching from the register port.
+// Deparse program writes and configuration bank switching from the register port.
 interface ppu_dcfg_if;
   import ppu_pkg::*;
 
@@ -10,23 +10,27 @@ interface ppu_dcfg_if;
   logic                 rbank;
   logic [DP_ADDR_W-1:0] raddr;
   logic [         31:0] rdata;  // one cycle after re
-  logic                 switch_req;
-  logic                 active;  // bank taken by new packets
-  logic                 pending;  // switch requested, old bank still in use
-  logic [          1:0] loaded;
+  logic                 switch_req;  // accepted switch request, never while pending
+  logic                 force_req;  // accepted force-complete, only while pending
+  logic                 active;  // bank taken by newly dispatched packets
+  logic                 pending;  // switch requested, old bank still held by packets
+  logic                 switch_done;  // one cycle, a pending switch has ended
+  logic [    BANKS-1:0] loaded;  // deparse program loaded
 
   modport cfg(
-      output we, wbank, waddr, wdata, re, rbank, raddr, switch_req,
-      input rdata, active, pending, loaded
+      output we, wbank, waddr, wdata, re, rbank, raddr, switch_req, force_req,
+      input rdata, active, pending, switch_done, loaded
   );
 
   modport dprs(
-      input we, wbank, waddr, wdata, re, rbank, raddr, switch_req,
-      output rdata, active, pending, loaded
+      input we, wbank, waddr, wdata, re, rbank, raddr, switch_req, force_req,
+      output rdata, active, pending, switch_done, loaded
   );
 
+  modport hq(input switch_req);
+
   modport mon(
-      input we, wbank, waddr, wdata, re, rbank, raddr, switch_req,
-      input rdata, active, pending, loaded
+      input we, wbank, waddr, wdata, re, rbank, raddr, switch_req, force_req,
+      input rdata, active, pending, switch_done, loaded
   );
 endinterface

@@ -4,6 +4,7 @@ module ppu_dprs
 (
     input logic            clk,
     input logic            rst_n,
+          ppu_lane_if.mon  lanes,
           ppu_phv_if.dst   rtn,
           ppu_sbus_if.dst  pbr,
           ppu_sbus_if.src  tx,
@@ -12,6 +13,10 @@ module ppu_dprs
 );
 
   ppu_hdr_if hdr ();
+
+  logic unused_lanes;
+
+  assign unused_lanes = ^lanes.lane;
 
   logic     [1:0][DP_BENES_CTL_W-1:0] benes;
   dp_slot_t [1:0][      DP_SLOTS-1:0] slots;

@@ -79,5 +79,6 @@ module ppu_dprs_prog
   assign dcfg.active  = active;
   assign dcfg.pending = pending;
   assign dcfg.loaded  = loaded;
+  assign dcfg.switch_done = 1'b0;
 
 endmodule

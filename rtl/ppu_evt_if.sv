@@ -18,6 +18,7 @@ interface ppu_evt_if;
   logic       [       STAGE_W-1:0]      par_stage;  // lowest stage among them
   par_table_e                           par_table;
   logic       [         IDX_W-1:0]      par_index;
+  logic                                 par_bank;
 
   // PHV assembly
   logic       [               1:0]      phvs_out;
@@ -31,12 +32,12 @@ interface ppu_evt_if;
 
   modport seg(output pkts_in, bus_idle_data, bus_sop_open, bus_eop_idle);
   modport hq(output hq_overflow);
-  modport lane(output tbl_parity, par_stage, par_table, par_index);
+  modport lane(output tbl_parity, par_stage, par_table, par_index, par_bank);
   modport phv(output phvs_out, err_class);
   modport dprs(output pkts_out, dp_err, mau_mismatch, drops);
   modport cfg(
       input pkts_in, bus_idle_data, bus_sop_open, bus_eop_idle, hq_overflow,
-      input tbl_parity, par_stage, par_table, par_index, phvs_out, err_class,
+      input tbl_parity, par_stage, par_table, par_index, par_bank, phvs_out, err_class,
       input pkts_out, dp_err, mau_mismatch, drops
   );
 endinterface

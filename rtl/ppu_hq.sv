@@ -8,6 +8,7 @@ module ppu_hq
     input logic           rst_n,
           ppu_win_if.dst  win,
           ppu_slot_if.hq  slot,
+          ppu_dcfg_if.hq  dcfg,
           ppu_lane_if.src lanes,
           ppu_evt_if.hq   evt
 );
@@ -95,6 +96,19 @@ module ppu_hq
     end
   end
 
+  // ACTIVE BANK
+  // The register port sends a switch only while none is pending, so the
+  // flop toggles in step with the deparser's active bank.
+  logic bank_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_q <= 1'b0;
+    end else if (dcfg.switch_req) begin
+      bank_q <= !bank_q;
+    end
+  end
+
   // LANE ENTRY
   lane_in_t [LANES-1:0] lane_q;
   lane_in_t [LANES-1:0] lane_next;
@@ -111,11 +125,13 @@ module ppu_hq
         lane_next[0].data = entry_q[head_q].data;
         lane_next[0].meta = entry_q[head_q].meta;
         lane_next[0].pkt  = 1'b1;
+        lane_next[0].bank = bank_q;
       end
       if (sends == SEND_W'(LANES)) begin
         lane_next[1].data = entry_q[second].data;
         lane_next[1].meta = entry_q[second].meta;
         lane_next[1].pkt  = 1'b1;
+        lane_next[1].bank = bank_q;
       end
     end
   end
@@ -131,6 +147,7 @@ module ppu_hq
       end
       lane_q[k].data <= lane_next[k].data;
       lane_q[k].meta <= lane_next[k].meta;
+      lane_q[k].bank <= lane_next[k].bank;
     end
   end
 

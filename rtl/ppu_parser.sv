@@ -203,6 +203,7 @@ module ppu_parser
       lane_out.lane[lane].pkt        = end_win[lane].pkt;
       lane_out.lane[lane].slot       = end_win[lane].slot;
       lane_out.lane[lane].meta       = end_win[lane].meta;
+      lane_out.lane[lane].bank       = end_win[lane].bank;
       lane_out.lane[lane].data       = end_win[lane].data;
       lane_out.lane[lane].err_code   = end_parse[lane].code;
       lane_out.lane[lane].err_flags  = end_parse[lane].flags;
@@ -224,6 +225,7 @@ module ppu_parser
       evt.par_stage  <= '0;
       evt.par_table  <= PT_TCAM;
       evt.par_index  <= '0;
+      evt.par_bank   <= 1'b0;
     end else begin
       logic [5:0] total;
       logic       found;

@@ -18,6 +18,7 @@ module ppu_phv_lane
     logic [ERR_CLASSES-1:0] err_flags;
     err_code_e              err_code;
     win_meta_t              win;
+    logic                   bank;
   } info_t;
 
   // a slot cycle is told apart by pkt alone
@@ -65,6 +66,7 @@ module ppu_phv_lane
     info.err_flags  = lane.err_flags;
     info.err_code   = lane.err_code;
     info.win        = lane.meta;
+    info.bank       = lane.bank;
   end
 
   always_ff @(posedge clk) begin
@@ -119,6 +121,7 @@ module ppu_phv_lane
   end
 
   always_comb begin
+    meta.bank       = info_out.bank;
     meta.drop       = 1'b0;
     meta.egr_port   = '0;
     meta.csum.sum   = {l4_sum[1], l4_sum[0], info_out.ip4sum[1], info_out.ip4sum[0]};

@@ -14,6 +14,7 @@ package ppu_pkg;
   localparam int LA_BYTES = 64;  // lookahead presented to a stage
   localparam int LA_W = LA_BYTES * 8;
   localparam int HQ_DEPTH = 16;
+  localparam int BANKS = 2;  // configuration banks, graph and deparse program together
 
   // IDENTIFIERS
   localparam int ID_W = 16;
@@ -221,6 +222,7 @@ package ppu_pkg;
     wact_t              wact;
     sact_t              sact;
     tcam_t              tcam;
+    logic               bank;  // configuration bank of the command
     logic               bad_parity;  // commit stores inverted parity
     logic [IDX_W-1:0]   index;
     logic [STAGE_W-1:0] stage;
@@ -250,6 +252,7 @@ package ppu_pkg;
   typedef struct packed {
     logic [WIN_W-1:0] data;
     win_meta_t        meta;
+    logic             bank;  // configuration bank of the packet
     logic             slot;
     logic             pkt;
   } lane_in_t;
@@ -299,12 +302,14 @@ package ppu_pkg;
     logic [ERR_CLASSES-1:0] err_flags;
     err_code_e              err_code;
     win_meta_t              meta;
+    logic                   bank;
     logic                   slot;
     logic                   pkt;
   } lane_out_t;
 
   // PHV METADATA (output and return)
   typedef struct packed {
+    logic                   bank;  // read only, the configuration bank that parsed it
     logic                   drop;
     logic [PORT_W-1:0]      egr_port;
     csum_meta_t             csum;

@@ -203,6 +203,7 @@ module ppu_top
       .rst_n(rst_n),
       .win  (windows.dst),
       .slot (slots.hq),
+      .dcfg (dcfg.hq),
       .lanes(lanes.src),
       .evt  (events.hq)
   );
@@ -231,6 +232,7 @@ module ppu_top
   ppu_dprs u_dprs (
       .clk  (clk),
       .rst_n(rst_n),
+      .lanes(lanes.mon),
       .rtn  (rtn.dst),
       .pbr  (pbr.dst),
       .tx   (tx.src),

@@ -8,7 +8,7 @@
 namespace tb {
 
 constexpr int PHV_BYTES = 512;
-constexpr int META_BITS = 356;
+constexpr int META_BITS = 357;
 constexpr int META_WORDS = (META_BITS + 31) / 32;
 constexpr int WINDOW_BYTES = 256;
 
