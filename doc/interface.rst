@@ -826,7 +826,9 @@ until the last of them finishes. Then ``STATUS`` bit 2 reads low and
 ``IRQ_STATUS`` bit 6 is set, both within 64 cycles of that finish. A switch
 with no unfinished packet of the old bank ends within 64 cycles of its
 request cycle. No packet ID is compared to decide a bank, so the IDs in
-flight may span any range.
+flight may span any range. The block counts up to ``2^20 - 1`` packets
+between lane entry and finish, and more than that in flight at a switch is
+outside this specification.
 
 The deparser knows the bank of each buffer packet without its ID. Buffer
 packets are paired or discarded in lane entry order, so the ``n``-th buffer
