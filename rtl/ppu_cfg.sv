@@ -17,7 +17,7 @@ module ppu_cfg
   localparam logic [31:0] ID_VALUE = 32'h5050_5531;
   localparam logic [1:0] RESP_OKAY = 2'd0;
   localparam logic [1:0] RESP_SLVERR = 2'd2;
-  localparam int IRQ_BITS = 6;
+  localparam int IRQ_BITS = 7;
   localparam int WORD_SEL_W = $clog2(STAGE_WORDS);
   localparam int COUNTER_SELECT_W = $clog2(COUNTERS);
   localparam int OPEN_W = 3;  // four readbacks in the lanes and one waiting
@@ -180,7 +180,10 @@ module ppu_cfg
       .bad_par         (cmd_data[7]),
       .stage           (cmd_data[8+:STAGE_W]),
       .index           (cmd_data[16+:IDX_W]),
+      .bank            (cmd_data[12]),
       .staging         (staged),
+      .active_bank     (dcfg.active),
+      .switch_pending  (dcfg.pending),
       .done            (cmd_done),
       .resp            (cmd_resp),
       .readback_started(readback_started),
@@ -191,19 +194,28 @@ module ppu_cfg
   logic       rmw_read;
   logic       rmw_write;
   logic       dp_write_now;
+  logic       ctrl_write;
+  logic       ctrl_refused;
   logic       switch_now;
+  logic       force_now;
   logic       rd_dp_re;
   logic [1:0] exec_resp;
 
   assign dp_write_now = wr_exec & (wr_target == REG_DP) & ~bank_refused & (&w_strb_q);
-  assign switch_now   = wr_exec & (wr_target == REG_DP_CTRL) & cmd_data[0] & ~dcfg.pending;
   assign rmw_read     = (wr_state_q == W_RMW_READ) & ~rd_dp_re;
   assign rmw_write    = (wr_state_q == W_RMW_WRITE);
+
+  // DP_CTRL refusals: both bits at once, a switch while one is pending, and
+  // a force-complete with none pending
+  assign ctrl_write   = wr_exec & (wr_target == REG_DP_CTRL);
+  assign ctrl_refused = cmd_data[0] ? (cmd_data[1] | dcfg.pending) : (cmd_data[1] & ~dcfg.pending);
+  assign switch_now   = ctrl_write & cmd_data[0] & ~ctrl_refused;
+  assign force_now    = ctrl_write & cmd_data[1] & ~ctrl_refused;
 
   always_comb begin
     case (wr_target)
       REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CNT_CLEAR, REG_STAGE: exec_resp = RESP_OKAY;
-      REG_DP_CTRL: exec_resp = (cmd_data[0] & dcfg.pending) ? RESP_SLVERR : RESP_OKAY;
+      REG_DP_CTRL: exec_resp = ctrl_refused ? RESP_SLVERR : RESP_OKAY;
       REG_DP: exec_resp = bank_refused ? RESP_SLVERR : RESP_OKAY;
       default: exec_resp = RESP_SLVERR;
     endcase
@@ -281,7 +293,7 @@ module ppu_cfg
   assign dcfg.wdata      = rmw_write ? ((dcfg.rdata & ~byte_mask) | cmd_data) : w_data_q;
   assign dcfg.re         = rst_n & (rd_dp_re | rmw_read);
   assign dcfg.switch_req = rst_n & switch_now;
-  assign dcfg.force_req  = 1'b0;
+  assign dcfg.force_req  = rst_n & force_now;
 
   // READ PIPELINE
   logic                  ar_take;
@@ -463,6 +475,7 @@ module ppu_cfg
       .rst_n      (rst_n),
       .evt        (evt),
       .rdbk_done  (rdbk_last),
+      .switch_done(dcfg.switch_done),
       .cnt_clear  (cnt_clear),
       .irq_clear  (irq_clear),
       .irq_enable (irq_enable_q),

@@ -14,7 +14,10 @@ module ppu_cfg_cmd
     input  logic                          bad_par,
     input  logic           [ STAGE_W-1:0] stage,
     input  logic           [   IDX_W-1:0] index,
+    input  logic                          bank,
     input  logic           [STAGED_W-1:0] staging,           // words 0 to 26
+    input  logic                          active_bank,
+    input  logic                          switch_pending,
     output logic                          done,
     output logic           [         1:0] resp,
     output logic                          readback_started,
@@ -58,6 +61,7 @@ module ppu_cfg_cmd
   logic               bad_par_q;
   logic [STAGE_W-1:0] stage_q;
   logic [  IDX_W-1:0] index_q;
+  logic               bank_q;
   logic               check_q;
   logic               pending_q;
 
@@ -69,6 +73,7 @@ module ppu_cfg_cmd
       bad_par_q <= bad_par;
       stage_q   <= stage;
       index_q   <= index;
+      bank_q    <= bank;
     end
   end
 
@@ -80,6 +85,7 @@ module ppu_cfg_cmd
   logic bad_stage;
   logic no_parts;
   logic wide_mask;
+  logic old_bank;
   logic refused;
 
   assign is_commit   = (op_q == SLOT_COMMIT);
@@ -89,7 +95,8 @@ module ppu_cfg_cmd
   assign bad_stage   = (tbl_q != TBL_START) & (stage_q > STAGE_W'(BUILT_STAGES - 1));
   assign no_parts    = (tbl_q == TBL_ENTRY) & (parts_q == '0);
   assign wide_mask   = is_commit & (tbl_q == TBL_ENTRY) & parts_q[PART_WACT] & mask_over_q;
-  assign refused     = bad_op | bad_table | bad_stage | no_parts | wide_mask;
+  assign old_bank    = is_commit & switch_pending & (bank_q != active_bank);
+  assign refused     = bad_op | bad_table | bad_stage | no_parts | wide_mask | old_bank;
 
   // SNAPSHOT
   // Part data goes out with a commit only. A readback carries the header
@@ -107,6 +114,7 @@ module ppu_cfg_cmd
     snapshot.parts      = parts_q;
     snapshot.stage      = stage_q;
     snapshot.index      = index_q;
+    snapshot.bank       = bank_q;
     snapshot.bad_parity = flip;
     if (is_commit) begin
       snapshot.tcam.word   = staged_tcam;

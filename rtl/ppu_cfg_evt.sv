@@ -2,12 +2,13 @@
 module ppu_cfg_evt
   import ppu_pkg::*;
 #(
-    parameter int IRQ_BITS = 6
+    parameter int IRQ_BITS = 7
 ) (
     input  logic                               clk,
     input  logic                               rst_n,
            ppu_evt_if.cfg                      evt,
     input  logic                               rdbk_done,
+    input  logic                               switch_done,
     input  logic          [COUNTERS-1:0]       cnt_clear,
     input  logic          [IRQ_BITS-1:0]       irq_clear,
     input  logic          [IRQ_BITS-1:0]       irq_enable,
@@ -23,6 +24,7 @@ module ppu_cfg_evt
   localparam int IRQ_BUS_FAULT = 3;
   localparam int IRQ_HQ_OVERFLOW = 4;
   localparam int IRQ_RDBK_DONE = 5;
+  localparam int IRQ_SWITCH_DONE = 6;
   localparam int INC_W = evt.TABLE_PARITY_W;  // widest increment
 
   // INPUT REGISTERS
@@ -37,6 +39,7 @@ module ppu_cfg_evt
   logic       [ STAGE_W-1:0]            par_stage_q;
   par_table_e                           par_table_q;
   logic       [   IDX_W-1:0]            par_index_q;
+  logic                                 par_bank_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -68,6 +71,7 @@ module ppu_cfg_evt
       irq_event_q[IRQ_BUS_FAULT]    <= |{evt.bus_idle_data, evt.bus_sop_open, evt.bus_eop_idle};
       irq_event_q[IRQ_HQ_OVERFLOW]  <= |evt.hq_overflow;
       irq_event_q[IRQ_RDBK_DONE]    <= rdbk_done;
+      irq_event_q[IRQ_SWITCH_DONE]  <= switch_done;
       irq_clear_q                   <= irq_clear;
       par_seen_q                    <= |evt.tbl_parity;
     end
@@ -77,6 +81,7 @@ module ppu_cfg_evt
     par_stage_q <= evt.par_stage;
     par_table_q <= evt.par_table;
     par_index_q <= evt.par_index;
+    par_bank_q  <= evt.par_bank;
   end
 
   // COUNTERS
@@ -114,7 +119,7 @@ module ppu_cfg_evt
     if (!rst_n) begin
       parity_info <= '0;
     end else if (par_seen_q) begin
-      parity_info <= {1'b1, 18'd0, par_index_q, 2'd0, par_table_q, par_stage_q};
+      parity_info <= {1'b1, 14'd0, par_bank_q, 3'd0, par_index_q, 2'd0, par_table_q, par_stage_q};
     end
   end
 

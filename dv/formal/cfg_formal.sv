@@ -27,6 +27,7 @@ module cfg_formal
     input  logic                                    dcfg_active,
     input  logic                                    dcfg_pending,
     input  logic       [           1:0]             dcfg_loaded,
+    input  logic                                    dcfg_switch_done,
     input  logic       [           2:0]             evt_pkts_in,
     input  logic       [           2:0]             evt_bus_idle_data,
     input  logic       [           2:0]             evt_bus_sop_open,
@@ -36,6 +37,7 @@ module cfg_formal
     input  logic       [   STAGE_W-1:0]             evt_par_stage,
     input  par_table_e                              evt_par_table,
     input  logic       [     IDX_W-1:0]             evt_par_index,
+    input  logic                                    evt_par_bank,
     input  logic       [           1:0]             evt_phvs_out,
     input  logic       [ERR_CLASSES-1:0][1:0]       evt_err_class,
     input  logic       [           2:0]             evt_pkts_out,
@@ -94,6 +96,7 @@ module cfg_formal
     dcfg.active = dcfg_active;
     dcfg.pending = dcfg_pending;
     dcfg.loaded = dcfg_loaded;
+    dcfg.switch_done = dcfg_switch_done;
 
     evt.pkts_in = evt_pkts_in;
     evt.bus_idle_data = evt_bus_idle_data;
@@ -104,6 +107,7 @@ module cfg_formal
     evt.par_stage = evt_par_stage;
     evt.par_table = evt_par_table;
     evt.par_index = evt_par_index;
+    evt.par_bank = evt_par_bank;
     evt.phvs_out = evt_phvs_out;
     evt.err_class = evt_err_class;
     evt.pkts_out = evt_pkts_out;
