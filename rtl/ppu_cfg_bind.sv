@@ -34,6 +34,7 @@ bind ppu_cfg ppu_cfg_chk #(
     .dp_re        (dcfg.re),
     .dp_raddr     (dcfg.raddr),
     .dp_switch_req(dcfg.switch_req),
+    .dp_force_req (dcfg.force_req),
     .dp_active    (dcfg.active),
     .dp_pending   (dcfg.pending),
     .irq_level    (|(irq_status & irq_enable_q)),

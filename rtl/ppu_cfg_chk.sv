@@ -36,6 +36,7 @@ module ppu_cfg_chk
     input logic                   dp_re,
     input logic  [ DP_ADDR_W-1:0] dp_raddr,
     input logic                   dp_switch_req,
+    input logic                   dp_force_req,
     input logic                   dp_active,
     input logic                   dp_pending,
     input logic                   irq_level,      // |(IRQ_STATUS & IRQ_ENABLE)
@@ -122,10 +123,12 @@ module ppu_cfg_chk
       w_wait_q  <= '0;
       ar_wait_q <= '0;
     end else begin
-      b_wait_q  <= wait_step(b_wait_q, aw_open_q && w_open_q && !bvalid && !(slot_req && !slot_issue));
-      r_wait_q  <= wait_step(r_wait_q, ar_open_q && !rvalid);
+      b_wait_q <= wait_step(
+          b_wait_q, aw_open_q && w_open_q && !bvalid && !(slot_req && !slot_issue)
+      );
+      r_wait_q <= wait_step(r_wait_q, ar_open_q && !rvalid);
       aw_wait_q <= wait_step(aw_wait_q, awvalid && !awready && !aw_open_q);
-      w_wait_q  <= wait_step(w_wait_q, wvalid && !wready && !w_open_q);
+      w_wait_q <= wait_step(w_wait_q, wvalid && !wready && !w_open_q);
       ar_wait_q <= wait_step(ar_wait_q, arvalid && !arready && !ar_open_q);
     end
   end
@@ -216,8 +219,17 @@ module ppu_cfg_chk
   assert property (dp_we |-> 32'(dp_waddr) < DP_BANK_WORDS);
   a_dp_read_word :
   assert property (dp_re |-> 32'(dp_raddr) < DP_BANK_WORDS);
+  // BANK SWITCH
   a_dp_switch_idle :
   assert property (dp_switch_req |-> !dp_pending);
+  a_dp_force_pending :
+  assert property (dp_force_req |-> dp_pending);
+  a_dp_switch_or_force :
+  assert property (!(dp_switch_req && dp_force_req));
+  a_dp_requests_short :
+  assert property (dp_switch_req || dp_force_req |=> !dp_switch_req && !dp_force_req);
+  a_commit_active_bank :
+  assert property (slot_req && slot_data.op == SLOT_COMMIT && dp_pending |-> slot_data.bank == dp_active);
 
   // INTERRUPT
   a_irq_registered :
