@@ -20,7 +20,8 @@
 
 #define PPU_STAGE_WORDS         64u
 #define PPU_COUNTERS            16u
-#define PPU_DP_BANKS            2u
+#define PPU_BANKS               2u    /* configuration banks, parse graph and deparse program */
+#define PPU_DP_BANKS            PPU_BANKS
 #define PPU_DP_BANK_WORDS       200u
 
 #define PPU_REG_STAGE(n)        (PPU_REG_STAGE_BASE + 4u * (uint32_t)(n))
@@ -35,11 +36,18 @@
 #define PPU_RESP_SLVERR         2u
 
 /* STATUS */
-#define PPU_STATUS_RDBK_VALID   (1u << 0)
-#define PPU_STATUS_DP_ACTIVE    (1u << 1)
-#define PPU_STATUS_DP_PENDING   (1u << 2)
-#define PPU_STATUS_DP0_LOADED   (1u << 3)
-#define PPU_STATUS_DP1_LOADED   (1u << 4)
+#define PPU_STATUS_RDBK_VALID       (1u << 0)
+#define PPU_STATUS_ACTIVE_BANK      (1u << 1)
+#define PPU_STATUS_SWITCH_PENDING   (1u << 2)
+#define PPU_STATUS_BANK0_LOADED     (1u << 3)   /* deparse program of bank 0 */
+#define PPU_STATUS_BANK1_LOADED     (1u << 4)
+#define PPU_STATUS_BANK_LOADED(b)   (1u << (3u + (uint32_t)(b)))
+
+/* Release 1.0 names */
+#define PPU_STATUS_DP_ACTIVE        PPU_STATUS_ACTIVE_BANK
+#define PPU_STATUS_DP_PENDING       PPU_STATUS_SWITCH_PENDING
+#define PPU_STATUS_DP0_LOADED       PPU_STATUS_BANK0_LOADED
+#define PPU_STATUS_DP1_LOADED       PPU_STATUS_BANK1_LOADED
 
 /* IRQ_STATUS AND IRQ_ENABLE */
 #define PPU_IRQ_TBL_PARITY      (1u << 0)
@@ -48,7 +56,9 @@
 #define PPU_IRQ_BUS_FAULT       (1u << 3)
 #define PPU_IRQ_HQ_OVERFLOW     (1u << 4)
 #define PPU_IRQ_RDBK_DONE       (1u << 5)
-#define PPU_IRQ_ALL             0x3Fu
+#define PPU_IRQ_SWITCH_DONE     (1u << 6)
+#define PPU_IRQ_BITS            7u
+#define PPU_IRQ_ALL             0x7Fu
 
 /* PARITY_INFO */
 /* Most recent detection. Of one cycle's detections the lowest stage is kept,
@@ -62,6 +72,8 @@
 #define PPU_PARINFO_INDEX_SHIFT 8
 #define PPU_PARINFO_INDEX_WIDTH 5
 #define PPU_PARINFO_INDEX_MASK  (0x1Fu << PPU_PARINFO_INDEX_SHIFT)
+#define PPU_PARINFO_BANK_SHIFT  16
+#define PPU_PARINFO_BANK        (1u << PPU_PARINFO_BANK_SHIFT)
 #define PPU_PARINFO_VALID       (1u << 31)
 
 #define PPU_PART_TCAM           0u
@@ -69,7 +81,9 @@
 #define PPU_PART_WACT           2u
 
 /* DP_CTRL AND CNT_CLEAR */
+/* Setting both DP_CTRL bits in one write ends with SLVERR. */
 #define PPU_DP_CTRL_SWITCH      (1u << 0)
+#define PPU_DP_CTRL_FORCE       (1u << 1)   /* only while a switch is pending */
 #define PPU_CNT_CLEAR_BIT(n)    (1u << (n))
 
 /* COUNTERS */
@@ -104,6 +118,9 @@
 #define PPU_CMD_STAGE_SHIFT     8
 #define PPU_CMD_STAGE_WIDTH     4
 #define PPU_CMD_STAGE_MASK      (0xFu << PPU_CMD_STAGE_SHIFT)
+#define PPU_CMD_BANK_SHIFT      12
+#define PPU_CMD_BANK_WIDTH      1
+#define PPU_CMD_BANK_MASK       (0x1u << PPU_CMD_BANK_SHIFT)
 #define PPU_CMD_INDEX_SHIFT     16
 #define PPU_CMD_INDEX_WIDTH     5
 #define PPU_CMD_INDEX_MASK      (0x1Fu << PPU_CMD_INDEX_SHIFT)
@@ -559,12 +576,27 @@ static inline uint32_t ppu_cmd_word(uint32_t op, uint32_t table, uint32_t parts,
          ((index << PPU_CMD_INDEX_SHIFT) & PPU_CMD_INDEX_MASK);
 }
 
+/* The same command in a named configuration bank. ppu_cmd_word alone names bank 0. */
+static inline uint32_t ppu_cmd_word_bank(uint32_t op, uint32_t table, uint32_t parts, uint32_t bad_par,
+                                         uint32_t stage, uint32_t index, uint32_t bank)
+{
+  return ppu_cmd_word(op, table, parts, bad_par, stage, index) |
+         ((bank << PPU_CMD_BANK_SHIFT) & PPU_CMD_BANK_MASK);
+}
+
 static inline uint32_t ppu_cmd_op(uint32_t cmd)      { return (cmd & PPU_CMD_OP_MASK) >> PPU_CMD_OP_SHIFT; }
 static inline uint32_t ppu_cmd_table(uint32_t cmd)   { return (cmd & PPU_CMD_TABLE_MASK) >> PPU_CMD_TABLE_SHIFT; }
 static inline uint32_t ppu_cmd_parts(uint32_t cmd)   { return (cmd & PPU_CMD_PARTS_MASK) >> PPU_CMD_PARTS_SHIFT; }
 static inline uint32_t ppu_cmd_bad_par(uint32_t cmd) { return (cmd & PPU_CMD_BAD_PAR) ? 1u : 0u; }
 static inline uint32_t ppu_cmd_stage(uint32_t cmd)   { return (cmd & PPU_CMD_STAGE_MASK) >> PPU_CMD_STAGE_SHIFT; }
 static inline uint32_t ppu_cmd_index(uint32_t cmd)   { return (cmd & PPU_CMD_INDEX_MASK) >> PPU_CMD_INDEX_SHIFT; }
+static inline uint32_t ppu_cmd_bank(uint32_t cmd)    { return (cmd & PPU_CMD_BANK_MASK) >> PPU_CMD_BANK_SHIFT; }
+
+/* PARITY_INFO FIELDS */
+static inline uint32_t ppu_parinfo_stage(uint32_t info) { return (info & PPU_PARINFO_STAGE_MASK) >> PPU_PARINFO_STAGE_SHIFT; }
+static inline uint32_t ppu_parinfo_part(uint32_t info)  { return (info & PPU_PARINFO_PART_MASK) >> PPU_PARINFO_PART_SHIFT; }
+static inline uint32_t ppu_parinfo_index(uint32_t info) { return (info & PPU_PARINFO_INDEX_MASK) >> PPU_PARINFO_INDEX_SHIFT; }
+static inline uint32_t ppu_parinfo_bank(uint32_t info)  { return (info & PPU_PARINFO_BANK) ? 1u : 0u; }
 
 /* DEPARSE SLOT WORDS */
 static inline void ppu_dp_slot_pack(const ppu_dp_slot_t *slot, uint32_t words[2])
