@@ -181,6 +181,25 @@ int check_positions() {
   errors += report("cmd", "bad_par", ppu_cmd_word(0, 0, 0, 1, 0, 0) == 0x80u);
   errors += report("cmd", "stage", ppu_cmd_word(0, 0, 0, 0, 15, 0) == 0xF00u);
   errors += report("cmd", "index", ppu_cmd_word(0, 0, 0, 0, 0, 31) == 0x1F0000u);
+  errors += report("cmd", "bank", ppu_cmd_word_bank(0, 0, 0, 0, 0, 0, 1) == 0x1000u);
+  errors += report("cmd", "bank width", ppu_cmd_word_bank(0, 0, 0, 0, 0, 0, 2) == 0u);
+  errors += report("cmd", "bank field", ppu_cmd_bank(0xFFFFEFFFu) == 0u && ppu_cmd_bank(0x1000u) == 1u);
+  errors += report("cmd", "bank 0 default", ppu_cmd_word(1, 2, 7, 1, 11, 31) == ppu_cmd_word_bank(1, 2, 7, 1, 11, 31, 0));
+
+  // Status, control, interrupt and parity report bits
+  errors += report("status", "rdbk_valid", PPU_STATUS_RDBK_VALID == 0x01u);
+  errors += report("status", "active_bank", PPU_STATUS_ACTIVE_BANK == 0x02u && PPU_STATUS_DP_ACTIVE == 0x02u);
+  errors += report("status", "switch_pending", PPU_STATUS_SWITCH_PENDING == 0x04u && PPU_STATUS_DP_PENDING == 0x04u);
+  errors += report("status", "bank0_loaded", PPU_STATUS_BANK0_LOADED == 0x08u && PPU_STATUS_BANK_LOADED(0) == 0x08u);
+  errors += report("status", "bank1_loaded", PPU_STATUS_BANK1_LOADED == 0x10u && PPU_STATUS_BANK_LOADED(1) == 0x10u);
+  errors += report("dp_ctrl", "switch", PPU_DP_CTRL_SWITCH == 0x1u);
+  errors += report("dp_ctrl", "force", PPU_DP_CTRL_FORCE == 0x2u);
+  errors += report("irq", "switch_done", PPU_IRQ_SWITCH_DONE == 0x40u);
+  errors += report("irq", "all", PPU_IRQ_ALL == 0x7Fu && PPU_IRQ_BITS == 7u);
+  errors += report("parity_info", "bank", PPU_PARINFO_BANK == 0x10000u && ppu_parinfo_bank(0x80010000u) == 1u);
+  errors += report("parity_info", "fields",
+                   ppu_parinfo_stage(0x8001121Bu) == 0xBu && ppu_parinfo_part(0x8001121Bu) == 1u &&
+                       ppu_parinfo_index(0x8001121Bu) == 0x12u && ppu_parinfo_bank(0x8000121Bu) == 0u);
   errors += report("map", "count", PPU_REG_COUNT(15) == 0x43Cu);
   errors += report("map", "dp1", PPU_REG_DP(1, 199) == 0x1B1Cu);
   errors += report("map", "rdbk", PPU_REG_RDBK(63) == 0x2FCu);
@@ -323,8 +342,35 @@ int cfg_field(int id) {
   }
 }
 
-int cfg_cmd_word(int op, int table, int parts, int bad_par, int stage, int index) {
-  return static_cast<int>(ppu_cmd_word(op, table, parts, bad_par, stage, index));
+int cfg_cmd_word(int op, int table, int parts, int bad_par, int stage, int index, int bank) {
+  return static_cast<int>(ppu_cmd_word_bank(op, table, parts, bad_par, stage, index, bank));
+}
+
+// BANK RULES
+// A DP_CTRL write: bit 0 SLVERR, bit 1 switch request, bit 2 force-complete.
+int cfg_ctrl_outcome(int data, int pending) {
+  bool want_switch = data & 1;
+  bool want_force = data & 2;
+  bool refused = (want_switch && want_force) || (want_switch && pending) || (want_force && !pending);
+  if (refused) return 1;
+  return (want_switch ? 2 : 0) | (want_force ? 4 : 0);
+}
+
+// A commit that names the old bank while a switch is pending is refused.
+// Readbacks of either bank are always taken.
+int cfg_cmd_bank_refused(int cmd, int pending, int active) {
+  uint32_t word = static_cast<uint32_t>(cmd);
+  return ppu_cmd_op(word) == PPU_OP_COMMIT && pending && static_cast<int>(ppu_cmd_bank(word)) != active;
+}
+
+// Deparse programs are written in the standby bank only, never while a switch is pending.
+int cfg_dp_write_refused(int bank, int pending, int active) { return pending || bank == active; }
+
+int cfg_parity_info(int stage, int part, int index, int bank) {
+  return static_cast<int>(PPU_PARINFO_VALID | (bank ? PPU_PARINFO_BANK : 0u) |
+                          ((static_cast<uint32_t>(index) << PPU_PARINFO_INDEX_SHIFT) & PPU_PARINFO_INDEX_MASK) |
+                          ((static_cast<uint32_t>(part) << PPU_PARINFO_PART_SHIFT) & PPU_PARINFO_PART_MASK) |
+                          ((static_cast<uint32_t>(stage) << PPU_PARINFO_STAGE_SHIFT) & PPU_PARINFO_STAGE_MASK));
 }
 
 }

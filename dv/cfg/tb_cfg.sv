@@ -13,7 +13,13 @@ module tb_cfg #(
   import "DPI-C" function int  cfg_parity(input int part);
   import "DPI-C" function int  cfg_field(input int id);
   import "DPI-C" function int  cfg_cmd_word(input int op, input int table_sel, input int parts,
-                                            input int bad_par, input int stage, input int index);
+                                            input int bad_par, input int stage, input int index,
+                                            input int bank);
+  import "DPI-C" function int  cfg_ctrl_outcome(input int data, input int pending);
+  import "DPI-C" function int  cfg_cmd_bank_refused(input int cmd, input int pending, input int active);
+  import "DPI-C" function int  cfg_dp_write_refused(input int bank, input int pending, input int active);
+  import "DPI-C" function int  cfg_parity_info(input int stage, input int part, input int index,
+                                               input int bank);
 
   // REGISTER MAP
   localparam logic [15:0] A_ID          = 16'h0000;
@@ -103,9 +109,21 @@ module tb_cfg #(
   endfunction
 
   // DEPARSE BANK STAND-IN
+  // A switch request flips the active bank and opens a switch in the next
+  // cycle, as the deparser does. With auto_end set the switch ends by
+  // itself after a random time, sooner after a force-complete, but never
+  // while a write is open, because the outcome of a bank request in the
+  // cycle a switch ends is free.
   logic [31:0] dp_mem [2][256];
   logic [31:0] dp_rdata;
   int          switch_count = 0;
+  int          force_count = 0;
+  int          switch_ends = 0;
+  bit          auto_end = 1'b1;
+  bit          hold_switch = 1'b0;
+  bit          write_open = 1'b0;
+  bit          end_pulse = 1'b0;
+  int unsigned end_at = 0;
 
   assign dcfg_bus.rdata = dp_rdata;
 
@@ -118,6 +136,22 @@ module tb_cfg #(
     end
     if (dcfg_bus.re) dp_rdata <= dp_mem[dcfg_bus.rbank][dcfg_bus.raddr];
     if (dcfg_bus.switch_req) switch_count++;
+    if (dcfg_bus.force_req) force_count++;
+    if (!rst_n) begin
+      dcfg_bus.active  <= 1'b0;
+      dcfg_bus.pending <= 1'b0;
+      dcfg_bus.loaded  <= 2'b00;
+    end else if (dcfg_bus.switch_req && !dcfg_bus.pending) begin
+      dcfg_bus.active                    <= !dcfg_bus.active;
+      dcfg_bus.pending                   <= 1'b1;
+      dcfg_bus.loaded[!dcfg_bus.active]  <= 1'b1;
+      end_at = cycle + $urandom_range(4, 80);
+    end else if (dcfg_bus.pending && auto_end && !hold_switch && !write_open && cycle >= end_at) begin
+      dcfg_bus.pending <= 1'b0;
+      end_pulse = 1'b1;
+      switch_ends++;
+    end
+    if (dcfg_bus.force_req && end_at > cycle + 8) end_at = cycle + $urandom_range(2, 8);
   end
 
   // MAINTENANCE SLOT DISPATCHER STAND-IN
@@ -279,7 +313,8 @@ module tb_cfg #(
     evt_bus.pkts_in = '0; evt_bus.bus_idle_data = '0; evt_bus.bus_sop_open = '0; evt_bus.bus_eop_idle = '0;
     evt_bus.hq_overflow = '0; evt_bus.tbl_parity = '0; evt_bus.par_stage = '0; evt_bus.par_table = PT_TCAM;
     evt_bus.par_index = '0; evt_bus.phvs_out = '0; evt_bus.err_class = '0; evt_bus.pkts_out = '0;
-    evt_bus.dp_err = '0; evt_bus.mau_mismatch = '0; evt_bus.drops = '0;
+    evt_bus.dp_err = '0; evt_bus.mau_mismatch = '0; evt_bus.drops = '0; evt_bus.par_bank = 1'b0;
+    dcfg_bus.switch_done = 1'b0;
     forever begin
       @(negedge clk);
       evt_bus.pkts_in       <= traffic ? draw3() : burst ? 3'd3 : '0;
@@ -297,6 +332,9 @@ module tb_cfg #(
       evt_bus.par_stage     <= 4'($urandom_range(0, 11));
       evt_bus.par_table     <= par_table_e'($urandom_range(0, 2));
       evt_bus.par_index     <= 5'($urandom);
+      evt_bus.par_bank      <= 1'($urandom);
+      dcfg_bus.switch_done  <= end_pulse || burst || (traffic && $urandom_range(0, 7) == 0);
+      end_pulse = 1'b0;
     end
   end
 
@@ -306,9 +344,9 @@ module tb_cfg #(
   bit                        m_rdbk_known;
   logic [31:0]               m_dp [2][DP_BANK_WORDS];
   logic [31:0]               m_count [COUNTERS];
-  logic [5:0]                m_irq_status;
-  logic [5:0]                m_irq_status_reg;  // IRQ_STATUS as read, a cycle behind the events
-  logic [5:0]                m_irq_enable;
+  logic [6:0]                m_irq_status;
+  logic [6:0]                m_irq_status_reg;  // IRQ_STATUS as read, a cycle behind the events
+  logic [6:0]                m_irq_enable;
   logic                      m_irq_line;
   int                        irq_changes = 0;
   logic                      m_rdbk_valid;
@@ -316,6 +354,10 @@ module tb_cfg #(
   bit                        m_rdbk_cmd_next;
   logic [31:0]               m_parity_info;
   int                        m_switches;
+  int                        m_forces;
+  int                        parity_bank_reads [2] = '{0, 0};
+  int                        switch_irq_reads = 0;
+  int                        old_bank_refusals = 0;
   int unsigned               m_last_change;
   int unsigned               m_enable_change;
   bit                        m_aw;
@@ -328,6 +370,8 @@ module tb_cfg #(
   logic [1:0]                m_exp_bresp;
   bit                        m_cmd_okay;
   bit                        m_ar;
+  bit                        m_status_look;
+  logic [15:0]               m_ar_addr;
   logic [31:0]               m_exp_rdata;
   logic [1:0]                m_exp_rresp;
   bit                        m_exact;
@@ -374,6 +418,7 @@ module tb_cfg #(
     want.slot.parts = parts;
     want.slot.stage = stage;
     want.slot.index = index;
+    want.slot.bank  = cmd[12];
     if (op == 2'd1) begin
       want.slot.bad_parity  = bad;
       want.slot.tcam.word   = img[0 +: TCAM_BODY_W];
@@ -406,6 +451,7 @@ module tb_cfg #(
     m_exec_next   = 1'b0;
     m_exec_done   = 1'b0;
     m_ar          = 1'b0;
+    m_status_look = 1'b0;
     exp_slots.delete();
     rdbk_jobs.delete();
     issued_once   = 1'b0;
@@ -418,14 +464,18 @@ module tb_cfg #(
       if (axi.awready || axi.wready || axi.arready || axi.bvalid || axi.rvalid || irq || slot_bus.req)
         fail("port active in reset");
     end else begin
-      logic [5:0]  irq_event;
-      logic [5:0]  irq_clear;
+      logic [6:0]  irq_event;
+      logic [6:0]  irq_clear;
+      bit          want_switch;
+      bit          want_force;
       logic [15:0] cnt_clear;
       int          inc [COUNTERS];
       bit          changed;
-      irq_clear = '0;
-      cnt_clear = '0;
-      changed   = 1'b0;
+      irq_clear   = '0;
+      cnt_clear   = '0;
+      changed     = 1'b0;
+      want_switch = 1'b0;
+      want_force  = 1'b0;
 
       // interrupt line, registered from IRQ_STATUS and IRQ_ENABLE as they
       // stood in the previous cycle
@@ -434,6 +484,12 @@ module tb_cfg #(
       if (|(m_irq_status_reg & m_irq_enable) != m_irq_line) irq_changes++;
       m_irq_line       = |(m_irq_status_reg & m_irq_enable);
       m_irq_status_reg = m_irq_status;
+
+      // STATUS takes the bank bits in the cycle after its read address
+      if (m_status_look) begin
+        m_exp_rdata[4:1] = {dcfg_bus.loaded[1], dcfg_bus.loaded[0], dcfg_bus.pending, dcfg_bus.active};
+        m_status_look    = 1'b0;
+      end
 
       // a readback command counts from the cycle after its write executes
       if (m_rdbk_cmd_next) begin
@@ -462,7 +518,7 @@ module tb_cfg #(
             m_enable_change = cycle;
           end
           K_IRQ_STATUS: begin
-            irq_clear   = data[5:0];
+            irq_clear   = data[6:0];
             m_exp_bresp = OKAY;
           end
           K_CNT_CLEAR: begin
@@ -470,17 +526,17 @@ module tb_cfg #(
             m_exp_bresp = OKAY;
           end
           K_DP_CTRL: begin
-            if (data[0] && dcfg_bus.pending) begin
-              m_exp_bresp = SLVERR;
-            end else begin
-              m_exp_bresp = OKAY;
-              if (data[0]) m_switches++;
-            end
+            automatic int outcome = cfg_ctrl_outcome(int'(data), int'(dcfg_bus.pending));
+            m_exp_bresp = outcome[0] ? SLVERR : OKAY;
+            want_switch = outcome[1];
+            want_force  = outcome[2];
+            if (want_switch) m_switches++;
+            if (want_force) m_forces++;
           end
           K_DP: begin
             automatic int bank = int'(m_aw_addr[11]);
             automatic int dpw  = int'(m_aw_addr[10:2]);
-            if (dcfg_bus.pending || bank == int'(dcfg_bus.active)) begin
+            if (cfg_dp_write_refused(bank, int'(dcfg_bus.pending), int'(dcfg_bus.active)) != 0) begin
               m_exp_bresp = SLVERR;
             end else begin
               m_dp[bank][dpw] = (m_dp[bank][dpw] & ~strobe_mask(m_wstrb)) | data;
@@ -489,6 +545,11 @@ module tb_cfg #(
           end
           K_CMD: begin
             m_exp_bresp = cmd_outcome(data, want);
+            if (m_exp_bresp == OKAY && cfg_cmd_bank_refused(int'(data), int'(dcfg_bus.pending),
+                                                            int'(dcfg_bus.active)) != 0) begin
+              m_exp_bresp = SLVERR;
+              old_bank_refusals++;
+            end
             if (m_exp_bresp == OKAY) begin
               exp_slots.push_back(want);
               m_cmd_okay = 1'b1;
@@ -498,6 +559,12 @@ module tb_cfg #(
           default: m_exp_bresp = SLVERR;
         endcase
       end
+
+      // Switch and force requests only in the cycle a DP_CTRL write executes
+      if (dcfg_bus.switch_req !== want_switch)
+        fail($sformatf("switch request %0d, expected %0d", dcfg_bus.switch_req, want_switch));
+      if (dcfg_bus.force_req !== want_force)
+        fail($sformatf("force-complete request %0d, expected %0d", dcfg_bus.force_req, want_force));
 
       // handshakes at this edge
       if (axi.awvalid && axi.awready) begin
@@ -551,6 +618,7 @@ module tb_cfg #(
       irq_event[3] = |{evt_bus.bus_idle_data, evt_bus.bus_sop_open, evt_bus.bus_eop_idle};
       irq_event[4] = |evt_bus.hq_overflow;
       irq_event[5] = 1'b0;
+      irq_event[6] = dcfg_bus.switch_done;
 
       // Every return fills the buffer, and only the return of the latest
       // command sets the status bits.
@@ -569,7 +637,8 @@ module tb_cfg #(
       if (irq_event != 0 || irq_clear != 0) changed = 1'b1;
       m_irq_status = (m_irq_status & ~irq_clear) | irq_event;
       if (|evt_bus.tbl_parity) begin
-        m_parity_info = {1'b1, 18'd0, evt_bus.par_index, 2'd0, evt_bus.par_table, evt_bus.par_stage};
+        m_parity_info = cfg_parity_info(int'(evt_bus.par_stage), int'(evt_bus.par_table),
+                                        int'(evt_bus.par_index), int'(evt_bus.par_bank));
       end
       if (changed) m_last_change = cycle;
 
@@ -579,16 +648,18 @@ module tb_cfg #(
         automatic int    word = int'(axi.araddr[15:2]);
         if (m_ar) fail("second read address taken before the data");
         m_ar        = 1'b1;
+        m_ar_addr   = axi.araddr;
         m_exact     = 1'b1;
         m_exp_rresp = OKAY;
         case (kind)
           K_ID:          m_exp_rdata = 32'h5050_5531;
           K_STATUS: begin
-            m_exp_rdata = {27'd0, dcfg_bus.loaded[1], dcfg_bus.loaded[0], dcfg_bus.pending, dcfg_bus.active, m_rdbk_valid};
-            m_exact     = (cycle - m_last_change > 3);
+            m_exp_rdata   = {27'd0, 4'd0, m_rdbk_valid};
+            m_exact       = (cycle - m_last_change > 3);
+            m_status_look = 1'b1;
           end
-          K_IRQ_STATUS:  m_exp_rdata = {26'd0, m_irq_status_reg};
-          K_IRQ_ENABLE:  m_exp_rdata = {26'd0, m_irq_enable};
+          K_IRQ_STATUS:  m_exp_rdata = {25'd0, m_irq_status_reg};
+          K_IRQ_ENABLE:  m_exp_rdata = {25'd0, m_irq_enable};
           K_PARITY_INFO: begin
             m_exp_rdata = m_parity_info;
             m_exact     = (cycle - m_last_change > 3);
@@ -622,6 +693,8 @@ module tb_cfg #(
           if (m_exact) begin
             reads_checked++;
             if (axi.rdata !== m_exp_rdata) fail($sformatf("read data %h, expected %h", axi.rdata, m_exp_rdata));
+            if (classify(m_ar_addr) == K_PARITY_INFO && m_exp_rdata[31]) parity_bank_reads[m_exp_rdata[16]]++;
+            if (classify(m_ar_addr) == K_IRQ_STATUS && m_exp_rdata[6]) switch_irq_reads++;
           end else begin
             reads_skipped++;
           end
@@ -645,9 +718,6 @@ module tb_cfg #(
     axi.bready  = 1'b0;
     axi.arvalid = 1'b0; axi.araddr = '0; axi.arprot = '0;
     axi.rready  = 1'b0;
-    dcfg_bus.active  = 1'b0;
-    dcfg_bus.pending = 1'b0;
-    dcfg_bus.loaded  = 2'b00;
   end
 
   task automatic aw_send(logic [15:0] addr);
@@ -694,6 +764,7 @@ module tb_cfg #(
 
   task automatic axi_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
     logic [1:0] resp;
+    write_open = 1'b1;
     if ($urandom_range(0, 1)) begin
       fork
         aw_send(addr);
@@ -706,6 +777,7 @@ module tb_cfg #(
       join
     end
     b_take(resp);
+    write_open = 1'b0;
   endtask
 
   task automatic axi_read(logic [15:0] addr, output logic [31:0] data);
@@ -767,8 +839,8 @@ module tb_cfg #(
     for (int w = first; w < first + count; w++) axi_write(A_STAGE + 16'(4 * w), gen_img[32*w +: 32]);
   endtask
 
-  task automatic command(int op, int table_sel, int parts, int bad_par, int stage, int index);
-    axi_write(A_CMD, cfg_cmd_word(op, table_sel, parts, bad_par, stage, index));
+  task automatic command(int op, int table_sel, int parts, int bad_par, int stage, int index, int bank = 0);
+    axi_write(A_CMD, cfg_cmd_word(op, table_sel, parts, bad_par, stage, index, bank));
   endtask
 
   // TESTS
@@ -918,8 +990,9 @@ module tb_cfg #(
   task automatic irq_timing();
     traffic = 1'b0;
     axi_write(A_IRQ_ENABLE, 32'h0);
-    axi_write(A_IRQ_STATUS, 32'h3F);
-    for (int b = 0; b < 5; b++) begin
+    axi_write(A_IRQ_STATUS, 32'h7F);
+    for (int b = 0; b < 7; b++) begin
+      if (b == 5) continue;  // readback done has its own test
       @(posedge clk);
       burst = 1'b1;
       @(posedge clk);
@@ -932,7 +1005,7 @@ module tb_cfg #(
       idle(3);
       if (irq !== 1'b0) fail("irq high with nothing enabled");
       axi_write(A_IRQ_ENABLE, 32'(1 << b));
-      axi_write(A_IRQ_STATUS, 32'h3F);
+      axi_write(A_IRQ_STATUS, 32'h7F);
       idle(3);
       if (irq !== 1'b0) fail("irq high after the status was cleared");
     end
@@ -960,6 +1033,7 @@ module tb_cfg #(
   endtask
 
   task automatic test_dp(int count);
+    auto_end = 1'b0;
     for (int n = 0; n < count; n++) begin
       logic [15:0] addr;
       @(negedge clk);
@@ -971,10 +1045,11 @@ module tb_cfg #(
         read_check(A_STATUS);
       end
       addr = (($urandom_range(0, 1) ? A_DP1 : A_DP0) + 16'(4 * $urandom_range(0, DP_BANK_WORDS - 1)));
-      case ($urandom_range(0, 3))
+      case ($urandom_range(0, 4))
         0: axi_write(addr, $urandom, 4'hF);
         1: axi_write(addr, $urandom, 4'($urandom));
         2: axi_write(A_DP_CTRL, $urandom, 4'($urandom));
+        3: command($urandom_range(1, 2), 0, 7, 0, 0, n % 32, $urandom_range(0, 1));
         default: read_check(addr);
       endcase
     end
@@ -983,8 +1058,115 @@ module tb_cfg #(
       read_check(A_DP1 + 16'(4 * w));
     end
     if (switch_count != m_switches) fail($sformatf("%0d switch requests, expected %0d", switch_count, m_switches));
+    if (force_count != m_forces) fail($sformatf("%0d force-complete requests, expected %0d", force_count, m_forces));
     @(negedge clk);
     dcfg_bus.pending <= 1'b0;
+    auto_end = 1'b1;
+  endtask
+
+  // BANK RULES
+  // Expected responses below are the rules of the specification, written
+  // out, on top of the register model's own check of every response.
+  task automatic bank_command(int op, int table_sel, int bank, logic [1:0] want, string what);
+    int issued_before = issues;
+    command(op, table_sel, 7, 0, 0, 5, bank);
+    if (last_bresp !== want) fail($sformatf("%s answered %0d, expected %0d", what, last_bresp, want));
+    if (issues - issued_before != ((want == OKAY) ? 1 : 0)) fail($sformatf("%s sent %0d slots", what, issues - issued_before));
+  endtask
+
+  task automatic bank_write(logic [15:0] addr, logic [31:0] data, logic [1:0] want, string what);
+    int switches = switch_count;
+    int forces   = force_count;
+    axi_write(addr, data);
+    if (last_bresp !== want) fail($sformatf("%s answered %0d, expected %0d", what, last_bresp, want));
+    if (addr == A_DP_CTRL) begin
+      if (switch_count - switches != ((want == OKAY && data[0]) ? 1 : 0))
+        fail($sformatf("%s gave %0d switch requests", what, switch_count - switches));
+      if (force_count - forces != ((want == OKAY && data[1]) ? 1 : 0))
+        fail($sformatf("%s gave %0d force-complete requests", what, force_count - forces));
+    end
+  endtask
+
+  task automatic test_banks(int rounds);
+    logic [31:0] data;
+    int          old;
+    int          word;
+    hold_switch = 1'b1;
+    draw_entry(0, 8);
+    load_staging(0, 27);
+
+    // No switch pending: either bank can be committed and read back
+    old = int'(dcfg_bus.active);
+    for (int b = 0; b < 2; b++) begin
+      bank_command(1, 0, b, OKAY, $sformatf("commit to bank %0d", b));
+      bank_command(2, 0, b, OKAY, $sformatf("readback of bank %0d", b));
+    end
+    bank_write(A_DP_CTRL, 32'h2, SLVERR, "force-complete with no switch pending");
+    bank_write(A_DP_CTRL, 32'h3, SLVERR, "switch and force-complete together");
+    bank_write(A_DP_CTRL, 32'h0, OKAY, "empty DP_CTRL write");
+    bank_write(((old == 0) ? A_DP1 : A_DP0) + 16'(4 * $urandom_range(0, DP_BANK_WORDS - 1)), $urandom, OKAY,
+               "standby program write");
+
+    // Switch, held open
+    bank_write(A_DP_CTRL, 32'h1, OKAY, "switch request");
+    idle(2);
+    axi_read(A_STATUS, data);
+    if (data[2] !== 1'b1 || int'(data[1]) == old) fail($sformatf("STATUS %h after a switch from bank %0d", data, old));
+
+    bank_command(1, 0, old, SLVERR, "entry commit to the old bank while pending");
+    bank_command(1, 1, old, SLVERR, "start entry commit to the old bank while pending");
+    bank_command(1, 2, old, SLVERR, "limits commit to the old bank while pending");
+    bank_command(1, 0, 1 - old, OKAY, "commit to the active bank while pending");
+    bank_command(2, 0, old, OKAY, "readback of the old bank while pending");
+    bank_command(2, 1, 1 - old, OKAY, "readback of the active bank while pending");
+    word = $urandom_range(0, DP_BANK_WORDS - 1);
+    bank_write(A_DP0 + 16'(4 * word), $urandom, SLVERR, "bank 0 program write while pending");
+    bank_write(A_DP1 + 16'(4 * word), $urandom, SLVERR, "bank 1 program write while pending");
+    bank_write(A_DP_CTRL, 32'h1, SLVERR, "switch request while pending");
+    bank_write(A_DP_CTRL, 32'h3, SLVERR, "both DP_CTRL bits while pending");
+    bank_write(A_DP_CTRL, 32'h0, OKAY, "empty DP_CTRL write while pending");
+    bank_write(A_DP_CTRL, 32'h2, OKAY, "force-complete while pending");
+    bank_write(A_DP_CTRL, 32'hFFFF_FFFE, OKAY, "force-complete with the other bits set");
+    read_check(A_STATUS);
+
+    // The switch ends and sets IRQ_STATUS bit 6
+    axi_write(A_IRQ_STATUS, 32'h40);
+    hold_switch = 1'b0;
+    wait (!dcfg_bus.pending);
+    idle(6);
+    axi_read(A_IRQ_STATUS, data);
+    if (data[6] !== 1'b1) fail("IRQ_STATUS bit 6 clear after a switch ended");
+    axi_write(A_IRQ_STATUS, 32'h40);
+    axi_read(A_IRQ_STATUS, data);
+    if (data[6] !== 1'b0) fail("IRQ_STATUS bit 6 not cleared by its W1C");
+
+    // The old bank is now the standby bank
+    bank_command(1, 0, old, OKAY, "commit to the standby bank after the switch");
+    bank_write(A_DP_CTRL, 32'h2, SLVERR, "force-complete after the switch ended");
+    bank_write((old ? A_DP1 : A_DP0) + 16'(4 * word), $urandom, OKAY, "standby program write after the switch");
+    bank_write((old ? A_DP0 : A_DP1) + 16'(4 * word), $urandom, SLVERR, "active program write after the switch");
+    read_check((old ? A_DP1 : A_DP0) + 16'(4 * word));
+
+    // Random bank requests while switches open and end by themselves. The
+    // staged entry is checked by bits only, as the tables vary.
+    staged_entry.named = 1'b0;
+    for (int n = 0; n < rounds; n++) begin
+      logic [15:0] addr;
+      addr = (($urandom_range(0, 1) ? A_DP1 : A_DP0) + 16'(4 * $urandom_range(0, DP_BANK_WORDS - 1)));
+      case ($urandom_range(0, 6))
+        0: axi_write(A_DP_CTRL, 32'($urandom_range(0, 3)));
+        1: axi_write(A_DP_CTRL, $urandom, 4'($urandom));
+        2: command(1, $urandom_range(0, 2), 7, 0, 0, n % 32, $urandom_range(0, 1));
+        3: command(2, $urandom_range(0, 2), 7, 0, 0, n % 32, $urandom_range(0, 1));
+        4: axi_write(addr, $urandom, 4'($urandom));
+        5: read_check(A_STATUS);
+        default: idle($urandom_range(1, 40));
+      endcase
+    end
+    wait (!dcfg_bus.pending);
+    idle(6);
+    read_check(A_STATUS);
+    read_check(A_IRQ_STATUS);
   endtask
 
   task automatic test_commits(int count);
@@ -998,7 +1180,7 @@ module tb_cfg #(
       if (table_sel == 0 || table_sel == 3) load_staging(0, 27);
       else if (table_sel == 1) load_staging(0, 9);
       else load_staging(0, 1);
-      command(op, table_sel, parts, $urandom_range(0, 1), stage, $urandom_range(0, 31));
+      command(op, table_sel, parts, $urandom_range(0, 1), stage, $urandom_range(0, 31), $urandom_range(0, 1));
     end
   endtask
 
@@ -1027,7 +1209,8 @@ module tb_cfg #(
       int waits     = 0;
       rdbk_delay_min = 20;
       rdbk_delay_max = 40;
-      command(2, table_sel, $urandom_range(1, 7), 0, $urandom_range(0, STAGES - 1), $urandom_range(0, 31));
+      command(2, table_sel, $urandom_range(1, 7), 0, $urandom_range(0, STAGES - 1), $urandom_range(0, 31),
+              $urandom_range(0, 1));
       axi_read(A_STATUS, data);
       if (data[0]) fail("readback valid still set after a new readback");
       do begin
@@ -1138,7 +1321,7 @@ module tb_cfg #(
     axi.awvalid <= 1'b1;
     axi.awaddr  <= A_CMD;
     axi.wvalid  <= 1'b1;
-    axi.wdata   <= cfg_cmd_word(1, 0, 7, 0, 5 % STAGES, 5);
+    axi.wdata   <= cfg_cmd_word(1, 0, 7, 0, 5 % STAGES, 5, 1);
     axi.wstrb   <= 4'hF;
     axi.bready  <= 1'b0;
     do @(posedge clk); while (!(axi.awready && axi.wready));
@@ -1174,6 +1357,7 @@ module tb_cfg #(
     m_rdbk    = 'x;
     m_rdbk_known = 1'b0;
     m_switches = 0;
+    m_forces = 0;
     m_last_change = 0;
     m_enable_change = 0;
 
@@ -1198,11 +1382,15 @@ module tb_cfg #(
     test_events(6);
     irq_timing();
     for (int offset = -1; offset <= 1; offset++) begin
-      collide(A_IRQ_STATUS, 32'h3F, offset);
+      collide(A_IRQ_STATUS, 32'h7F, offset);
       collide(A_CNT_CLEAR, 32'hFFFF, offset);
     end
     phase("deparse banks");
     test_dp(120);
+    phase("configuration banks");
+    grant_pct = 50;
+    test_banks(150);
+    grant_pct = 100;
     phase("commands");
     grant_pct = 30;
     test_commits(60);
@@ -1225,11 +1413,19 @@ module tb_cfg #(
     if (reads_checked < 500 || writes_checked < 500 || issues < 40 || quiet_reads < 10)
       fail($sformatf("too little checked: reads %0d writes %0d slots %0d quiet %0d", reads_checked, writes_checked, issues, quiet_reads));
     if (parity_wide_cycles == 0) fail("no cycle had more than 7 table parity detections");
+    if (parity_bank_reads[0] == 0 || parity_bank_reads[1] == 0)
+      fail($sformatf("PARITY_INFO read with bank 0 %0d times and bank 1 %0d times", parity_bank_reads[0], parity_bank_reads[1]));
+    if (switch_irq_reads == 0) fail("IRQ_STATUS never read with bit 6 set");
+    if (old_bank_refusals < 3 || switch_ends < 2 || force_count < 2)
+      fail($sformatf("too few bank cases: %0d old bank refusals, %0d switch ends, %0d force-completes",
+                     old_bank_refusals, switch_ends, force_count));
     if (irq_changes < 20) fail($sformatf("irq changed only %0d times", irq_changes));
     $display("cfg: %0d reads checked, %0d left unchecked in traffic, %0d writes, %0d slots, closest slots %0d cycles",
              reads_checked, reads_skipped, writes_checked, issues, min_gap);
     $display("cfg: %0d irq changes checked, %0d cycles with more than 7 parity detections", irq_changes,
              parity_wide_cycles);
+    $display("cfg: %0d old bank commits refused, %0d switches, %0d force-completes, %0d switch ends",
+             old_bank_refusals, switch_count, force_count, switch_ends);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
