@@ -6,6 +6,7 @@
 -f rtl/cfg_chk.f
 -f rtl/dprs_chk.f
 -f rtl/rlgn_chk.f
+-f rtl/bank_chk.f
 dv/top/tb_dpi_pkg.sv
 dv/top/tb_rx.sv
 dv/top/tb_pbuf.sv

@@ -1,0 +1,2 @@
+rtl/ppu_bank_chk.sv
+rtl/ppu_bank_bind.sv
