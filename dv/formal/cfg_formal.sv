@@ -306,6 +306,8 @@ module cfg_formal
       c_read_answered : cover (r_fire && past_rvalid_q && !past_rready_q);
       c_read_and_write : cover (b_fire && r_fire);
       c_slverr : cover (b_fire && bresp == RESP_SLVERR);
+      c_switch : cover (dcfg.switch_req);
+      c_force : cover (dcfg.force_req);
     end
   end
 `else
