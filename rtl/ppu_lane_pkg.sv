@@ -50,6 +50,7 @@ package ppu_lane_pkg;
   } fill_t;
 
   typedef struct packed {
+    logic               bank;
     logic               bad_parity;
     logic [IDX_W-1:0]   index;
     logic [STAGE_W-1:0] stage;
@@ -60,6 +61,7 @@ package ppu_lane_pkg;
 
   // PARITY DETECTIONS
   typedef struct packed {
+    logic                      bank;
     logic [IDX_W-1:0]          index;
     par_table_e                table_id;
     logic [PARITY_COUNT_W-1:0] count;

@@ -32,6 +32,8 @@ module ppu_stage
 );
 
   localparam logic [STAGE_W-1:0] THIS_STAGE = STAGE_W'(STAGE_ID);
+  localparam int WACT_DEPTH = BANKS * ENTRIES;  // bank in the top address bit
+  localparam int WACT_A_W = $clog2(WACT_DEPTH);
 
   // WINDOW PIPELINE
   lane_in_t   [LANES-1:0]               win_c1;
@@ -48,7 +50,9 @@ module ppu_stage
   logic                                 slot_c3_valid;
 
   // TABLES
-  limits_t                              limits_q;
+  limits_t    [BANKS-1:0]               limits_q;
+  limits_t    [LANES-1:0]               limits_c2;
+  logic       [LANES-1:0]               bank_c1;
   tcam_t                                rb_tcam;
   sact_t                                rb_sact;
   logic       [LANES-1:0][  TKEY_W-1:0] tkey;
@@ -57,6 +61,7 @@ module ppu_stage
   logic       [LANES-1:0][   IDX_W-1:0] index;
   sact_body_t [LANES-1:0]               sact;
   logic                                 tcam_ev_valid;
+  logic                                 tcam_ev_bank;
   par_table_e                           tcam_ev_table;
   logic       [IDX_W-1:0]               tcam_ev_index;
 
@@ -84,8 +89,8 @@ module ppu_stage
   logic                                 wact_readback;
   wact_t                                wact_wdata;
   logic       [LANES-1:0]               ram_ce;
-  logic       [LANES-1:0][   IDX_W-1:0] ram_addr;
-  logic       [LANES-1:0][   IDX_W-1:0] ram_addr_q;
+  logic       [LANES-1:0][WACT_A_W-1:0] ram_addr;
+  logic       [LANES-1:0][WACT_A_W-1:0] ram_addr_q;
   logic       [LANES-1:0]               ram_read_q;
   wact_t      [LANES-1:0]               wact;
   logic       [LANES-1:0]               wact_bad;
@@ -106,12 +111,14 @@ module ppu_stage
     cmd_c2.stage      = slot_c2.stage;
     cmd_c2.index      = slot_c2.index;
     cmd_c2.bad_parity = slot_c2.bad_parity;
+    cmd_c2.bank       = slot_c2.bank;
     cmd_c3.op         = slot_c3.op;
     cmd_c3.tbl        = slot_c3.tbl;
     cmd_c3.parts      = slot_c3.parts;
     cmd_c3.stage      = slot_c3.stage;
     cmd_c3.index      = slot_c3.index;
     cmd_c3.bad_parity = slot_c3.bad_parity;
+    cmd_c3.bank       = slot_c3.bank;
   end
 
   // READBACK FILLS
@@ -131,7 +138,7 @@ module ppu_stage
     fill_slot = slot_c2;
     if (cmd_c2.op == SLOT_READBACK && cmd_c2.stage == THIS_STAGE) begin
       if (cmd_c2.tbl == TBL_ENTRY && cmd_c2.parts[PART_TCAM]) fill_slot.tcam = rb_tcam;
-      if (cmd_c2.tbl == TBL_LIMITS) fill_slot.limits = limits_q;
+      if (cmd_c2.tbl == TBL_LIMITS) fill_slot.limits = limits_q[cmd_c2.bank];
     end
     if (slot_c2_valid) win_c3_d[0].data[SLOT_W-1:0] = fill_slot;
   end
@@ -174,8 +181,14 @@ module ppu_stage
     if (!rst_n) begin
       limits_q <= '0;
     end else if (slot_c2_valid && cmd_c2.op == SLOT_COMMIT && cmd_c2.tbl == TBL_LIMITS) begin
-      limits_q <= slot_c2.limits;
+      limits_q[cmd_c2.bank] <= slot_c2.limits;
     end
+  end
+
+  // Limits of each lane's bank, selected by the window's bank flop at c2
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_limits
+    assign limits_c2[lane] = limits_q[win_c2[lane].bank];
+    assign bank_c1[lane]   = win_c1[lane].bank;
   end
 
   // MATCH
@@ -196,12 +209,14 @@ module ppu_stage
       .slot_sact    (slot_c3.sact.body),
       .rb_tcam      (rb_tcam),
       .rb_sact      (rb_sact),
+      .bank         (bank_c1),
       .tkey         (tkey),
       .hit          (hit),
       .index        (index),
       .sact         (sact),
       .par          (par),
       .ev_valid     (tcam_ev_valid),
+      .ev_bank      (tcam_ev_bank),
       .ev_table     (tcam_ev_table),
       .ev_index     (tcam_ev_index)
   );
@@ -217,11 +232,13 @@ module ppu_stage
   assign wact_wdata.body = slot_c3.wact.body;
   assign wact_wdata.parity = ^slot_c3.wact.body ^ cmd_c3.bad_parity;
 
+  // A lane reads its packet's bank, and a slot writes or reads its own.
   always_comb begin
-    ram_ce[0]   = wact_we || wact_readback || read_wact[0];
-    ram_addr[0] = (wact_we || wact_readback) ? cmd_c3.index : index[0];
-    ram_ce[1]   = wact_we || read_wact[1];
-    ram_addr[1] = wact_we ? cmd_c3.index : index[1];
+    ram_ce[0] = wact_we || wact_readback || read_wact[0];
+    ram_addr[0] = (wact_we || wact_readback) ? {cmd_c3.bank, cmd_c3.index} :
+                                               {win_c3[0].bank, index[0]};
+    ram_ce[1] = wact_we || read_wact[1];
+    ram_addr[1] = wact_we ? {cmd_c3.bank, cmd_c3.index} : {win_c3[1].bank, index[1]};
   end
 
   always_ff @(posedge clk) begin
@@ -300,7 +317,7 @@ module ppu_stage
         .parse_c1   (parse_c1[lane]),
         .wlen       (win_c2[lane].meta.wlen),
         .key_overrun(key_overrun_c2[lane]),
-        .limits     (limits_q),
+        .limits     (limits_c2[lane]),
         .v4_bad     (v4_bad_in[lane]),
         .pkt        (win_c3[lane].pkt),
         .hit        (hit[lane]),
@@ -317,7 +334,7 @@ module ppu_stage
 
     // c3 wide action read
     ppu_ram_sp #(
-        .DEPTH(ENTRIES),
+        .DEPTH(WACT_DEPTH),
         .WIDTH(WACT_W)
     ) u_wact (
         .clk  (clk),
@@ -374,10 +391,11 @@ module ppu_stage
                    PARITY_COUNT_W'(wact_bad_read[1]);
       if (tcam_ev_valid) begin
         evt.table_id <= tcam_ev_table;
+        evt.bank     <= tcam_ev_bank;
         evt.index    <= tcam_ev_index;
       end else begin
         evt.table_id <= PT_WACT;
-        evt.index    <= wact_bad_read[0] ? ram_addr_q[0] : ram_addr_q[1];
+        {evt.bank, evt.index} <= wact_bad_read[0] ? ram_addr_q[0] : ram_addr_q[1];
       end
     end
   end

@@ -19,6 +19,7 @@ module ppu_tcam
     output sact_t      rb_sact,        // c3
 
     // LOOKUP
+    input  logic       [LANES-1:0]             bank,   // c1
     input  logic       [LANES-1:0][TKEY_W-1:0] tkey,   // c2
     output logic       [LANES-1:0]             hit,    // c3
     output logic       [LANES-1:0][ IDX_W-1:0] index,  // c3
@@ -27,34 +28,38 @@ module ppu_tcam
 
     // PARITY DETECTIONS
     output logic                   ev_valid,
+    output logic                   ev_bank,
     output par_table_e             ev_table,
     output logic       [IDX_W-1:0] ev_index
 );
 
   // STORAGE
-  tcam_t                            tcam_q     [ENTRIES];
-  sact_t                            sact_q     [ENTRIES];
-  tcam_t                            tcam_d     [ENTRIES];
-  sact_t                            sact_d     [ENTRIES];
-  logic                             tcam_we;
-  logic                             sact_we;
-  tcam_t                            tcam_wdata;
-  sact_t                            sact_wdata;
-  logic  [ENTRIES-1:0]              tcam_bad_d;
-  logic  [ENTRIES-1:0]              tcam_bad_q;
-  logic  [ENTRIES-1:0]              sact_bad_d;
-  logic  [ENTRIES-1:0]              sact_bad_q;
-  logic  [ENTRIES-1:0]              tcam_new_q;
-  logic  [ENTRIES-1:0]              sact_new_q;
+  tcam_t                               tcam_q     [BANKS][ENTRIES];
+  sact_t                               sact_q     [BANKS][ENTRIES];
+  tcam_t                               tcam_d     [BANKS][ENTRIES];
+  sact_t                               sact_d     [BANKS][ENTRIES];
+  logic                                tcam_we;
+  logic                                sact_we;
+  tcam_t                               tcam_wdata;
+  sact_t                               sact_wdata;
+  logic       [BANKS-1:0][ENTRIES-1:0] tcam_bad_d;
+  logic       [BANKS-1:0][ENTRIES-1:0] tcam_bad_q;
+  logic       [BANKS-1:0][ENTRIES-1:0] sact_bad_d;
+  logic       [BANKS-1:0][ENTRIES-1:0] sact_bad_q;
+  logic       [BANKS-1:0][ENTRIES-1:0] tcam_new_q;
+  logic       [BANKS-1:0][ENTRIES-1:0] sact_new_q;
 
   // LOOKUP
-  logic  [  LANES-1:0][ENTRIES-1:0] match;
-  logic  [  LANES-1:0][ENTRIES-1:0] covered;
-  logic  [  LANES-1:0][ENTRIES-1:0] onehot;
-  logic  [  LANES-1:0][ENTRIES-1:0] onehot_q;
-  logic  [  LANES-1:0][ENTRIES-1:0] covered_q;
-  logic  [  LANES-1:0]              hit_q;
-  logic  [  LANES-1:0]              par_tcam_q;
+  logic       [LANES-1:0]              bank_c2;
+  logic       [LANES-1:0]              bank_c3;
+  tcam_word_t [LANES-1:0][ENTRIES-1:0] word;
+  logic       [LANES-1:0][ENTRIES-1:0] match;
+  logic       [LANES-1:0][ENTRIES-1:0] covered;
+  logic       [LANES-1:0][ENTRIES-1:0] onehot;
+  logic       [LANES-1:0][ENTRIES-1:0] onehot_q;
+  logic       [LANES-1:0][ENTRIES-1:0] covered_q;
+  logic       [LANES-1:0]              hit_q;
+  logic       [LANES-1:0]              par_tcam_q;
 
   // COMMIT
   // Parity is computed here, and inverted when the command asks for it, to
@@ -71,30 +76,39 @@ module ppu_tcam
 
   // Next contents and parity
   // The bad vectors come from the next contents, which keeps them in step
-  // with what the comparators see.
+  // with what the comparators see. Both banks are checked whichever one the
+  // packets use.
   always_comb begin
-    for (int i = 0; i < ENTRIES; i++) begin
-      tcam_d[i]     = (tcam_we && slot_c2.index == IDX_W'(i)) ? tcam_wdata : tcam_q[i];
-      sact_d[i]     = (sact_we && slot_c3.index == IDX_W'(i)) ? sact_wdata : sact_q[i];
-      tcam_bad_d[i] = ^tcam_d[i];
-      sact_bad_d[i] = ^sact_d[i];
+    for (int b = 0; b < BANKS; b++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        tcam_d[b][i] = (tcam_we && slot_c2.bank == 1'(b) && slot_c2.index == IDX_W'(i)) ?
+                       tcam_wdata : tcam_q[b][i];
+        sact_d[b][i] = (sact_we && slot_c3.bank == 1'(b) && slot_c3.index == IDX_W'(i)) ?
+                       sact_wdata : sact_q[b][i];
+        tcam_bad_d[b][i] = ^tcam_d[b][i];
+        sact_bad_d[b][i] = ^sact_d[b][i];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        tcam_q[i] <= '0;
-        sact_q[i] <= '0;
+      for (int b = 0; b < BANKS; b++) begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          tcam_q[b][i] <= '0;
+          sact_q[b][i] <= '0;
+        end
       end
       tcam_bad_q <= '0;
       sact_bad_q <= '0;
       tcam_new_q <= '0;
       sact_new_q <= '0;
     end else begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        tcam_q[i] <= tcam_d[i];
-        sact_q[i] <= sact_d[i];
+      for (int b = 0; b < BANKS; b++) begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          tcam_q[b][i] <= tcam_d[b][i];
+          sact_q[b][i] <= sact_d[b][i];
+        end
       end
       tcam_bad_q <= tcam_bad_d;
       sact_bad_q <= sact_bad_d;
@@ -104,8 +118,16 @@ module ppu_tcam
   end
 
   // READBACK
-  assign rb_tcam = tcam_q[slot_c2.index];
-  assign rb_sact = sact_q[slot_c3.index];
+  assign rb_tcam = tcam_q[slot_c2.bank][slot_c2.index];
+  assign rb_sact = sact_q[slot_c3.bank][slot_c3.index];
+
+  // BANK OF EACH LANE
+  // The bank is registered at c1 for c2 and c3, so the word and action
+  // selects start at a flop and stay off the compare and read paths.
+  always_ff @(posedge clk) begin
+    bank_c2 <= bank;
+    bank_c3 <= bank_c2;
+  end
 
   // MATCH (c2)
   // An entry counts for parity when no entry before it matched. That is
@@ -113,8 +135,9 @@ module ppu_tcam
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int i = 0; i < ENTRIES; i++) begin
-        match[lane][i] = tcam_q[i].word.valid &&
-                         ((tcam_q[i].word.value ^ tkey[lane]) & tcam_q[i].word.mask) == '0;
+        word[lane][i] = bank_c2[lane] ? tcam_q[1][i].word : tcam_q[0][i].word;
+        match[lane][i] = word[lane][i].valid &&
+                         ((word[lane][i].value ^ tkey[lane]) & word[lane][i].mask) == '0;
       end
       covered[lane][0] = 1'b1;
       for (int i = 1; i < ENTRIES; i++) begin
@@ -129,7 +152,7 @@ module ppu_tcam
       onehot_q[lane]   <= onehot[lane];
       covered_q[lane]  <= covered[lane];
       hit_q[lane]      <= |match[lane];
-      par_tcam_q[lane] <= |(tcam_bad_q & covered[lane]);
+      par_tcam_q[lane] <= |(tcam_bad_q[bank_c2[lane]] & covered[lane]);
     end
   end
 
@@ -139,22 +162,32 @@ module ppu_tcam
       sact[lane]  = '0;
       index[lane] = '0;
       for (int i = 0; i < ENTRIES; i++) begin
-        sact[lane]  = sact[lane] | (sact_q[i].body & {SACT_BODY_W{onehot_q[lane][i]}});
+        sact[lane] = sact[lane] | ((bank_c3[lane] ? sact_q[1][i].body : sact_q[0][i].body) &
+                                   {SACT_BODY_W{onehot_q[lane][i]}});
         index[lane] = index[lane] | (IDX_W'(i) & {IDX_W{onehot_q[lane][i]}});
       end
-      par[lane] = par_tcam_q[lane] || |(sact_bad_q & covered_q[lane]);
+      par[lane] = par_tcam_q[lane] || |(sact_bad_q[bank_c3[lane]] & covered_q[lane]);
     end
   end
 
   assign hit = hit_q;
 
   // PARITY DETECTIONS
+  // A slot writes one part of one bank a cycle, so at most one entry is
+  // new in a cycle.
   always_comb begin
-    ev_valid = |tcam_new_q || |sact_new_q;
-    ev_table = |tcam_new_q ? PT_TCAM : PT_SACT;
+    logic [ENTRIES-1:0] tcam_new;
+    logic [ENTRIES-1:0] sact_new;
+    logic [ENTRIES-1:0] found;
+    tcam_new = tcam_new_q[0] | tcam_new_q[1];
+    sact_new = sact_new_q[0] | sact_new_q[1];
+    ev_valid = |tcam_new || |sact_new;
+    ev_table = |tcam_new ? PT_TCAM : PT_SACT;
+    found    = |tcam_new ? tcam_new : sact_new;
+    ev_bank  = |tcam_new ? |tcam_new_q[1] : |sact_new_q[1];
     ev_index = '0;
     for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (|tcam_new_q ? tcam_new_q[i] : sact_new_q[i]) ev_index = IDX_W'(i);
+      if (found[i]) ev_index = IDX_W'(i);
     end
   end
 
