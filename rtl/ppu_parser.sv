@@ -14,21 +14,21 @@ module ppu_parser
 
   // STAGE CONNECTIONS
   // Index s is the input of stage s, index STAGES the lane end.
-  lane_in_t  [1:0] win         [STAGES+1];
-  rec_t      [1:0] rec         [STAGES+1];
-  logic      [1:0] fix         [STAGES+1];
-  fill_t           fill        [STAGES+1];
-  kctl_t     [1:0] kctl        [STAGES+1];
-  csum_run_t [1:0] csum        [STAGES+1];
-  logic      [1:0] v4_bad      [STAGES+1];
-  xres_t     [1:0] res         [  STAGES];
-  par_evt_t        stage_evt   [  STAGES];
+  lane_in_t  [      1:0] win         [STAGES+1];
+  rec_t      [      1:0] rec         [STAGES+1];
+  logic      [      1:0] fix         [STAGES+1];
+  fill_t                 fill        [STAGES+1];
+  kctl_t     [      1:0] kctl        [STAGES+1];
+  csum_run_t [      1:0] csum        [STAGES+1];
+  logic      [      1:0] v4_bad      [STAGES+1];
+  xres_t     [      1:0] res         [  STAGES];
+  par_evt_t              stage_evt   [  STAGES];
 
   // LANE ENTRY
-  start_t          start_q;
-  slot_t           entry_slot;
-  lane_in_t        entry_lane0;
-  kctl_t     [1:0] entry_kctl;
+  start_t    [BANKS-1:0] start_q;
+  slot_t                 entry_slot;
+  lane_in_t              entry_lane0;
+  kctl_t     [      1:0] entry_kctl;
 
   assign entry_slot = slot_t'(lanes.lane[0].data[SLOT_W-1:0]);
 
@@ -39,7 +39,7 @@ module ppu_parser
       start_q <= '0;
     end else if (lanes.lane[0].slot && entry_slot.op == SLOT_COMMIT &&
                  entry_slot.tbl == TBL_START) begin
-      start_q <= entry_slot.start;
+      start_q[entry_slot.bank] <= entry_slot.start;
     end
   end
 
@@ -47,7 +47,7 @@ module ppu_parser
     slot_t fill_slot;
     entry_lane0     = lanes.lane[0];
     fill_slot       = entry_slot;
-    fill_slot.start = start_q;
+    fill_slot.start = start_q[entry_slot.bank];
     if (entry_lane0.slot && entry_slot.op == SLOT_READBACK && entry_slot.tbl == TBL_START) begin
       entry_lane0.data[SLOT_W-1:0] = fill_slot;
     end
@@ -58,8 +58,8 @@ module ppu_parser
     win[0][1] <= lanes.lane[1];
     for (int lane = 0; lane < 2; lane++) begin
       rec[0][lane]             <= '0;
-      rec[0][lane].parse.state <= start_q.state;
-      entry_kctl[lane]         <= start_q.kctl;
+      rec[0][lane].parse.state <= start_q[lanes.lane[lane].bank].state;
+      entry_kctl[lane]         <= start_q[lanes.lane[lane].bank].kctl;
     end
     kctl[0] <= entry_kctl;
     if (!rst_n) begin
@@ -238,6 +238,7 @@ module ppu_parser
           evt.par_stage <= STAGE_W'(s);
           evt.par_table <= stage_evt[s].table_id;
           evt.par_index <= stage_evt[s].index;
+          evt.par_bank  <= stage_evt[s].bank;
         end
       end
       evt.tbl_parity <= total;
