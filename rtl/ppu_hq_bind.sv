@@ -10,6 +10,7 @@ bind ppu_hq ppu_hq_chk #(
     .slot_req   (slot.req),
     .slot_slot  (slot.slot),
     .slot_issue (slot.issue),
+    .switch_req (dcfg.switch_req),
     .lane       (lanes.lane),
     .hq_overflow(evt.hq_overflow),
     .count_q    (count_q)

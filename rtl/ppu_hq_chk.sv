@@ -14,6 +14,7 @@ module ppu_hq_chk
     input logic                     slot_req,
     input slot_t                    slot_slot,
     input logic                     slot_issue,
+    input logic                     switch_req,
     input lane_in_t [          1:0] lane,
     input logic     [CNT_INC_W-1:0] hq_overflow,
     input logic     [  COUNT_W-1:0] count_q
@@ -152,6 +153,47 @@ module ppu_hq_chk
   a_progress_two :
   assert property (@(posedge clk) disable iff (!rst_n)
     count_q >= COUNT_W'(LANES) && !slot_req |=> lane[1].pkt);
+
+  // BANKS
+  // A switch request toggles the dispatch bank for the next cycle's
+  // dispatch, so the lanes show it two cycles after the request.
+  logic bank_q;
+  logic lane_bank_q;
+  logic switch_q;
+  logic last_bank_q;
+  logic switched_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank_q      <= 1'b0;
+      lane_bank_q <= 1'b0;
+      switch_q    <= 1'b0;
+      last_bank_q <= 1'b0;
+      switched_q  <= 1'b0;
+    end else begin
+      bank_q      <= bank_q ^ switch_req;
+      lane_bank_q <= bank_q;
+      switch_q    <= switch_req;
+      if (lane[0].pkt) begin
+        last_bank_q <= lane[0].bank;
+        switched_q  <= 1'b0;
+      end
+      if (switch_q) switched_q <= 1'b1;
+    end
+  end
+
+  a_lanes_one_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lane[0].pkt && lane[1].pkt |-> lane[0].bank == lane[1].bank);
+
+  a_bank_follows_switch :
+  assert property (@(posedge clk) disable iff (!rst_n) lane[0].pkt |-> lane[0].bank == lane_bank_q);
+
+  // The bank of dispatched windows moves only with a switch request that
+  // came after the previous dispatch.
+  a_bank_changes_on_switch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lane[0].pkt && lane[0].bank != last_bank_q |-> switched_q);
 
   // MAINTENANCE SLOTS
   a_issue_at_once :

@@ -61,6 +61,13 @@ module ppu_lane_chk
         lane_in[lane].meta.id, LATENCY
     ));
 
+    a_latency_bank :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      since_reset >= LATENCY && lane_out[lane].pkt |->
+        lane_out[lane].bank == $past(
+        lane_in[lane].bank, LATENCY
+    ));
+
     a_pkt_after_reset :
     assert property (@(posedge clk) disable iff (!rst_n)
       since_reset < LATENCY |-> !lane_out[lane].pkt && !lane_out[lane].slot);
