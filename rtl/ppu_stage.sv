@@ -241,12 +241,14 @@ module ppu_stage
     ram_addr[1] = wact_we ? {cmd_c3.bank, cmd_c3.index} : {win_c3[1].bank, index[1]};
   end
 
+  // Only packet lookups check the parity, so a readback of a bad wide
+  // action is never a detection.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ram_read_q   <= '0;
       fill_valid_q <= 1'b0;
     end else begin
-      ram_read_q   <= ram_ce & ~{LANES{wact_we}};
+      ram_read_q   <= read_wact;
       fill_valid_q <= wact_readback;
     end
   end

@@ -34,32 +34,31 @@ module ppu_tcam
 );
 
   // STORAGE
-  tcam_t                               tcam_q     [BANKS][ENTRIES];
-  sact_t                               sact_q     [BANKS][ENTRIES];
-  tcam_t                               tcam_d     [BANKS][ENTRIES];
-  sact_t                               sact_d     [BANKS][ENTRIES];
-  logic                                tcam_we;
-  logic                                sact_we;
-  tcam_t                               tcam_wdata;
-  sact_t                               sact_wdata;
-  logic       [BANKS-1:0][ENTRIES-1:0] tcam_bad_d;
-  logic       [BANKS-1:0][ENTRIES-1:0] tcam_bad_q;
-  logic       [BANKS-1:0][ENTRIES-1:0] sact_bad_d;
-  logic       [BANKS-1:0][ENTRIES-1:0] sact_bad_q;
-  logic       [BANKS-1:0][ENTRIES-1:0] tcam_new_q;
-  logic       [BANKS-1:0][ENTRIES-1:0] sact_new_q;
+  tcam_t                                            tcam_q     [BANKS][ENTRIES];
+  sact_t                                            sact_q     [BANKS][ENTRIES];
+  tcam_t                                            tcam_d     [BANKS][ENTRIES];
+  sact_t                                            sact_d     [BANKS][ENTRIES];
+  logic                                             tcam_we;
+  logic                                             sact_we;
+  tcam_t                                            tcam_wdata;
+  sact_t                                            sact_wdata;
+  logic       [BANKS-1:0][ENTRIES-1:0]              tcam_bad_d;
+  logic       [BANKS-1:0][ENTRIES-1:0]              tcam_bad_q;
+  logic       [BANKS-1:0][ENTRIES-1:0]              sact_bad_d;
+  logic       [BANKS-1:0][ENTRIES-1:0]              sact_bad_q;
+  logic       [BANKS-1:0][ENTRIES-1:0]              tcam_new_q;
+  logic       [BANKS-1:0][ENTRIES-1:0]              sact_new_q;
 
   // LOOKUP
-  logic       [LANES-1:0]              bank_c2;
-  logic       [LANES-1:0]              bank_c3;
-  tcam_word_t [LANES-1:0][ENTRIES-1:0] word;
-  logic       [LANES-1:0][ENTRIES-1:0] match;
-  logic       [LANES-1:0][ENTRIES-1:0] covered;
-  logic       [LANES-1:0][ENTRIES-1:0] onehot;
-  logic       [LANES-1:0][ENTRIES-1:0] onehot_q;
-  logic       [LANES-1:0][ENTRIES-1:0] covered_q;
-  logic       [LANES-1:0]              hit_q;
-  logic       [LANES-1:0]              par_tcam_q;
+  logic       [LANES-1:0]                           bank_c2;
+  tcam_word_t [LANES-1:0][ENTRIES-1:0]              word;
+  logic       [LANES-1:0][ENTRIES-1:0]              match;
+  logic       [LANES-1:0][ENTRIES-1:0]              covered;
+  logic       [LANES-1:0][ENTRIES-1:0]              onehot;
+  logic       [LANES-1:0][  BANKS-1:0][ENTRIES-1:0] onehot_q;
+  logic       [LANES-1:0][  BANKS-1:0][ENTRIES-1:0] covered_q;
+  logic       [LANES-1:0]                           hit_q;
+  logic       [LANES-1:0]                           par_tcam_q;
 
   // COMMIT
   // Parity is computed here, and inverted when the command asks for it, to
@@ -122,11 +121,11 @@ module ppu_tcam
   assign rb_sact = sact_q[slot_c3.bank][slot_c3.index];
 
   // BANK OF EACH LANE
-  // The bank is registered at c1 for c2 and c3, so the word and action
-  // selects start at a flop and stay off the compare and read paths.
+  // The bank is registered at c1, so the word select at c2 starts at a flop.
+  // The match vectors leave c2 split by bank, which keeps the bank out of
+  // the action read at c3.
   always_ff @(posedge clk) begin
     bank_c2 <= bank;
-    bank_c3 <= bank_c2;
   end
 
   // MATCH (c2)
@@ -149,8 +148,10 @@ module ppu_tcam
 
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      onehot_q[lane]   <= onehot[lane];
-      covered_q[lane]  <= covered[lane];
+      for (int b = 0; b < BANKS; b++) begin
+        onehot_q[lane][b]  <= onehot[lane] & {ENTRIES{bank_c2[lane] == 1'(b)}};
+        covered_q[lane][b] <= covered[lane] & {ENTRIES{bank_c2[lane] == 1'(b)}};
+      end
       hit_q[lane]      <= |match[lane];
       par_tcam_q[lane] <= |(tcam_bad_q[bank_c2[lane]] & covered[lane]);
     end
@@ -161,12 +162,14 @@ module ppu_tcam
     for (int lane = 0; lane < LANES; lane++) begin
       sact[lane]  = '0;
       index[lane] = '0;
-      for (int i = 0; i < ENTRIES; i++) begin
-        sact[lane] = sact[lane] | ((bank_c3[lane] ? sact_q[1][i].body : sact_q[0][i].body) &
-                                   {SACT_BODY_W{onehot_q[lane][i]}});
-        index[lane] = index[lane] | (IDX_W'(i) & {IDX_W{onehot_q[lane][i]}});
+      par[lane]   = par_tcam_q[lane];
+      for (int b = 0; b < BANKS; b++) begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          sact[lane]  = sact[lane] | (sact_q[b][i].body & {SACT_BODY_W{onehot_q[lane][b][i]}});
+          index[lane] = index[lane] | (IDX_W'(i) & {IDX_W{onehot_q[lane][b][i]}});
+        end
+        par[lane] = par[lane] || |(sact_bad_q[b] & covered_q[lane][b]);
       end
-      par[lane] = par_tcam_q[lane] || |(sact_bad_q[bank_c3[lane]] & covered_q[lane]);
     end
   end
 
