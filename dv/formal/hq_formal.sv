@@ -10,6 +10,7 @@ module hq_formal
     input logic  [SEGS-1:0][ ID_W-1:0] id_in,
     input logic  [SEGS-1:0][WIN_W-1:0] data_in,
     input logic                        slot_req_in,
+    input logic                        switch_req_in,
     input slot_t                       slot_in,
     input logic                        watch_in,
     input logic  [     1:0]            watch_pick
@@ -30,6 +31,7 @@ module hq_formal
   ppu_slot_if slots ();
   ppu_lane_if lanes ();
   ppu_evt_if events ();
+  ppu_dcfg_if dcfg ();
 
   always_comb begin
     windows.valid = valid_in;
@@ -38,8 +40,9 @@ module hq_formal
       windows.win[k].data    = data_in[k];
       windows.win[k].meta.id = id_in[k];
     end
-    slots.req  = slot_req_in;
+    slots.req = slot_req_in;
     slots.slot = slot_in;
+    dcfg.switch_req = switch_req_in;
   end
 
   ppu_hq #(
@@ -49,6 +52,7 @@ module hq_formal
       .rst_n(rst_n),
       .win  (windows.dst),
       .slot (slots.hq),
+      .dcfg (dcfg.hq),
       .lanes(lanes.src),
       .evt  (events.hq)
   );
@@ -73,6 +77,8 @@ module hq_formal
   slot_t              slot_q;
   logic               prog_one_q;
   logic               prog_two_q;
+  logic               bank_q;  // bank of this cycle's dispatch
+  logic               lane_bank_q;  // bank of the windows on the lanes
 
   always_comb begin
     offered  = ROOM_W'($countones(valid_in));
@@ -95,17 +101,21 @@ module hq_formal
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_q     <= '0;
-      refused_q  <= '0;
-      issued_q   <= 1'b0;
-      prog_one_q <= 1'b0;
-      prog_two_q <= 1'b0;
+      held_q      <= '0;
+      refused_q   <= '0;
+      issued_q    <= 1'b0;
+      prog_one_q  <= 1'b0;
+      prog_two_q  <= 1'b0;
+      bank_q      <= 1'b0;
+      lane_bank_q <= 1'b0;
     end else begin
-      held_q     <= queued + HELD_W'(accepted);
-      refused_q  <= offered - accepted;
-      issued_q   <= slot_req_in;
-      prog_one_q <= !slot_req_in && queued != '0;
-      prog_two_q <= !slot_req_in && queued >= HELD_W'(LANES);
+      bank_q      <= bank_q ^ switch_req_in;
+      lane_bank_q <= bank_q;
+      held_q      <= queued + HELD_W'(accepted);
+      refused_q   <= offered - accepted;
+      issued_q    <= slot_req_in;
+      prog_one_q  <= !slot_req_in && queued != '0;
+      prog_two_q  <= !slot_req_in && queued >= HELD_W'(LANES);
     end
     slot_q <= slot_in;
   end
@@ -173,6 +183,8 @@ module hq_formal
       a_slot_no_packet : assert (!issued_q || seen == '0);
       a_progress : assert (!prog_one_q || seen[0]);
       a_progress_two : assert (!prog_two_q || seen[1]);
+      a_bank_lane0 : assert (!seen[0] || lanes.lane[0].bank == lane_bank_q);
+      a_bank_lane1 : assert (!seen[1] || lanes.lane[1].bank == lane_bank_q);
 `endif
     end
   end
