@@ -22,6 +22,7 @@ module tb_seg_hq;
   ppu_slot_if slots ();
   ppu_lane_if lanes ();
   ppu_evt_if events ();
+  ppu_dcfg_if dcfg ();
 
   assign pbw.ready  = 1'b1;
   assign rx.discard = '0;
@@ -43,6 +44,7 @@ module tb_seg_hq;
       .rst_n(rst_n),
       .win  (windows.dst),
       .slot (slots.hq),
+      .dcfg (dcfg.hq),
       .lanes(lanes.src),
       .evt  (events.hq)
   );
@@ -90,6 +92,7 @@ module tb_seg_hq;
   } slot_mode_e;
 
   slot_mode_e slot_mode;
+  bit switching;  // bank switch requests on
   longint last_issue;
   bit issue_seen;
   bit long_window_seen;
@@ -102,6 +105,9 @@ module tb_seg_hq;
   bit lane_slot;
   slot_t lane_slot_value;
   bit [1:0] id_fate[int];  // 1 accepted, 2 refused
+  bit lane_bank;  // dispatch bank of the lanes now checked
+  bit next_bank;  // dispatch bank of this cycle's dispatch
+  bit switch_owed;  // a switch request was taken and no window has left since
   longint refusals;
   longint phase_refusals;
   bit prev_rst_n;
@@ -122,6 +128,9 @@ module tb_seg_hq;
   int slots_when_full;
   int slots_issued;
   int resets_mid_packet;
+  int switches;
+  int switched_windows;  // first windows after a switch, on the new bank
+  int split_switches;  // switches with windows on the lanes just before and after
   bit id_wrapped;
   bit [ID_W-1:0] last_win_id;
   bit last_win_id_known;
@@ -160,12 +169,13 @@ module tb_seg_hq;
   endfunction
 
   initial begin
-    rst_n        = 1'b0;
-    ts           = {$urandom, $urandom};
-    cycle        = 0;
-    reset_cycles = 8;
-    slots.req    = 1'b0;
-    slots.slot   = '0;
+    rst_n           = 1'b0;
+    ts              = {$urandom, $urandom};
+    cycle           = 0;
+    reset_cycles    = 8;
+    slots.req       = 1'b0;
+    slots.slot      = '0;
+    dcfg.switch_req = 1'b0;
     drive(bus_beat_t'('0));
     forever begin
       @(posedge clk);
@@ -176,6 +186,7 @@ module tb_seg_hq;
         reset_cycles--;
         drive(gen.garbage_beat());
         slots.req <= 1'b0;
+        dcfg.switch_req <= 1'b0;
       end else begin
         rst_n <= 1'b1;
         drive(gen.beats.size() > 0 ? gen.beats.pop_front() : gen.idle_beat());
@@ -185,6 +196,7 @@ module tb_seg_hq;
           slots.req  <= 1'b1;
           slots.slot <= random_slot();
         end
+        dcfg.switch_req <= switching && !dcfg.switch_req && $urandom_range(0, 15) == 0;
       end
     end
   end
@@ -205,6 +217,9 @@ module tb_seg_hq;
     act_overflow      = 0;
     refusals          = 0;
     last_win_id_known = 0;
+    lane_bank         = 0;
+    next_bank         = 0;
+    switch_owed       = 0;
   endfunction
 
   function automatic void check_pbw(exp_pbw_t e);
@@ -316,11 +331,20 @@ module tb_seg_hq;
       end else if (k < lane_sends) begin
         w = exp_lane.pop_front();
         if (got.pkt !== 1'b1 || got.slot !== 1'b0 || got.meta !== w.win.meta
-            || got.data !== w.win.data) begin
-          fail(
-              $sformatf(
-              "lane %0d: got pkt %b id %0h, expected id %0h", k, got.pkt, got.meta.id, w.win.meta.id
-              ));
+            || got.data !== w.win.data || got.bank !== lane_bank) begin
+          fail($sformatf(
+               "lane %0d: got pkt %b id %0h bank %b, expected id %0h bank %b",
+               k,
+               got.pkt,
+               got.meta.id,
+               got.bank,
+               w.win.meta.id,
+               lane_bank
+               ));
+        end
+        if (k == 0 && switch_owed) begin
+          switched_windows++;
+          switch_owed = 0;
         end
         latency = int'(cycle - w.sop_cycle);
         if (latency < lat_min) lat_min = latency;
@@ -392,6 +416,20 @@ module tb_seg_hq;
 
       // lanes owed from the last cycle, then this cycle's dispatch
       check_lanes();
+      if (lanes.lane[0].pkt === 1'b1 && lanes.lane[1].pkt === 1'b1
+          && lanes.lane[0].bank !== lanes.lane[1].bank) begin
+        fail("the two lanes of one cycle carry different banks");
+      end
+
+      // A request in this cycle gives the bank to the next cycle's dispatch,
+      // which reaches the lanes a cycle later.
+      if (lane_bank != next_bank) switch_owed = 1;
+      lane_bank = next_bank;
+      if (dcfg.switch_req === 1'b1) begin
+        next_bank = !next_bank;
+        switches++;
+        if (lane_sends != 0 || occupancy != 0) split_switches++;
+      end
       issue_seen = slots.issue;
       if (slots.issue !== slots.req) fail("slot issue does not follow the request");
       if (slots.req) begin
@@ -619,12 +657,14 @@ module tb_seg_hq;
     gen.meter_on = 1;
     gen.balance  = METER_CAP;
     slot_mode    = SLOTS_MAX_RATE;
+    switching    = 1;
     for (int n = 0; n < packets; n++) begin
       gen.put(60);
       throttle();
     end
     checkpoint();
     slot_mode    = SLOTS_OFF;
+    switching    = 0;
     gen.meter_on = 0;
     $display(
         "64-byte line rate: %0d packets, SOP beat to lane entry min %0d max %0d cycles, %0d refused",
@@ -639,6 +679,7 @@ module tb_seg_hq;
     gen.balance  = METER_CAP;
     gen.idle_pct = 20;
     slot_mode    = SLOTS_RANDOM;
+    switching    = 1;
     for (int n = 0; n < packets; n++) begin
       case ($urandom_range(
           0, 39
@@ -665,6 +706,7 @@ module tb_seg_hq;
     end
     checkpoint();
     slot_mode    = SLOTS_OFF;
+    switching    = 0;
     gen.meter_on = 0;
     gen.idle_pct = 0;
   endtask
@@ -707,9 +749,13 @@ module tb_seg_hq;
     if (late_discards == 0) fail("no discard mark on a late EOP");
     if (slots_when_full == 0) fail("no maintenance slot while the queue was full");
     if (resets_mid_packet == 0) fail("no reset in mid-packet");
+    if (switched_windows == 0) fail("no window dispatched after a bank switch");
+    if (split_switches == 0) fail("no bank switch with windows waiting");
 
     $display("cycles %0d, slots %0d (%0d with the queue full), late discards %0d, ID wrap %s",
              cycle, slots_issued, slots_when_full, late_discards, wrap ? "run" : "not run");
+    $display("bank switches %0d (%0d with windows waiting), %0d first windows on a new bank",
+             switches, split_switches, switched_windows);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
