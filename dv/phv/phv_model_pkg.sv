@@ -103,8 +103,8 @@ package phv_model_pkg;
 
   // METADATA
   // Bit positions are typed from the metadata and csum tables, not taken from phv_meta_t.
-  function automatic logic [355:0] phv_meta(input lane_out_t lane);
-    logic [355:0] m;
+  function automatic logic [356:0] phv_meta(input lane_out_t lane);
+    logic [356:0] m;
     logic [63:0]  hv;
     l4_role_t     role [2];
 
@@ -136,6 +136,7 @@ package phv_model_pkg;
     m[331+:16] = 16'(role[1].sum);
     m[354:347] = '0;
     m[355]     = 1'b0;
+    m[356]     = lane.bank;
     return m;
   endfunction
 

@@ -88,6 +88,7 @@ module tb_phv;
     lane.meta.port  = PORT_W'($urandom());
     lane.meta.ts    = {$urandom(), $urandom()};
     lane.meta.trunc = 1'($urandom());
+    lane.bank       = 1'($urandom());
     lane.pay_off    = OFF_W'($urandom_range(0, 256));
     case ($urandom_range(0, 3))
       0:       lane.meta.wlen = WLEN_W'($urandom_range(1, 256));
@@ -155,7 +156,7 @@ module tb_phv;
   typedef struct {
     logic [1:0]              valid;
     logic [1:0][PHV_W-1:0]   data;
-    logic [1:0][355:0]       meta;
+    logic [1:0][356:0]       meta;
     logic [1:0]              phvs;
     logic [ERR_CLASSES-1:0][1:0] err_class;
   } out_t;
@@ -213,7 +214,7 @@ module tb_phv;
       if (o.valid[k] && phv.valid[k] === 1'b1) begin
         phvs_seen++;
         if (phv.data[k] !== o.data[k]) fail($sformatf("cycle %0d slot %0d: PHV containers differ", cycle, k));
-        if (356'(phv.meta[k]) !== o.meta[k]) begin
+        if (357'(phv.meta[k]) !== o.meta[k]) begin
           fail($sformatf("cycle %0d slot %0d: metadata differs\n  got      %h\n  expected %h", cycle, k, phv.meta[k], o.meta[k]));
         end
       end
