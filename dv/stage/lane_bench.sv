@@ -48,15 +48,19 @@ module lane_bench
   expect_t   pending              [2][$];
   int        errors = 0;
   int checked_pkts = 0, checked_slots = 0;
-  int   latency_seen = -1;
-  int   events_seen = 0;
-  int   last_slot = -100;
-  int   next_id = 0;
+  int latency_seen = -1;
+  int events_seen = 0;
+  int last_slot = -100;
+  int next_id = 0;
 
   // coverage of the rules, printed at the end
-  int   cov_code                [6] [ppu_pkg::STAGES + 1];
-  int   cov_mode                [4];
-  int   cov_seen                [8];
+  int cov_code          [         6] [ppu_pkg::STAGES + 1];
+  int cov_mode          [         4];
+  int cov_seen          [COV_POINTS];
+  int cov_bank_pkts     [     BANKS];
+  int cov_bank_differs = 0, cov_mixed_cycles = 0, cov_other_commit = 0;
+  int fault_bank = -1;  // bank with a planted fault, while its packets are counted
+  int cov_fault_hits = 0, cov_fault_clean = 0, fault_events = 0;
   int cov_edge256 = 0, cov_edge255 = 0, cov_res = 0, cov_near_slot = 0, cov_readback = 0;
 
   // TABLE CONTENTS
@@ -137,9 +141,10 @@ module lane_bench
   endfunction
 
   function automatic slot_t entry_commit(input int stage, input int index, input logic [2:0] parts,
-                                         input logic bad);
+                                         input logic bad, input int bank);
     slot_t s;
     s = blank_slot();
+    s.bank  = 1'(bank);
     s.op    = SLOT_COMMIT;
     s.tbl   = TBL_ENTRY;
     s.stage = STAGE_W'(stage);
@@ -181,22 +186,51 @@ module lane_bench
     return l;
   endfunction
 
+  // Bank of the packets sent: 0 or 1 for that bank alone, 2 for a random
+  // bank each cycle, the two lanes now and then on different banks.
+  int traffic_bank = 2;
+  int lane_banks[2];
+
+  function automatic void pick_banks();
+    if (traffic_bank < BANKS) begin
+      lane_banks = '{traffic_bank, traffic_bank};
+    end else begin
+      lane_banks[0] = $urandom_range(0, 1);
+      lane_banks[1] = ($urandom_range(0, 3) == 0) ? 1 - lane_banks[0] : lane_banks[0];
+    end
+  endfunction
+
   // Sends one packet on lane 0 and, when asked, another on lane 1.
   task automatic send_packets(input logic both);
+    pick_banks();
+    if (both && lane_banks[0] != lane_banks[1]) cov_mixed_cycles++;
     for (int lane = 0; lane < 2; lane++) begin
       expect_t e;
-      byte_t   win  [WIN_BYTES];
+      byte_t   win   [WIN_BYTES];
       int      wlen;
+      result_t other;
       if (lane == 1 && !both) begin
         lanes.lane[1] = '0;
         continue;
       end
-      e.in    = rand_window(win, wlen);
-      e.entry = cycle;
-      e.pkt   = 1'b1;
-      e.slot  = 1'b0;
-      e.r     = model.parse(win, wlen);
+      e.in      = rand_window(win, wlen);
+      e.in.bank = 1'(lane_banks[lane]);
+      e.entry   = cycle;
+      e.pkt     = 1'b1;
+      e.slot    = 1'b0;
+      e.r       = model.parse(win, wlen, lane_banks[lane]);
       model.new_bad += e.r.wact_reads;
+      cov_bank_pkts[lane_banks[lane]]++;
+      // A sample is parsed by the other bank as well, to show that the
+      // banks give different results.
+      if ($urandom_range(0, 15) == 0) begin
+        model.unknown_read = 1'b0;
+        other = model.parse(win, wlen, 1 - lane_banks[lane], 1'b1);
+        if (!model.unknown_read && (other.code != e.r.code || other.stop_stage != e.r.stop_stage ||
+            other.pay_off != e.r.pay_off || other.res[0] != e.r.res[0])) begin
+          cov_bank_differs++;
+        end
+      end
       if (cycle - last_slot <= 2) cov_near_slot++;
       lanes.lane[lane] = e.in;
       pending[lane].push_back(e);
@@ -214,11 +248,8 @@ module lane_bench
     e.pkt   = 1'b0;
     e.slot  = 1'b1;
     e.slot_out = model.slot(s);
-    if (s.op == SLOT_READBACK && s.tbl == TBL_ENTRY && s.parts[PART_WACT] &&
-        s.stage < NSTAGES && model.wact_bad[s.stage][s.index]) begin
-      model.new_bad++;
-    end
     if (s.op == SLOT_READBACK) cov_readback++;
+    if (s.op == SLOT_COMMIT && traffic_bank < BANKS && s.bank != traffic_bank) cov_other_commit++;
     lanes.lane[0] = l;
     lanes.lane[1] = l;
     pending[0].push_back(e);
@@ -292,8 +323,8 @@ module lane_bench
   task automatic check_packet(input int lane, input lane_out_t o, input expect_t e);
     string where;
     where = $sformatf("lane %0d id %0d", lane, e.in.meta.id);
-    if (o.meta !== e.in.meta || o.data !== e.in.data) begin
-      $error("%s: window or meta differs", where);
+    if (o.meta !== e.in.meta || o.data !== e.in.data || o.bank !== e.in.bank) begin
+      $error("%s: window, meta or bank differs", where);
       errors++;
     end
     if (o.err_code !== e.r.code || o.err_flags !== e.r.flags || o.stop_stage !== STAGE_W'(e.r.stop_stage) ||
@@ -331,35 +362,43 @@ module lane_bench
         end
       end
     end
+    if (fault_bank >= 0) begin
+      logic stopped;
+      stopped = o.err_code === ERR_PARITY && o.stop_stage === '0;
+      if (e.in.bank == fault_bank && stopped) cov_fault_hits++;
+      if (e.in.bank != fault_bank && !stopped) cov_fault_clean++;
+    end
     cov_code[e.r.code][e.r.stop_stage]++;
-    for (int i = 0; i < 8; i++) cov_seen[i] += e.r.seen[i];
+    for (int i = 0; i < COV_POINTS; i++) cov_seen[i] += e.r.seen[i];
   endtask
 
   // TABLE LOADS
   slot_t slots[$];
 
-  function automatic void queue_graph();
+  function automatic void queue_graph(input int bank, input int stages = NSTAGES);
     slot_t s;
     s = blank_slot();
+    s.bank = 1'(bank);
     s.op = SLOT_COMMIT;
     s.tbl = TBL_LIMITS;
     s.limits.vlan = 4'($urandom_range(0, 3));
     s.limits.mpls = 4'($urandom_range(0, 3));
     slots.push_back(s);
     s = blank_slot();
+    s.bank = 1'(bank);
     s.op = SLOT_COMMIT;
     s.tbl = TBL_START;
     s.start.state = 8'($urandom_range(0, NSTATES - 1));
     s.start.kctl = rand_kctl();
     slots.push_back(s);
-    for (int stage = 0; stage < NSTAGES; stage++) begin
+    for (int stage = 0; stage < stages; stage++) begin
       for (int index = 0; index < 28; index++) begin
-        slots.push_back(entry_commit(stage, index, 3'b111, 1'b0));
+        slots.push_back(entry_commit(stage, index, 3'b111, 1'b0, bank));
       end
     end
   endfunction
 
-  function automatic slot_t rand_slot();
+  function automatic slot_t rand_slot(input int bank);
     slot_t s;
     int pick, stage, index;
     pick  = $urandom_range(0, 19);
@@ -368,30 +407,33 @@ module lane_bench
     if (pick < 8) begin
       logic [2:0] parts;
       parts = 3'($urandom_range(1, 7));
-      if (!model.wact_known[stage][index]) parts = 3'b111;
-      s = entry_commit(stage, index, parts, $urandom_range(0, 11) == 0);
+      if (!model.wact_known[bank][stage][index]) parts = 3'b111;
+      s = entry_commit(stage, index, parts, $urandom_range(0, 11) == 0, bank);
       // a bad wide action behind a good TCAM word and short action
       if ($urandom_range(0, 11) == 0) begin
         index = $urandom_range(24, 27);
-        s = entry_commit(stage, index, 3'b100, 1'b1);
+        s = entry_commit(stage, index, 3'b100, 1'b1, bank);
       end
     end else if (pick < 14) begin
       s = blank_slot();
+      s.bank  = 1'(bank);
       s.op    = SLOT_READBACK;
       s.tbl   = TBL_ENTRY;
       s.stage = STAGE_W'(stage);
       s.index = IDX_W'(index);
       s.parts = 3'($urandom_range(1, 7));
-      if (!model.wact_known[stage][index]) s.parts[PART_WACT] = 1'b0;
+      if (!model.wact_known[bank][stage][index]) s.parts[PART_WACT] = 1'b0;
       if (s.parts == 3'b000) s.parts = 3'b001;
     end else if (pick < 16) begin
       s = blank_slot();
+      s.bank = 1'(bank);
       s.op = $urandom_range(0, 1) ? SLOT_COMMIT : SLOT_READBACK;
       s.tbl = TBL_START;
       s.start.state = 8'($urandom_range(0, NSTATES - 1));
       s.start.kctl = rand_kctl();
     end else begin
       s = blank_slot();
+      s.bank  = 1'(bank);
       s.op    = $urandom_range(0, 1) ? SLOT_COMMIT : SLOT_READBACK;
       s.tbl   = TBL_LIMITS;
       s.stage = STAGE_W'(stage);
@@ -402,9 +444,14 @@ module lane_bench
   endfunction
 
   // RUN
+  // Bank of random slots: 0 or 1 for that bank alone, 2 for a random one
+  int slot_bank = 2;
+
   task automatic run_traffic(input int cycles, input int load, input int slot_rate);
     repeat (cycles) begin
-      if (slots.size() == 0 && $urandom_range(0, 99) < slot_rate) slots.push_back(rand_slot());
+      if (slots.size() == 0 && $urandom_range(0, 99) < slot_rate) begin
+        slots.push_back(rand_slot((slot_bank < BANKS) ? slot_bank : $urandom_range(0, 1)));
+      end
       step(load, slots);
     end
   endtask
@@ -423,9 +470,75 @@ module lane_bench
     pending[1].delete();
     model.reset();
     model.new_bad = 0;
-    events_seen = 0;
+    events_seen   = 0;
     slots.delete();
     rst_n = 1'b1;
+  endtask
+
+  // Loads both banks with different graphs under traffic of both banks.
+  task automatic load_banks();
+    traffic_bank = 2;
+    queue_graph(0);
+    queue_graph(1);
+    while (slots.size() != 0) step(20, slots);
+  endtask
+
+  // Reloads the limits, start entry and first stage of one bank while
+  // packets of the other bank alone run.
+  task automatic reload_under_other(input int bank);
+    traffic_bank = 1 - bank;
+    queue_graph(bank, 1);
+    while (slots.size() != 0) step(60, slots);
+    traffic_bank = 2;
+  endtask
+
+  // PARITY IN ONE BANK
+  // A bad part at entry 0 of stage 0 is covered by every lookup there, so
+  // every packet of the faulty bank stops with parity at stage 0, and the
+  // other bank's packets must not.
+  int event_bank, event_stage, event_index;
+  par_table_e event_table;
+
+  always @(negedge clk) begin
+    if (rst_n && evt.tbl_parity != 0) begin
+      event_bank  = evt.par_bank;
+      event_stage = evt.par_stage;
+      event_table = evt.par_table;
+      event_index = evt.par_index;
+      fault_events++;
+    end
+  end
+
+  task automatic fault_in_bank(input int bank, input int part);
+    slot_t s;
+    slot_t none[$];
+    logic [2:0] parts;
+    logic was_bad;
+    parts   = 3'(1 << part);
+    was_bad = (part == PART_TCAM) ? model.tcam_bad[bank][0][0] : model.sact_bad[bank][0][0];
+    drain();
+    fault_events = 0;
+    s = entry_commit(0, 0, parts, 1'b1, bank);
+    s.tcam.word.valid = 1'b1;
+    slots.push_back(s);
+    while (slots.size() != 0) step(0, slots);
+    repeat (LATENCY) step(0, none);
+    if (!was_bad && (fault_events != 1 || event_bank != bank || event_stage != 0 ||
+                     event_table != ((part == PART_TCAM) ? PT_TCAM : PT_SACT) || event_index != 0)) begin
+      $error(
+          "bad part %0d in bank %0d: %0d detections, last bank %0d stage %0d table %0d index %0d",
+          part, bank, fault_events, event_bank, event_stage, event_table, event_index);
+      errors++;
+    end
+
+    fault_bank = bank;
+    run_traffic(300, 90, 0);
+    drain();
+    fault_bank = -1;
+
+    s = entry_commit(0, 0, parts, 1'b0, bank);
+    slots.push_back(s);
+    while (slots.size() != 0) step(20, slots);
   endtask
 
   initial begin
@@ -435,16 +548,29 @@ module lane_bench
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    // graph load under traffic, then random traffic with table changes
-    queue_graph();
-    while (slots.size() != 0) step(20, slots);
-    run_traffic(pkts / 2, 90, 30);
+    // graph loads under traffic, then random traffic with table changes
+    load_banks();
+    run_traffic(pkts / 4, 90, 30);
+
+    // commits to one bank while the other bank's packets run
+    slot_bank = 1;
+    traffic_bank = 0;
+    run_traffic(pkts / 8, 90, 40);
+    slot_bank = 0;
+    traffic_bank = 1;
+    run_traffic(pkts / 8, 90, 40);
+    slot_bank = 2;
+    traffic_bank = 2;
+    reload_under_other(1);
+    reload_under_other(0);
+
+    fault_in_bank(1, PART_TCAM);
+    fault_in_bank(0, PART_SACT);
 
     // reset in mid-traffic, with a packet in the first cycle after it
     do_reset(3);
     send_packets(1'b1);
-    queue_graph();
-    while (slots.size() != 0) step(20, slots);
+    load_banks();
     run_traffic(pkts / 2, 95, 30);
     drain();
 
@@ -454,6 +580,24 @@ module lane_bench
     end
     if (events_seen != model.new_bad) begin
       $error("parity detections %0d, expected %0d", events_seen, model.new_bad);
+      errors++;
+    end
+
+    // bank cases that must have happened
+    if (cov_bank_pkts[0] == 0 || cov_bank_pkts[1] == 0) begin
+      $error("packets of bank 0: %0d, of bank 1: %0d", cov_bank_pkts[0], cov_bank_pkts[1]);
+      errors++;
+    end
+    if (cov_bank_differs == 0 || cov_mixed_cycles == 0 || cov_other_commit == 0 ||
+        cov_seen[COV_OTHER_BAD] == 0) begin
+      $error(
+          "bank coverage: %0d results differ by bank, %0d mixed cycles, %0d commits to the other bank, %0d stages passed beside a bad part of the other bank",
+          cov_bank_differs, cov_mixed_cycles, cov_other_commit, cov_seen[COV_OTHER_BAD]);
+      errors++;
+    end
+    if (cov_fault_hits == 0 || cov_fault_clean == 0) begin
+      $error("parity fault in one bank: %0d packets of that bank stopped, %0d of the other passed",
+             cov_fault_hits, cov_fault_clean);
       errors++;
     end
 
@@ -475,6 +619,11 @@ module lane_bench
         cov_seen[COV_STACK_LIMIT], cov_seen[COV_PAST_LIMIT]);
     $display("bad entry above the match %0d, below %0d, next offset at the window end %0d",
              cov_seen[COV_PAR_ABOVE], cov_seen[COV_PAR_BELOW], cov_seen[COV_END_EXACT]);
+    $display(
+        "packets of bank 0 %0d, bank 1 %0d, mixed cycles %0d, results that differ by bank %0d, commits to the other bank %0d",
+        cov_bank_pkts[0], cov_bank_pkts[1], cov_mixed_cycles, cov_bank_differs, cov_other_commit);
+    $display("parity fault in one bank: %0d of its packets stopped, %0d of the other bank passed",
+             cov_fault_hits, cov_fault_clean);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end

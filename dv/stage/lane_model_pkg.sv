@@ -13,7 +13,7 @@ package lane_model_pkg;
     xres_t                  res[STAGES];
     int                     wact_reads;   // bad wide actions read
     int                     stages_run;
-    logic [7:0]             seen;         // rule coverage, COV_* bits
+    logic [8:0]             seen;         // rule coverage, COV_* bits
   } result_t;
 
   localparam int COV_ROUND_FIELD = 0;  // round-up that depends on the field
@@ -24,6 +24,8 @@ package lane_model_pkg;
   localparam int COV_PAR_BELOW = 5;  // bad entry below the match
   localparam int COV_END_EXACT = 6;  // next offset equals the window length
   localparam int COV_PAST_LIMIT = 7;  // push past the limit
+  localparam int COV_OTHER_BAD = 8;  // a stage passed with a bad part in the other bank
+  localparam int COV_POINTS = 9;
 
   // ARITHMETIC
   function automatic logic [15:0] fold(input longint total);
@@ -101,86 +103,103 @@ package lane_model_pkg;
   endfunction
 
   // LANE MODEL
+  // Every table is held once for each configuration bank, and a packet
+  // sees only its own bank.
   class lane_model;
-    int         stages;
-    tcam_word_t tcam                                                 [STAGES][ENTRIES];
-    logic       tcam_bad                                             [STAGES][ENTRIES];
-    sact_body_t sact                                                 [STAGES][ENTRIES];
-    logic       sact_bad                                             [STAGES][ENTRIES];
-    wact_body_t wact                                                 [STAGES][ENTRIES];
-    logic       wact_bad                                             [STAGES][ENTRIES];
-    logic       wact_known                                           [STAGES][ENTRIES];
-    start_t     start;
-    limits_t    limits;
-    int         new_bad;  // TCAM or short action detections expected
+    int stages;
+    tcam_word_t tcam[BANKS][STAGES][ENTRIES];
+    logic tcam_bad[BANKS][STAGES][ENTRIES];
+    sact_body_t sact[BANKS][STAGES][ENTRIES];
+    logic sact_bad[BANKS][STAGES][ENTRIES];
+    wact_body_t wact[BANKS][STAGES][ENTRIES];
+    logic wact_bad[BANKS][STAGES][ENTRIES];
+    logic wact_known[BANKS][STAGES][ENTRIES];
+    start_t start[BANKS];
+    limits_t limits[BANKS];
+    int new_bad;  // parity detections expected
+    bit unknown_read;  // a probe parse hit a wide action never written
 
     function new(int stages);
       this.stages = stages;
       reset();
-      for (int s = 0; s < STAGES; s++) begin
-        for (int i = 0; i < ENTRIES; i++) wact_known[s][i] = 1'b0;
+      for (int b = 0; b < BANKS; b++) begin
+        for (int s = 0; s < STAGES; s++) begin
+          for (int i = 0; i < ENTRIES; i++) wact_known[b][s][i] = 1'b0;
+        end
       end
     endfunction
 
     // Wide actions survive reset.
     function void reset();
-      for (int s = 0; s < STAGES; s++) begin
-        for (int i = 0; i < ENTRIES; i++) begin
-          tcam[s][i] = '0;
-          tcam_bad[s][i] = 1'b0;
-          sact[s][i] = '0;
-          sact_bad[s][i] = 1'b0;
+      for (int b = 0; b < BANKS; b++) begin
+        for (int s = 0; s < STAGES; s++) begin
+          for (int i = 0; i < ENTRIES; i++) begin
+            tcam[b][s][i] = '0;
+            tcam_bad[b][s][i] = 1'b0;
+            sact[b][s][i] = '0;
+            sact_bad[b][s][i] = 1'b0;
+          end
         end
+        start[b]  = '0;
+        limits[b] = '0;
       end
-      start  = '0;
-      limits = '0;
+    endfunction
+
+    // Any bad TCAM word or short action in one stage of a bank
+    function bit stage_bad(input int bank, input int s);
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (tcam_bad[bank][s][i] || sact_bad[bank][s][i]) return 1'b1;
+      end
+      return 1'b0;
     endfunction
 
     // Applies a slot at lane entry and returns the slot expected at the lane end.
     function slot_t slot(input slot_t sl);
       slot_t out;
+      int b;
       out = sl;
+      b   = sl.bank;
       if (sl.op == SLOT_COMMIT) begin
         case (sl.tbl)
-          TBL_START:  start = sl.start;
-          TBL_LIMITS: limits = sl.limits;
+          TBL_START:  start[b] = sl.start;
+          TBL_LIMITS: limits[b] = sl.limits;
           default: begin
             if (sl.stage < stages) begin
               if (sl.parts[PART_TCAM]) begin
-                if (sl.bad_parity && !tcam_bad[sl.stage][sl.index]) new_bad++;
-                tcam[sl.stage][sl.index] = sl.tcam.word;
-                tcam_bad[sl.stage][sl.index] = sl.bad_parity;
+                if (sl.bad_parity && !tcam_bad[b][sl.stage][sl.index]) new_bad++;
+                tcam[b][sl.stage][sl.index] = sl.tcam.word;
+                tcam_bad[b][sl.stage][sl.index] = sl.bad_parity;
               end
               if (sl.parts[PART_SACT]) begin
-                if (sl.bad_parity && !sact_bad[sl.stage][sl.index]) new_bad++;
-                sact[sl.stage][sl.index] = sl.sact.body;
-                sact_bad[sl.stage][sl.index] = sl.bad_parity;
+                if (sl.bad_parity && !sact_bad[b][sl.stage][sl.index]) new_bad++;
+                sact[b][sl.stage][sl.index] = sl.sact.body;
+                sact_bad[b][sl.stage][sl.index] = sl.bad_parity;
               end
               if (sl.parts[PART_WACT]) begin
-                wact[sl.stage][sl.index] = sl.wact.body;
-                wact_bad[sl.stage][sl.index] = sl.bad_parity;
-                wact_known[sl.stage][sl.index] = 1'b1;
+                wact[b][sl.stage][sl.index] = sl.wact.body;
+                wact_bad[b][sl.stage][sl.index] = sl.bad_parity;
+                wact_known[b][sl.stage][sl.index] = 1'b1;
               end
             end
           end
         endcase
       end else if (sl.op == SLOT_READBACK) begin
         case (sl.tbl)
-          TBL_START:  out.start = start;
-          TBL_LIMITS: if (sl.stage < stages) out.limits = limits;
+          TBL_START:  out.start = start[b];
+          TBL_LIMITS: if (sl.stage < stages) out.limits = limits[b];
           default: begin
             if (sl.stage < stages) begin
               if (sl.parts[PART_TCAM]) begin
-                out.tcam.word   = tcam[sl.stage][sl.index];
-                out.tcam.parity = ^tcam[sl.stage][sl.index] ^ tcam_bad[sl.stage][sl.index];
+                out.tcam.word   = tcam[b][sl.stage][sl.index];
+                out.tcam.parity = ^tcam[b][sl.stage][sl.index] ^ tcam_bad[b][sl.stage][sl.index];
               end
               if (sl.parts[PART_SACT]) begin
-                out.sact.body   = sact[sl.stage][sl.index];
-                out.sact.parity = ^sact[sl.stage][sl.index] ^ sact_bad[sl.stage][sl.index];
+                out.sact.body   = sact[b][sl.stage][sl.index];
+                out.sact.parity = ^sact[b][sl.stage][sl.index] ^ sact_bad[b][sl.stage][sl.index];
               end
               if (sl.parts[PART_WACT]) begin
-                out.wact.body   = wact[sl.stage][sl.index];
-                out.wact.parity = ^wact[sl.stage][sl.index] ^ wact_bad[sl.stage][sl.index];
+                out.wact.body   = wact[b][sl.stage][sl.index];
+                out.wact.parity = ^wact[b][sl.stage][sl.index] ^ wact_bad[b][sl.stage][sl.index];
               end
             end
           end
@@ -189,8 +208,11 @@ package lane_model_pkg;
       return out;
     endfunction
 
-    // Parses one window with the tables as they stand at its lane entry.
-    function result_t parse(input byte_t win[WIN_BYTES], input int wlen);
+    // Parses one window with its bank's tables as they stand at its lane
+    // entry. A probe of the other bank only compares results and may meet
+    // wide actions that were never written.
+    function result_t parse(input byte_t win[WIN_BYTES], input int wlen, input int bank,
+                            input bit probe = 1'b0);
       result_t r;
       int state, off, vlan, mpls, mark;
       logic mark_set, done;
@@ -203,8 +225,8 @@ package lane_model_pkg;
       r.wact_reads = 0;
       r.seen = '0;
       for (int s = 0; s < STAGES; s++) r.res[s] = '0;
-      state = start.state;
-      kctl = start.kctl;
+      state = start[bank].state;
+      kctl = start[bank].kctl;
       off = 0;
       vlan = 0;
       mpls = 0;
@@ -239,33 +261,41 @@ package lane_model_pkg;
         hit = 1'b0;
         m   = ENTRIES;
         for (int i = 0; i < ENTRIES && !hit; i++) begin
-          if (tcam[s][i].valid &&
-              ((tcam[s][i].value ^ {STATE_W'(state), key}) & tcam[s][i].mask) == '0) begin
+          if (tcam[bank][s][i].valid &&
+              ((tcam[bank][s][i].value ^ {STATE_W'(state), key}) & tcam[bank][s][i].mask) == '0) begin
             hit = 1'b1;
             m   = i;
           end
         end
         par = 1'b0;
         for (int i = 0; i < ENTRIES && i <= m; i++) begin
-          if (tcam_bad[s][i] || sact_bad[s][i]) par = 1'b1;
+          if (tcam_bad[bank][s][i] || sact_bad[bank][s][i]) par = 1'b1;
         end
         for (int i = m + 1; i < ENTRIES; i++) begin
-          if (hit && !par && (tcam_bad[s][i] || sact_bad[s][i])) r.seen[COV_PAR_ABOVE] = 1'b1;
+          if (hit && !par && (tcam_bad[bank][s][i] || sact_bad[bank][s][i])) begin
+            r.seen[COV_PAR_ABOVE] = 1'b1;
+          end
         end
         if (hit && par) r.seen[COV_PAR_BELOW] = 1'b1;
-        if (hit && !par && wact_bad[s][m]) r.seen[COV_WACT_UNDO] = 1'b1;
+        if (hit && !par && wact_bad[bank][s][m]) r.seen[COV_WACT_UNDO] = 1'b1;
+        if (!par && stage_bad(1 - bank, s)) r.seen[COV_OTHER_BAD] = 1'b1;
         if (hit) begin
-          if (!wact_known[s][m])
-            $fatal(1, "model: stage %0d entry %0d wide action never written", s, m);
-          if (wact_bad[s][m]) begin
+          if (!wact_known[bank][s][m]) begin
+            if (!probe) begin
+              $fatal(1, "model: bank %0d stage %0d entry %0d wide action never written", bank, s,
+                     m);
+            end
+            unknown_read = 1'b1;
+          end
+          if (wact_bad[bank][s][m]) begin
             par = 1'b1;
             r.wact_reads++;
           end
         end
 
         // length
-        sa = sact[s][m%ENTRIES];
-        wa = wact[s][m%ENTRIES];
+        sa = sact[bank][s][m%ENTRIES];
+        wa = wact[bank][s][m%ENTRIES];
         field = (la[kctl.len_byte] >> kctl.len_shift) &
                 ((kctl.len_width >= 8) ? 255 : ((1 << kctl.len_width) - 1));
         case (sa.len_mode)
@@ -281,15 +311,15 @@ package lane_model_pkg;
         overrun = key_overrun ||
                   (hit && sa.len_mode != LEN_FIXED && off + kctl.len_byte >= wlen) ||
                   (hit && next_off > wlen);
-        depth = hit && ((sa.stack_op == STK_VLAN && vlan + 1 > limits.vlan) ||
-                        (sa.stack_op == STK_MPLS && mpls + 1 > limits.mpls));
+        depth = hit && ((sa.stack_op == STK_VLAN && vlan + 1 > limits[bank].vlan) ||
+                        (sa.stack_op == STK_MPLS && mpls + 1 > limits[bank].mpls));
 
         // stop
         err = par ? ERR_PARITY : overrun ? ERR_OVERRUN : !hit ? ERR_NO_MATCH :
               depth ? ERR_DEPTH : ERR_NONE;
         if (hit && next_off == wlen) r.seen[COV_END_EXACT] = 1'b1;
-        if (hit && ((sa.stack_op == STK_VLAN && vlan + 1 == limits.vlan) ||
-                    (sa.stack_op == STK_MPLS && mpls + 1 == limits.mpls)))
+        if (hit && ((sa.stack_op == STK_VLAN && vlan + 1 == limits[bank].vlan) ||
+                    (sa.stack_op == STK_MPLS && mpls + 1 == limits[bank].mpls)))
           r.seen[COV_STACK_LIMIT] = 1'b1;
         if (depth) r.seen[COV_PAST_LIMIT] = 1'b1;
         if (err != ERR_NONE) begin
