@@ -29,20 +29,20 @@
 //
 //   import "DPI-C" function int  ppu_model_parse(input bit [2047:0] win, input int wlen, input int trunc,
 //                                                input int id, input int port, input longint ts,
-//                                                output bit [4095:0] phv, output bit [355:0] meta);
+//                                                output bit [4095:0] phv, output bit [356:0] meta);
 //   import "DPI-C" function int  ppu_model_parse_pkt(input int idx, input int id, input int port,
 //                                                    input longint ts, output bit [4095:0] phv,
-//                                                    output bit [355:0] meta);
-//   import "DPI-C" function int  ppu_model_deparse(input bit [4095:0] phv, input bit [355:0] meta,
+//                                                    output bit [356:0] meta);
+//   import "DPI-C" function int  ppu_model_deparse(input bit [4095:0] phv, input bit [356:0] meta,
 //                                                  input int idx);
 //   import "DPI-C" function int  ppu_dp_len();
 //   import "DPI-C" function int  ppu_dp_port();
 //   import "DPI-C" function void ppu_dp_segment(input int seg, output bit [511:0] data, output bit [63:0] known);
 //
-//   import "DPI-C" function int  ppu_meta_compare(input bit [355:0] got, input bit [355:0] want);
+//   import "DPI-C" function int  ppu_meta_compare(input bit [356:0] got, input bit [356:0] want);
 //   import "DPI-C" function int  ppu_phv_compare(input bit [4095:0] got, input bit [4095:0] want);
 //   import "DPI-C" function int  ppu_dissect_read(input string path, input int first);
-//   import "DPI-C" function int  ppu_dissect_check(input int idx, input bit [4095:0] phv, input bit [355:0] meta);
+//   import "DPI-C" function int  ppu_dissect_check(input int idx, input bit [4095:0] phv, input bit [356:0] meta);
 //
 // Typical use: ppu_graph_select(0), then ppu_load_parser(0) and issue the
 // writes 0 to n-1 in order on AXI (every CMD write must complete before the

@@ -32,6 +32,7 @@ void pack_meta(const Meta &m, uint32_t *w) {
   for (int r = 0; r < 4; r++) put_bits(w, 283 + 16 * r, 16, m.sum[r]);
   put_bits(w, 347, 8, m.egr_port);
   put_bits(w, 355, 1, m.drop);
+  put_bits(w, 356, 1, m.bank);
 }
 
 Meta unpack_meta(const uint32_t *w) {
@@ -53,6 +54,7 @@ Meta unpack_meta(const uint32_t *w) {
   for (int r = 0; r < 4; r++) m.sum[r] = static_cast<uint16_t>(get_bits(w, 283 + 16 * r, 16));
   m.egr_port = static_cast<uint32_t>(get_bits(w, 347, 8));
   m.drop = get_bits(w, 355, 1);
+  m.bank = static_cast<uint32_t>(get_bits(w, 356, 1));
   return m;
 }
 
@@ -412,6 +414,17 @@ void model_deparse(const DeparseProgram &program, bool loaded, const uint8_t *ph
     out.bytes.push_back(0);
     out.known.push_back(1);
   }
+}
+
+void model_deparse_paired(const DeparseProgram &program, bool loaded, int buffer_bank, const uint8_t *phv,
+                          const Meta &meta, const std::vector<uint8_t> &packet, DeparseOut &out) {
+  if (!meta.drop && static_cast<int>(meta.bank) != buffer_bank) {
+    out = DeparseOut();
+    out.port = meta.egr_port;
+    out.status = kBankMismatch;
+    return;
+  }
+  model_deparse(program, loaded, phv, meta, packet, out);
 }
 
 PairAction pairing_action(uint32_t return_id, uint32_t buffer_id) {

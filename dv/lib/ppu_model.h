@@ -10,7 +10,7 @@
 namespace ppu {
 
 // PHV METADATA
-constexpr int kMetaBits = 356;
+constexpr int kMetaBits = 357;
 constexpr int kMetaWords = 12;
 
 struct Meta {
@@ -30,6 +30,7 @@ struct Meta {
   uint16_t sum[4] = {0, 0, 0, 0};
   uint32_t egr_port = 0;
   bool drop = false;
+  uint32_t bank = 0;           // configuration bank that parsed the packet
 };
 
 void pack_meta(const Meta &meta, uint32_t *words);
@@ -50,7 +51,7 @@ void model_parse(const Tables &tables, const uint8_t *window, int wlen, bool tru
                  bool trace = false);
 
 // DEPARSER
-enum DeparseStatus { kSent = 0, kDropped = 1, kCapacity = 2, kNoProgram = 3 };
+enum DeparseStatus { kSent = 0, kDropped = 1, kCapacity = 2, kNoProgram = 3, kBankMismatch = 4 };
 
 struct DeparseOut {
   int status = kSent;
@@ -64,6 +65,12 @@ struct DeparseOut {
 // not been loaded since reset.
 void model_deparse(const DeparseProgram &program, bool loaded, const uint8_t *phv, const Meta &meta,
                    const std::vector<uint8_t> &packet, DeparseOut &out);
+
+// A return paired with its buffer packet. A drop wins over every deparse
+// error, and a return that names another bank than the buffer packet's is a
+// bank mismatch. Otherwise the program of the return's bank serves it.
+void model_deparse_paired(const DeparseProgram &program, bool loaded, int buffer_bank, const uint8_t *phv,
+                          const Meta &meta, const std::vector<uint8_t> &packet, DeparseOut &out);
 
 // Pairing of a return with the buffer head by ID
 enum PairAction { kPair = 0, kDiscardBuffer = 1, kDiscardReturn = 2 };

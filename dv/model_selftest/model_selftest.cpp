@@ -5,6 +5,7 @@
 #include <string>
 #include <vector>
 
+#include "ppu_bank.h"
 #include "ppu_graph.h"
 #include "ppu_model.h"
 #include "ppu_net.h"
@@ -1133,6 +1134,100 @@ int ppu_selftest_tunnels(const char *packet_path, const char *dissect_path, int 
   }
   std::printf("selftest: %s graph, %d inner tag pops checked\n", g.name.c_str(), inner_pops);
   if (graph != 2 && kinds.size() > 100 && inner_pops == 0) fail("no inner tag pop checked");
+  return failures_seen;
+}
+
+// CONFIGURATION BANKS
+// Hand-worked cycles: windows from the request cycle plus 3 take the new
+// bank, a switch ends within 64 cycles of the finish of its last old packet
+// or of its request, and force-complete discards start 64 cycles after the
+// request.
+int ppu_selftest_banks(void) {
+  failures_seen = 0;
+  BankModel banks;
+  banks.reset();
+  expect_eq(banks.active(), 0, "bank active after reset");
+  expect(!banks.loaded(0) && !banks.loaded(1), "a program loaded after reset");
+  expect_eq(banks.expect_switch(10), kBankTaken, "switch answer with none pending");
+  expect_eq(banks.expect_force(10), kBankRefused, "force answer with none pending");
+
+  for (int64_t cycle : {5, 5, 8}) banks.enter(cycle);
+  banks.switch_taken(10);
+  expect_eq(banks.active(), 1, "bank active after a switch");
+  expect(banks.loaded(1) && !banks.loaded(0), "loaded banks after a switch");
+  for (int64_t cycle : {12, 13, 13}) banks.enter(cycle);
+  const int first_banks[6] = {0, 0, 0, 0, 1, 1};
+  for (size_t n = 0; n < 6; n++) expect_eq(banks.bank_of_entry(n), first_banks[n], "bank of entry " + hex(n));
+  expect(banks.old_packet(3) && !banks.old_packet(4), "old packets of the first switch");
+
+  int64_t first = 0, last = 0;
+  expect(!banks.end_window(first, last), "end window with old packets open");
+  expect_eq(banks.pending(20), kPending, "pending with old packets open");
+  expect_eq(banks.expect_switch(20), kBankRefused, "second switch while pending");
+  expect_eq(banks.expect_force(20), kBankTaken, "force while pending");
+  banks.finish(0, 30, 30);
+  banks.finish(1, 31, 31);
+  banks.finish(2, 40, 45);
+  expect(!banks.end_window(first, last), "end window with the last old packet open");
+  banks.finish(3, 50, 60);
+  expect(banks.end_window(first, last), "end window once every old packet finished");
+  expect_eq(first, 50, "end window start");
+  expect_eq(last, 124, "end window end");
+  expect_eq(banks.pending(49), kPending, "pending before the last finish");
+  expect_eq(banks.pending(100), kMaybePending, "pending within the end window");
+  expect_eq(banks.pending(125), kNotPending, "pending after the end window");
+  expect_eq(banks.expect_switch(100), kBankEither, "switch answer within the end window");
+
+  // A switch whose old packets all finished before it ends within 64
+  // cycles of its request.
+  banks.finish(4, 150, 150);
+  banks.finish(5, 160, 160);
+  banks.switch_taken(200);
+  expect_eq(banks.active(), 0, "bank active after the second switch");
+  expect(banks.end_window(first, last) && first == 201 && last == 264, "end window with no old packet open");
+  banks.enter(201);
+  banks.enter(203);
+  expect_eq(banks.bank_of_entry(6), 1, "entry two cycles after the request");
+  expect_eq(banks.bank_of_entry(7), 0, "entry three cycles after the request");
+  expect(banks.old_packet(6) && !banks.old_packet(7), "old packets of the second switch");
+  expect(!banks.end_window(first, last), "end window with a late old packet open");
+
+  banks.force_taken(210);
+  expect(!banks.forcing(263) && banks.forcing(264), "force-complete takes effect 64 cycles after the request");
+  banks.finish(6, 300, 310);
+  expect(banks.end_window(first, last) && first == 300 && last == 374, "end window after the forced discard");
+  expect(!banks.forcing(400), "force-complete after the end");
+
+  // Paired returns: a drop wins, then the bank, then the program.
+  Graph g = fixed_graph();
+  std::vector<uint8_t> p = udp_packet(40, 1234);
+  ParseOut out;
+  Tables t;
+  expect(build_tables(g, t).empty(), "fixed graph tables");
+  parse_packet(t, p, out);
+  DeparseOut sent;
+  Meta m = out.meta;
+  m.bank = 1;
+  model_deparse_paired(g.deparse, true, 1, out.phv, m, p, sent);
+  expect_eq(sent.status, kSent, "paired return of its own bank");
+  model_deparse_paired(g.deparse, true, 0, out.phv, m, p, sent);
+  expect_eq(sent.status, kBankMismatch, "return naming the other bank");
+  model_deparse_paired(g.deparse, false, 1, out.phv, m, p, sent);
+  expect_eq(sent.status, kNoProgram, "return of a bank never loaded");
+  m.drop = true;
+  model_deparse_paired(g.deparse, false, 0, out.phv, m, p, sent);
+  expect_eq(sent.status, kDropped, "dropped return naming the other bank");
+
+  uint32_t words[kMetaWords];
+  Meta b;
+  b.bank = 1;
+  pack_meta(b, words);
+  expect_eq(get_bits(words, 356, 1), 1, "bank bit 356");
+  expect_eq(unpack_meta(words).bank, 1, "bank unpacked");
+
+  banks.reset();
+  expect(banks.active() == 0 && banks.entries() == 0 && banks.switches() == 0, "bank model after reset");
+  std::printf("selftest: bank model checked\n");
   return failures_seen;
 }
 

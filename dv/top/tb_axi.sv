@@ -1,5 +1,6 @@
 module tb_axi
   import ppu_pkg::*;
+  import tb_dpi_pkg::*;
 (
   input  logic                  clk,
   input  logic                  rst_n,
@@ -95,12 +96,14 @@ module tb_axi
       if (++waited > TIMEOUT) $fatal(1, "AXI write to %h not accepted", addr);
     end
     write_taken = cycle;
+    tb_axi_write(int'(addr), int'(data), int'(strb), cycle);
     while (!bvalid) begin
       @(posedge clk);
       if (++waited > TIMEOUT) $fatal(1, "AXI write to %h got no response", addr);
     end
     write_response = cycle;
     resp = bresp;
+    tb_axi_response(int'(addr), int'(resp), cycle);
     writes++;
   endtask
 

@@ -11,6 +11,8 @@
 #include <string>
 #include <vector>
 
+#include "../../sw/ppu_regs.h"
+#include "ppu_bank.h"
 #include "ppu_graph.h"
 #include "svdpi.h"
 
@@ -38,6 +40,7 @@ constexpr Field kPayOff{238, 9};
 constexpr Field kCsum{247, 100};
 constexpr Field kEgrPort{347, 8};
 constexpr Field kDrop{355, 1};
+constexpr Field kBank{356, 1};
 
 uint64_t get(const uint32_t *words, Field field, int offset = 0) {
   uint64_t value = 0;
@@ -78,6 +81,7 @@ Meta meta_unpack(const uint32_t *w) {
   for (int r = 0; r < 4; r++) m.sum[r] = get(w, Field{kCsum.lsb + 36 + 16 * r, 16});
   m.egr_port = get(w, kEgrPort);
   m.drop = get(w, kDrop);
+  m.bank = get(w, kBank);
   return m;
 }
 
@@ -100,6 +104,7 @@ void meta_pack(const Meta &m, uint32_t *w) {
   for (int r = 0; r < 4; r++) put(w, Field{kCsum.lsb + 36 + 16 * r, 16}, m.sum[r]);
   put(w, kEgrPort, m.egr_port);
   put(w, kDrop, m.drop);
+  put(w, kBank, m.bank);
 }
 
 namespace {
@@ -153,12 +158,9 @@ struct Bench {
   int withheld_pairs = 0;              // two returns in a row withheld
   bool withhold_next = false;
   int drop_faults[4] = {0, 0, 0, 0};   // faulted returns that carried drop, by fault
-  int64_t bank_switch_taken = -1;      // cycle the bank switch request was taken
-  int bank_count[2] = {0, 0};          // kept returns rebuilt by the old and the new program
-  int64_t bank_edge[2] = {INT64_MIN, INT64_MAX};   // cycles of the last old and the first new return
-  std::map<uint32_t, Phv> returned;    // returned PHV by sequence, for the bank switch
-  bool bank_requested = false;         // the switch request is being written
-  std::vector<Packet *> bank_waiting;  // returns taken since, until its cycle is known
+  int bank_flips = 0;                  // returns given the other bank on purpose
+  int returns_lost = 0;                // returns withheld on purpose
+  int force_discards = 0;              // buffer packets the model expects a forced switch end to discard
   int runts_padded = 0;
   int err_frames = 0;
   int all_ones_checked = 0;
@@ -167,7 +169,7 @@ struct Bench {
   int offsets_checked = 0;
   int tails_checked = 0;
   int graph_switch_seq = -1;           // first sequence parsed by the new graph
-  int graph_count[2] = {0, 0};
+  std::map<int, int> graph_count;      // PHVs by the graph that explains them
   std::vector<int64_t> tx_sop_cycles;
   std::map<int, std::pair<int64_t, int64_t>> cleared;   // counter, clear write taken to response
   Rng rng{1};
@@ -176,15 +178,22 @@ struct Bench {
   int64_t jumbo_cut_bytes = -1;        // bytes of the jumbo out on the egress when reset came
   bool mark_next_start = false;        // the next start comes in the first cycle after reset
   int first_cycle_start = -1;          // packet that started in the first cycle after reset
-  int current_graph = 0;               // soak: graph loaded for the packets that start now
-  int program_active = 0;              // soak: deparse program of returns accepted from now on
-  int program_previous = 0;            // soak: the one before the last switch
-  int64_t switch_from = -1;            // soak: returns accepted in these cycles may take either
-  int64_t switch_to = -1;
-  bool switch_open = false;            // soak: a switch request is on the bus, its cycles not yet known
-  int switch_variant = 0;              // soak: the program it switches to
-  std::vector<Packet *> switch_waiting;  // soak: returns accepted while it is open
-  int program_sent[3] = {0, 0, 0};     // soak: packets out by the original, swapped or either program
+  int program_sent[2] = {0, 0};        // packets out by a graph's own program and by the swapped one
+
+  // CONFIGURATION BANKS
+  ppu::BankModel banks;
+  struct Content {
+    int graph = -1;                    // -1 as reset leaves it
+    int variant = 0;
+  } content[ppu::kBanks];
+  int parity_bank = 0;                 // bank that holds the test's bad parity entry
+  int64_t buffer_count = 0;            // packets kept by the buffer since reset
+  bool ctrl_open = false;              // a DP_CTRL write taken, its response not yet
+  int64_t ctrl_cycle = -1;
+  uint32_t ctrl_bits = 0;
+  int ctrl_expect = ppu::kBankEither;
+  int next_fault = kFaultNone;         // fault for the next PHV's return
+  std::map<uint32_t, int> faults_at;   // faults for the returns of these sequences
 
   // EGRESS THROUGHPUT
   int64_t now = 0;
@@ -283,28 +292,47 @@ int compare_phv(const Phv &seen, const Phv &expected, bool report, const char *l
   }
   field("egr_port", s.egr_port, e.egr_port);
   field("drop", s.drop, e.drop);
+  field("bank", s.bank, e.bank);
   return differences;
 }
 
-// SOAK DEPARSE PROGRAMS
-// A return accepted before the bank switch request is taken keeps the old
-// program and one accepted after its response takes the new. In between
-// either is allowed, and the egress decides which. Returns accepted while
-// the request is still on the bus are decided again once its cycles are
-// known, well before they leave.
-void soak_program(Packet &packet, int64_t cycle) {
-  if (bench.switch_open) {
-    packet.variants = (1 << bench.program_active) | (1 << bench.switch_variant);
-    bench.switch_waiting.push_back(&packet);
-  } else if (bench.switch_from < 0 || cycle < bench.switch_from) packet.variants = 1 << bench.program_previous;
-  else if (cycle > bench.switch_to) packet.variants = 1 << bench.program_active;
-  else packet.variants = (1 << bench.program_previous) | (1 << bench.program_active);
-  packet.egress = packet.egress_variant[packet.variants & 1 ? 0 : 1];
+// BANKS
+// The bank of a packet is decided from its lane entry cycle once the
+// requests before it are known, which is long before its PHV.
+int packet_bank(Packet &packet) {
+  if (packet.bank < 0 && packet.lane_index >= 0) {
+    packet.bank = bench.banks.bank_of_entry(static_cast<size_t>(packet.lane_index));
+    packet.graph = bench.content[packet.bank].graph;
+    packet.program = bench.content[packet.bank].variant;
+  }
+  return packet.bank;
 }
 
-void soak_pick(Packet &packet) {
-  if (packet.variants == 3 && bench.tx_bytes == packet.egress_variant[1]) packet.egress = packet.egress_variant[1];
-  bench.program_sent[packet.variants == 3 ? 2 : packet.variants == 2 ? 1 : 0]++;
+// A packet discarded at pairing finishes between the first offer of its
+// buffer SOP and the take of its buffer EOP, and with a paired return no
+// earlier than the return is taken.
+void settle(Packet &packet) {
+  if (packet.finished || packet.lane_index < 0 || !packet.phv_seen || packet.expect_egress || packet.cut) return;
+  if (packet.pbr_eop_cycle < 0) return;
+  bool paired = packet.fault != kFaultWithhold && packet.fault != kFaultWrongId && !packet.force_discarded;
+  if (paired && packet.rtn_cycle < 0) return;
+  int64_t first = packet.pbr_offer_cycle >= 0 ? packet.pbr_offer_cycle : packet.pbr_eop_cycle;
+  int64_t last = packet.pbr_eop_cycle;
+  if (paired) {
+    first = std::max(first, packet.rtn_cycle);
+    last = std::max(last, packet.rtn_cycle);
+  }
+  bench.banks.finish(static_cast<size_t>(packet.lane_index), first, last);
+  packet.finished = true;
+}
+
+const ppu::DeparseProgram &content_program(int bank) {
+  static const ppu::DeparseProgram empty;
+  const Bench::Content &content = bench.content[bank & 1];
+  std::string reason;
+  const ppu::DeparseProgram *program = content.graph < 0 ? nullptr
+                                       : bank_program(bench.config, content.graph, content.variant, reason);
+  return program ? *program : empty;
 }
 
 constexpr int64_t kWireRate = 150;
@@ -391,7 +419,6 @@ void tb_rx_sop(int index, unsigned int id, unsigned long long ts, long long cycl
   packet.sent = true;
   if ((packet.seq & 0xFFFF) != id) fail("%s", "receive ID count out of step\n");
   bench.order.push_back(index);
-  if (bench.config.soak) packet.graph = bench.current_graph;
   if (bench.mark_next_start) {
     packet.tables_cleared = true;
     bench.mark_next_start = false;
@@ -427,6 +454,13 @@ void tb_pbw_kept(unsigned int id, long long cycle) {
   if (packet) {
     packet->buffered = true;
     packet->buffered_cycle = cycle;
+    packet->buffer_index = bench.buffer_count++;
+    if (packet->lane_index >= 0 && packet->lane_index != packet->buffer_index) {
+      char text[128];
+      snprintf(text, sizeof text, "ID %u is buffer packet %lld but lane entry %lld since reset\n", id,
+               static_cast<long long>(packet->buffer_index), static_cast<long long>(packet->lane_index));
+      fail("%s", text);
+    }
   }
 }
 
@@ -440,6 +474,13 @@ void tb_lane_entry(unsigned int id, long long cycle) {
     return;
   }
   packet->lane_cycle = cycle;
+  packet->lane_index = static_cast<int64_t>(bench.banks.enter(cycle));
+  if (packet->buffer_index >= 0 && packet->lane_index != packet->buffer_index) {
+    char text[128];
+    snprintf(text, sizeof text, "ID %u is lane entry %lld but buffer packet %lld since reset\n", id,
+             static_cast<long long>(packet->lane_index), static_cast<long long>(packet->buffer_index));
+    fail("%s", text);
+  }
 }
 
 // Checks one PHV against the model, the order of IDs and the latencies.
@@ -487,28 +528,34 @@ int tb_phv_check(const svBitVecVal *data, const svBitVecVal *meta, long long cyc
   }
   bench.bus_latency.add(cycle - packet->sop_cycle);
 
-  // model, and with two graphs the one that explains the PHV
+  // Model of the packet's bank. A live commit to it can turn graph 0 into
+  // graph 1, and then the PHV must match one of the two.
+  int bank = packet_bank(*packet);
+  std::vector<int> candidates = {packet->graph};
+  if (bench.config.graphs > 1 && !bench.config.soak && packet->graph == 0) candidates.push_back(1);
   bool matches[2] = {false, false};
-  for (int g = 0; g < bench.config.graphs; g++) {
-    if (bench.config.soak && g != packet->graph) continue;
+  for (size_t c = 0; c < candidates.size(); c++) {
     Phv expected;
-    model_parse(bench.config, g, *packet, expected);
-    matches[g] = compare_phv(seen, expected, false, "") == 0;
+    model_parse(bench.config, candidates[c], *packet, expected);
+    expected.meta.bank = static_cast<uint32_t>(bank);
+    matches[c] = compare_phv(seen, expected, false, "") == 0;
   }
-  int graph_used = matches[0] ? 0 : (matches[1] ? 1 : -1);
-  if (graph_used < 0) {
+  int graph_used = -1;
+  if (!matches[0] && !matches[1]) {
     Phv expected;
-    int g = bench.config.soak ? packet->graph : bench.graph_switch_seq >= 0 ? 1 : 0;
-    model_parse(bench.config, g, *packet, expected);
-    printf("PHV of packet %s (ID %u, seq %u) differs from the model:\n", packet->name.c_str(), seen.meta.id, seq);
+    model_parse(bench.config, candidates[candidates.size() > 1 && bench.graph_switch_seq >= 0 ? 1 : 0], *packet,
+                expected);
+    expected.meta.bank = static_cast<uint32_t>(bank);
+    printf("PHV of packet %s (ID %u, seq %u, bank %d) differs from the model:\n", packet->name.c_str(), seen.meta.id,
+           seq, bank);
     compare_phv(seen, expected, true, "");
     bench.failures++;
   } else {
     // A start-entry change splits the stream in two, old graph first
-    if (!bench.config.soak && matches[1] && !matches[0] && bench.graph_switch_seq < 0) bench.graph_switch_seq = static_cast<int>(seq);
-    if (matches[0] && !matches[1] && bench.graph_switch_seq >= 0)
+    if (matches[1] && !matches[0] && bench.graph_switch_seq < 0) bench.graph_switch_seq = static_cast<int>(seq);
+    if (matches[0] && !matches[1] && candidates.size() > 1 && bench.graph_switch_seq >= 0)
       fail("%s", "packet parsed by the old start entry after one parsed by the new\n");
-    if (bench.graph_switch_seq >= 0 && matches[1]) graph_used = 1;
+    graph_used = candidates[matches[0] && !(bench.graph_switch_seq >= 0 && matches[1]) ? 0 : 1];
     packet->graph = graph_used;
     bench.graph_count[graph_used]++;
     for (int c = 0; c < 5; c++)
@@ -532,7 +579,8 @@ int tb_phv_check(const svBitVecVal *data, const svBitVecVal *meta, long long cyc
         bench.failures++;
       }
     }
-    if (packet->dissection >= 0 && (packet->dissection_graph < 0 || packet->dissection_graph == graph_used)) {
+    if (graph_used >= 0 && packet->dissection >= 0 &&
+        (packet->dissection_graph < 0 || packet->dissection_graph == graph_used)) {
       std::string why = dissection_check(bench.config, graph_used, *packet, seen);
       if (!why.empty()) {
         printf("PHV of packet %s differs from scapy's dissection: %s\n", packet->name.c_str(), why.c_str());
@@ -562,7 +610,9 @@ int tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
   Packet *packet = packet_by_sequence(seq);
   if (!packet) return kFaultNone;
 
-  if (bench.config.soak) soak_edit(bench.config, bench.rng, *packet, phv);
+  packet_bank(*packet);
+  if (packet->graph < 0) packet->edit = Edit();
+  else if (bench.config.soak) soak_edit(bench.config, bench.rng, *packet, phv);
   else choose_edit(bench.config, bench.rng, *packet, phv);
   const Edit &edit = packet->edit;
   for (const auto &write : edit.bytes) phv.data[write.first] = write.second;
@@ -571,16 +621,38 @@ int tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
   if (edit.egr_port >= 0) phv.meta.egr_port = static_cast<uint32_t>(edit.egr_port);
   if (edit.drop) phv.meta.drop = 1;
 
+  // faults a test asks for
+  int requested = kFaultNone;
+  if (bench.next_fault != kFaultNone) {
+    requested = bench.next_fault;
+    bench.next_fault = kFaultNone;
+  } else if (bench.faults_at.count(seq)) {
+    requested = bench.faults_at[seq];
+    bench.faults_at.erase(seq);
+  }
+  if (requested == kFaultBank) {
+    phv.meta.bank ^= 1;
+    bench.bank_flips++;
+    printf("return of ID %u names bank %u, its packet has bank %d\n", phv.meta.id, phv.meta.bank, packet->bank);
+  }
+
   put_bytes(data, phv.data, PHV_BYTES);
   uint32_t words[META_WORDS];
   meta_pack(phv.meta, words);
   for (int i = 0; i < META_WORDS; i++) meta[i] = words[i];
 
-  if (bench.config.bank_swap) bench.returned[seq] = phv;
-  bool kept = model_deparse(bench.config, packet->graph, *packet, phv, *packet);
-  if (bench.config.soak) soak_variants(bench.config, *packet, phv);
+  // The return names its program, and the n-th buffer packet has the bank
+  // of the n-th lane entry.
+  int return_bank = static_cast<int>(phv.meta.bank & 1);
+  int buffer_bank = bench.banks.bank_of_entry(static_cast<size_t>(std::max<int64_t>(packet->lane_index, 0)));
+  bool kept = model_deparse(content_program(return_bank), bench.banks.loaded(return_bank), buffer_bank, *packet, phv,
+                            *packet);
   int fault = kFaultNone;
-  if (bench.withhold_next) {
+  if (requested == kFaultWithhold) {
+    fault = kFaultWithhold;
+    bench.returns_lost++;
+    printf("return of ID %u withheld\n", phv.meta.id);
+  } else if (bench.withhold_next) {
     bench.withhold_next = false;
     fault = kFaultWithhold;
   } else if ((kept || bench.config.fault_any) && bench.config.fault_percent > 0 && static_cast<int>(seq) >= bench.last_fault + 3 &&
@@ -595,6 +667,7 @@ int tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
     }
     bench.last_fault = static_cast<int>(seq) + (pick == 3 ? 1 : 0);
   }
+  packet->fault = fault;
   if (fault != kFaultNone) bench.mismatches += fault == kFaultWrongId ? 2 : 1;
   if (fault != kFaultNone && edit.drop) bench.drop_faults[fault]++;
   bool returned = fault != kFaultWithhold && fault != kFaultWrongId;
@@ -604,51 +677,69 @@ int tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
   if (packet->dp_error && returned) bench.dp_errors++;
   bench.egress_next = seq + 1;
   if (kept) bench.egress_queue.push_back(bench.order[seq]);
+  settle(*packet);
   return fault;
 }
 
-// A return taken after the cycle in which the bank switch request was taken
-// is rebuilt by the new program. Returns taken while the request is on its
-// way are decided once its cycle is known, well before they leave.
-static void bank_decide(Packet &packet) {
-  int64_t cycle = packet.rtn_cycle;
-  int bank = cycle > bench.bank_switch_taken ? 1 : 0;
-  bench.bank_count[bank]++;
-  if (bank == 0) bench.bank_edge[0] = std::max<int64_t>(bench.bank_edge[0], cycle);
-  else bench.bank_edge[1] = std::min<int64_t>(bench.bank_edge[1], cycle);
-  if (bank == 1) model_deparse(bench.config, 1, packet, bench.returned[packet.seq], packet);
-  if (cycle - bench.bank_switch_taken >= -2 && cycle - bench.bank_switch_taken <= 2)
-    printf("return of ID %u taken %lld cycles from the bank switch request: %s program\n", packet.seq & 0xFFFF,
-           static_cast<long long>(cycle - bench.bank_switch_taken), bank ? "new" : "old");
-}
-
-static void bank_accept(Packet &packet) {
-  if (bench.bank_switch_taken >= 0) bank_decide(packet);
-  else if (bench.bank_requested) bench.bank_waiting.push_back(&packet);
-  else bench.bank_count[0]++;
-}
-
 void tb_rtn_accept(unsigned int id, long long cycle, svBit isolated) {
-  uint32_t seq = 0;
   for (int index : bench.egress_queue) {
     Packet &packet = bench.packets[index];
     if ((packet.seq & 0xFFFF) == id && !packet.returned) {
-      seq = packet.seq;
       packet.returned = true;
       packet.rtn_cycle = cycle;
       packet.rtn_isolated = isolated && packet.buffered && bench.tx_current < 0 && bench.egress_queue.front() == index;
-      if (bench.config.bank_swap) bank_accept(packet);
-      if (bench.config.soak) soak_program(packet, cycle);
       return;
     }
   }
-  (void)seq;
+
+  // A return of a packet that leaves no egress. One whose buffer packet a
+  // forced switch end discarded is discarded by resynchronisation.
+  Packet *packet = packet_by_sequence(recent_sequence(id));
+  if (!packet || packet->returned || !packet->phv_seen || packet->fault == kFaultWithhold ||
+      packet->fault == kFaultWrongId)
+    return;
+  packet->returned = true;
+  packet->rtn_cycle = cycle;
+  if (packet->force_discarded) {
+    bench.mismatches++;
+    printf("late return of ID %u after its buffer packet was discarded\n", id);
+  }
+  settle(*packet);
 }
 
 // The first cycle a return is offered, whether taken or not
 void tb_rtn_offer(unsigned int id, long long cycle) {
   Packet *packet = packet_by_sequence(recent_sequence(id));
   if (packet && packet->offer_cycle < 0) packet->offer_cycle = cycle;
+}
+
+// BUFFER READ PORT
+void tb_pbr_offer(unsigned int id, long long cycle) {
+  Packet *packet = packet_by_sequence(recent_sequence(id));
+  if (packet && packet->pbr_offer_cycle < 0) packet->pbr_offer_cycle = cycle;
+}
+
+// A packet of the old bank read whole while force-complete is on and no
+// return was offered for it is taken as discarded by the forced end.
+void tb_pbr_eop(unsigned int id, long long cycle) {
+  Packet *packet = packet_by_sequence(recent_sequence(id));
+  if (!packet || packet->pbr_eop_cycle >= 0) return;
+  packet->pbr_eop_cycle = cycle;
+  if (packet->expect_egress && packet->offer_cycle < 0 && packet->lane_index >= 0 && bench.banks.forcing(cycle) &&
+      bench.banks.old_packet(static_cast<size_t>(packet->lane_index))) {
+    packet->expect_egress = false;
+    packet->force_discarded = true;
+    bench.force_discards++;
+    bench.mismatches++;
+    for (auto it = bench.egress_queue.begin(); it != bench.egress_queue.end(); ++it) {
+      if (&bench.packets[*it] == packet) {
+        bench.egress_queue.erase(it);
+        break;
+      }
+    }
+    printf("buffer packet of ID %u discarded by the forced switch end at cycle %lld\n", id, cycle);
+  }
+  settle(*packet);
 }
 
 // EGRESS THROUGHPUT
@@ -727,7 +818,11 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
   Packet &packet = bench.packets[bench.tx_current];
   bench.tx_current = -1;
   packet.egress_done = true;
-  if (bench.config.soak) soak_pick(packet);
+  if (packet.lane_index >= 0 && !packet.finished) {
+    bench.banks.finish(static_cast<size_t>(packet.lane_index), cycle, cycle);
+    packet.finished = true;
+  }
+  if (packet.program == 0 || packet.program == 1) bench.program_sent[packet.program]++;
   bench.capture.push_back(bench.tx_bytes);
   bench.model_capture.push_back(packet.egress);
   bench.capture_good.push_back(packet.checksums_good);
@@ -926,7 +1021,10 @@ int tb_spare_word(int which, int word) { return static_cast<int>(spare_word(benc
 
 int tb_spare_parity(int which) { return spare_parity(bench.config, which); }
 
-int tb_parity_info() { return static_cast<int>(bench.config.parity_info); }
+int tb_parity_info() {
+  uint32_t info = bench.config.parity_info;
+  return static_cast<int>(info ? info | (static_cast<uint32_t>(bench.parity_bank) << 16) : 0);
+}
 
 int tb_phase_end(int phase) {
   const auto &ends = bench.config.phase_end;
@@ -936,7 +1034,7 @@ int tb_phase_end(int phase) {
 
 int tb_graph_switch() { return bench.graph_switch_seq; }
 
-int tb_graph_count(int graph) { return graph == 0 || graph == 1 ? bench.graph_count[graph] : 0; }
+int tb_graph_count(int graph) { return bench.graph_count.count(graph) ? bench.graph_count[graph] : 0; }
 
 // COVER POINTS
 // Whether the latest packet sent with this ID has the text in its kind label
@@ -1129,44 +1227,11 @@ int tb_jumbo_leaving(int bytes) {
 }
 
 // SOAK
-// The graph whose lists configure() loads next, and that parses the packets
-// started from now on
+// The graph that configure() loads after the next reset
 void tb_soak_graph(int graph) {
-  bench.current_graph = graph;
-  bench.config.lists[kListParser] = bench.config.graph_lists[graph][0];
-  bench.config.lists[kListDeparse] = bench.config.graph_lists[graph][1];
-  bench.program_active = 0;
-  bench.program_previous = 0;
-  bench.switch_from = -1;
-  bench.switch_to = -1;
-  bench.switch_open = false;
-  bench.switch_waiting.clear();
-  printf("soak: graph %s from packet %zu of the stream\n", bench.config.graph[graph].name.c_str(), bench.next_send);
-}
-
-// The deparse program that configure() or a bank switch writes next, 0 as
-// loaded after reset and 1 with swapped addresses
-void tb_soak_program(int variant) {
-  bench.config.lists[kListDeparse] = bench.config.graph_lists[bench.current_graph][1 + variant];
-}
-
-int tb_soak_program_active() { return bench.program_active; }
-
-// A bank switch to a program, requested between these cycles
-void tb_soak_switch(int variant, long long taken, long long response) {
-  bench.program_previous = bench.program_active;
-  bench.program_active = variant;
-  bench.switch_from = taken;
-  bench.switch_to = response;
-  bench.switch_open = false;
-  for (Packet *packet : bench.switch_waiting) soak_program(*packet, packet->rtn_cycle);
-  bench.switch_waiting.clear();
-}
-
-// A bank switch request to a program is about to go on the bus
-void tb_soak_switch_open(int variant) {
-  bench.switch_open = true;
-  bench.switch_variant = variant;
+  bench.config.startup_graph = graph;
+  printf("soak: graph %s next, from packet %zu of the stream\n", bench.config.graph[graph].name.c_str(),
+         bench.next_send);
 }
 
 // Egress SOPs taken since the last reset
@@ -1177,8 +1242,8 @@ void tb_soak_report() {
   printf("soak: edits reaching the egress by kind:");
   for (int kind = kEditNone; kind <= kEditStrip; kind++) printf(" %d:%d", kind, bench.edits_sent[kind]);
   printf("\n");
-  printf("soak: packets out by the loaded program %d, by the swapped-address program %d, by either %d\n",
-         bench.program_sent[0], bench.program_sent[1], bench.program_sent[2]);
+  printf("soak: packets out by a graph's own program %d, by the swapped-address program %d\n", bench.program_sent[0],
+         bench.program_sent[1]);
   fflush(stdout);
 }
 
@@ -1209,24 +1274,172 @@ int tb_parity_phvs(int model) { return model ? bench.config.parity_phvs : bench.
 
 int tb_drop_faults(int fault) { return fault >= 0 && fault < 4 ? bench.drop_faults[fault] : 0; }
 
-void tb_bank_request() { bench.bank_requested = true; }
-
-void tb_bank_switch(long long taken) {
-  bench.bank_switch_taken = taken;
-  for (Packet *packet : bench.bank_waiting) {
-    if (packet->egress_done || (bench.tx_current >= 0 && &bench.packets[bench.tx_current] == packet)) {
-      printf("a return taken during the bank switch request left before the request was answered\n");
-      bench.failures++;
-    }
-    bank_decide(*packet);
-  }
-  bench.bank_waiting.clear();
+// CONFIGURATION BANKS
+// Every reset cycle: both banks cleared, bank 0 active, neither program
+// loaded, and the entry and buffer counts restart.
+void tb_bank_reset() {
+  bench.banks.reset();
+  for (auto &content : bench.content) content = Bench::Content();
+  bench.buffer_count = 0;
+  bench.ctrl_open = false;
+  bench.next_fault = kFaultNone;
+  bench.faults_at.clear();
 }
 
-int tb_bank_count(int bank) { return bank >= 0 && bank < 2 ? bench.bank_count[bank] : 0; }
+// Builds the write list of a whole standby bank (kListBank) from a named
+// graph, or from the test's own graph when the name is empty. Variant 1 has
+// the Ethernet addresses swapped in the deparse program. Returns the bank,
+// or -1.
+int tb_bank_prepare(const char *name, int variant) {
+  std::string reason;
+  int graph = *name ? graph_by_name(bench.config, name, reason) : bench.config.startup_graph;
+  int bank = bench.banks.active() ^ 1;
+  bool clear = bench.content[bank].graph >= 0;
+  if (graph < 0 || !bank_writes(bench.config, graph, variant, bank, clear, reason)) {
+    printf("bank %d cannot be loaded from graph %s: %s\n", bank, *name ? name : "of the test", reason.c_str());
+    bench.failures++;
+    return -1;
+  }
+  bench.content[bank].graph = graph;
+  bench.content[bank].variant = variant;
+  if (graph == 0) bench.parity_bank = bank;
+  printf("bank %d loaded with graph %s%s\n", bank, bench.config.graph[graph].name.c_str(),
+         variant ? " and the swapped-address program" : "");
+  fflush(stdout);
+  return bank;
+}
 
-long long tb_bank_edge(int bank) {
-  return bank >= 0 && bank < 2 ? bench.bank_edge[bank] - bench.bank_switch_taken : 0;
+int tb_bank_active() { return bench.banks.active(); }
+
+int tb_bank_graph(int bank) { return bench.content[bank & 1].graph; }
+
+int tb_bank_variant(int bank) { return bench.content[bank & 1].variant; }
+
+long long tb_bank_request_cycle() { return bench.banks.request_cycle(); }
+
+// Bank of the packet of this sequence since reset, -1 before its lane entry
+int tb_packet_bank(int seq) {
+  Packet *packet = seq >= 0 ? packet_by_sequence(static_cast<uint32_t>(seq)) : nullptr;
+  return packet && packet->epoch == bench.epoch ? packet_bank(*packet) : -1;
+}
+
+// Sequence of the latest packet seen entering the lanes, -1 for none
+int tb_last_lane_sequence() {
+  for (size_t i = bench.order.size(); i-- > 0;)
+    if (bench.packets[bench.order[i]].lane_index >= 0) return static_cast<int>(i);
+  return -1;
+}
+
+// A return fault for the packet of this sequence, or for the next PHV when
+// seq is -1: kind 1 withholds the return and kind 4 gives it the other bank.
+void tb_fault_return(int kind, int seq) {
+  if (kind != kFaultWithhold && kind != kFaultBank) return;
+  if (seq < 0) bench.next_fault = kind;
+  else bench.faults_at[static_cast<uint32_t>(seq)] = kind;
+}
+
+int tb_bank_faults(int kind) {
+  return kind == kFaultWithhold ? bench.returns_lost : kind == kFaultBank ? bench.bank_flips : bench.force_discards;
+}
+
+// DP_CTRL writes, seen as the register port takes them and as they are
+// answered. The answer must be the model's, except next to the end of a
+// switch.
+void tb_axi_write(int addr, int data, int strobe, long long cycle) {
+  if ((static_cast<uint32_t>(addr) & 0xFFFC) != PPU_REG_DP_CTRL) return;
+  uint32_t mask = 0;
+  for (int b = 0; b < 4; b++)
+    if ((strobe >> b) & 1) mask |= 0xFFu << (8 * b);
+  bench.ctrl_open = true;
+  bench.ctrl_cycle = cycle;
+  bench.ctrl_bits = static_cast<uint32_t>(data) & mask & 3;
+  switch (bench.ctrl_bits) {
+    case 0: bench.ctrl_expect = ppu::kBankTaken; break;
+    case 1: bench.ctrl_expect = bench.banks.expect_switch(cycle); break;
+    case 2: bench.ctrl_expect = bench.banks.expect_force(cycle); break;
+    default: bench.ctrl_expect = ppu::kBankRefused; break;
+  }
+}
+
+void tb_axi_response(int addr, int resp, long long cycle) {
+  if ((static_cast<uint32_t>(addr) & 0xFFFC) != PPU_REG_DP_CTRL || !bench.ctrl_open) return;
+  bench.ctrl_open = false;
+  bool taken = resp == 0;
+  const char *what = bench.ctrl_bits == 1 ? "bank switch" : bench.ctrl_bits == 2 ? "force-complete" : "DP_CTRL write";
+  if ((bench.ctrl_expect == ppu::kBankTaken && !taken) || (bench.ctrl_expect == ppu::kBankRefused && taken)) {
+    printf("%s taken at cycle %lld: bresp %d, the model expects %s\n", what, static_cast<long long>(bench.ctrl_cycle),
+           resp, bench.ctrl_expect == ppu::kBankTaken ? "OKAY" : "SLVERR");
+    bench.failures++;
+  }
+  if (!taken) return;
+  if (bench.ctrl_bits == 1) {
+    bench.banks.switch_taken(bench.ctrl_cycle);
+    printf("bank switch to bank %d, request cycle %lld\n", bench.banks.active(),
+           static_cast<long long>(bench.ctrl_cycle));
+  } else if (bench.ctrl_bits == 2) {
+    bench.banks.force_taken(bench.ctrl_cycle);
+    printf("force-complete taken at cycle %lld\n", static_cast<long long>(bench.ctrl_cycle));
+  }
+  (void)cycle;
+  fflush(stdout);
+}
+
+// A STATUS read taken in this cycle against the model: bit 2 while the
+// switch must be pending or must have ended, and the active bank and loaded
+// bits once it has ended. Returns the failures.
+int tb_bank_status(long long cycle, int status) {
+  int before = bench.failures;
+  ppu::BankPending pending = bench.banks.pending(cycle);
+  bool bit = (status >> 2) & 1;
+  int64_t first = -1;
+  int64_t last = -1;
+  bool known = bench.banks.end_window(first, last);
+  if (pending == ppu::kPending && !bit) {
+    printf("STATUS %x read at cycle %lld: no switch pending, but the switch requested at cycle %lld %s\n", status,
+           cycle, static_cast<long long>(bench.banks.request_cycle()),
+           known ? "ends no earlier than that" : "waits for an old packet that has not finished");
+    bench.failures++;
+  }
+  if (pending == ppu::kNotPending && bit) {
+    printf("STATUS %x read at cycle %lld: a switch pending, but the switch requested at cycle %lld ends by cycle "
+           "%lld\n", status, cycle, static_cast<long long>(bench.banks.request_cycle()), static_cast<long long>(last));
+    bench.failures++;
+  }
+  if (pending == ppu::kNotPending) {
+    int active = bench.banks.active();
+    int expected = (active << 1) | (bench.banks.loaded(0) ? 8 : 0) | (bench.banks.loaded(1) ? 16 : 0);
+    if ((status & 0x1A) != expected) {
+      printf("STATUS %x read at cycle %lld: active bank and loaded bits %x, model %x\n", status, cycle, status & 0x1A,
+             expected);
+      bench.failures++;
+    }
+  }
+  fflush(stdout);
+  return bench.failures - before;
+}
+
+// Last cycle by which the latest switch must have ended, -1 while it waits
+// for an old packet, -2 with no switch since reset
+long long tb_bank_end_last() {
+  int64_t first = -1;
+  int64_t last = -1;
+  if (bench.banks.switches() == 0) return -2;
+  return bench.banks.end_window(first, last) ? last : -1;
+}
+
+// Packets rebuilt across the latest switch: 0 counts old-bank packets whose
+// return was taken after the request, 1 counts new-bank packets.
+int tb_bank_count(int kind) {
+  int64_t request = bench.banks.request_cycle();
+  int active = bench.banks.active();
+  int count = 0;
+  for (int index : bench.order) {
+    const Packet &packet = bench.packets[index];
+    if (packet.epoch != bench.epoch || !packet.egress_done || packet.bank < 0) continue;
+    if (kind == 1 && packet.bank == active) count++;
+    if (kind == 0 && packet.bank != active && packet.rtn_cycle > request) count++;
+  }
+  return count;
 }
 
 }  // extern "C"

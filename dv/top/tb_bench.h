@@ -30,6 +30,7 @@ struct Meta {
   uint32_t sum[4] = {0, 0, 0, 0};
   uint32_t egr_port = 0;
   uint32_t drop = 0;
+  uint32_t bank = 0;
 };
 
 Meta meta_unpack(const uint32_t *words);
@@ -82,6 +83,15 @@ struct Packet {
   bool expect_egress = false;
   bool egress_done = false;
   int graph = 0;                // parse graph that produced the PHV
+  int64_t lane_index = -1;      // windows that entered the lanes before it since reset
+  int64_t buffer_index = -1;    // packets kept by the buffer before it since reset
+  int bank = -1;                // configuration bank, from its lane entry cycle
+  int program = -1;             // deparse program of its bank, as the bank content numbers it
+  int fault = 0;                // fault put on its return (MauFault)
+  int64_t pbr_offer_cycle = -1; // first cycle its buffer SOP was offered
+  int64_t pbr_eop_cycle = -1;   // cycle its buffer EOP was taken
+  bool finished = false;        // its finish is known to the bank model
+  bool force_discarded = false;
   Phv phv{};                    // as delivered
   Edit edit;
   std::vector<uint8_t> egress;  // expected
@@ -91,8 +101,6 @@ struct Packet {
   bool egress_err = false;
   bool dp_error = false;
   bool tables_cleared = false;  // started in the first cycle after reset, before any table was loaded
-  std::vector<uint8_t> egress_variant[2];   // soak: expected egress under each deparse program
-  int variants = 0;             // soak: programs that may serve it, a bit each
 };
 
 // DIRECTED EDITS
@@ -119,6 +127,7 @@ enum MauFault {
   kFaultWithhold = 1,   // the return is never sent
   kFaultDuplicate = 2,  // the return is sent twice
   kFaultWrongId = 3,    // the return carries its ID plus 2^15
+  kFaultBank = 4,       // the return names the other bank
 };
 
 // PACKET SOURCES

@@ -27,10 +27,14 @@ package tb_dpi_pkg;
   import "DPI-C" function void tb_pbw_discard(input int unsigned id);
   import "DPI-C" function void tb_pbw_kept(input int unsigned id, input longint cycle);
   import "DPI-C" function void tb_lane_entry(input int unsigned id, input longint cycle);
-  import "DPI-C" function int  tb_phv_check(input bit [4095:0] data, input bit [355:0] meta, input longint cycle);
-  import "DPI-C" function int  tb_mau_edit(inout bit [4095:0] data, inout bit [355:0] meta);
+  import "DPI-C" function int  tb_phv_check(input bit [4095:0] data, input bit [356:0] meta, input longint cycle);
+  import "DPI-C" function int  tb_mau_edit(inout bit [4095:0] data, inout bit [356:0] meta);
   import "DPI-C" function void tb_rtn_accept(input int unsigned id, input longint cycle, input bit isolated);
   import "DPI-C" function void tb_rtn_offer(input int unsigned id, input longint cycle);
+  import "DPI-C" function void tb_pbr_offer(input int unsigned id, input longint cycle);
+  import "DPI-C" function void tb_pbr_eop(input int unsigned id, input longint cycle);
+  import "DPI-C" function void tb_axi_write(input int addr, input int data, input int strobe, input longint cycle);
+  import "DPI-C" function void tb_axi_response(input int addr, input int resp, input longint cycle);
   import "DPI-C" function int  tb_egress_state(input longint cycle);
   import "DPI-C" function void tb_egress_account(input int state, input bit ready, input int wire_bytes);
   import "DPI-C" function int  tb_tx_seg(input bit sop, input bit eop, input int bytes, input bit err,
@@ -55,18 +59,26 @@ package tb_dpi_pkg;
   import "DPI-C" function void tb_table_parity_expect(input longint count);
   import "DPI-C" function int  tb_parity_phvs(input int model);
   import "DPI-C" function int  tb_drop_faults(input int fault);
-  import "DPI-C" function void tb_bank_request();
-  import "DPI-C" function void tb_bank_switch(input longint taken);
-  import "DPI-C" function int  tb_bank_count(input int bank);
-  import "DPI-C" function longint tb_bank_edge(input int bank);
+
+  // CONFIGURATION BANKS
+  import "DPI-C" function void    tb_bank_reset();
+  import "DPI-C" function int     tb_bank_prepare(input string graph, input int variant);
+  import "DPI-C" function int     tb_bank_active();
+  import "DPI-C" function int     tb_bank_graph(input int bank);
+  import "DPI-C" function int     tb_bank_variant(input int bank);
+  import "DPI-C" function longint tb_bank_request_cycle();
+  import "DPI-C" function int     tb_bank_status(input longint cycle, input int status);
+  import "DPI-C" function longint tb_bank_end_last();
+  import "DPI-C" function int     tb_bank_count(input int kind);
+  import "DPI-C" function int     tb_packet_bank(input int seq);
+  import "DPI-C" function int     tb_last_lane_sequence();
+  import "DPI-C" function void    tb_fault_return(input int kind, input int seq);
+  import "DPI-C" function int     tb_bank_faults(input int kind);
+
   // SOAK
   import "DPI-C" function void     tb_soak_graph(input int graph);
   import "DPI-C" function void     tb_soak_report();
   import "DPI-C" function int      tb_soak_sops();
-  import "DPI-C" function void     tb_soak_program(input int variant);
-  import "DPI-C" function int      tb_soak_program_active();
-  import "DPI-C" function void     tb_soak_switch(input int variant, input longint taken, input longint response);
-  import "DPI-C" function void     tb_soak_switch_open(input int variant);
 
   // REGISTER MAP, read from the C register header
   import "DPI-C" function int  tb_reg(input string name);

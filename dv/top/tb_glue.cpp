@@ -24,19 +24,22 @@ const ppu::HeaderInfo *find_header(const ppu::Graph &graph, const std::string &n
   return nullptr;
 }
 
-// Parser tables and the deparse bank as word index and data
+// Parser tables of a graph, whose deparse program must route
 bool load_graph(Config &config, int which, const ppu::Graph &graph, std::string &reason) {
+  if (static_cast<int>(config.graph.size()) <= which) {
+    config.graph.resize(which + 1);
+    config.tables.resize(which + 1);
+    config.named.resize(which + 1, false);
+    config.swapped.resize(which + 1);
+    config.swapped_built.resize(which + 1, false);
+  }
   config.graph[which] = graph;
+  config.named[which] = true;
+  config.swapped_built[which] = false;
   reason = ppu::build_tables(graph, config.tables[which], config.stages);
   if (!reason.empty()) return false;
-  if (which != 0) return true;
-  config.graph_name = graph.name;
-  config.lists[kListParser] = to_list(ppu::parser_writes(config.tables[0], false));
-  std::vector<ppu::RegWrite> bank = ppu::deparser_writes(graph.deparse, 0, reason);
-  if (bank.empty()) return false;
-  for (const auto &w : bank)
-    if (w.addr >= PPU_REG_DP0_BASE && w.addr < PPU_REG_DP(0, PPU_DP_BANK_WORDS))
-      config.lists[kListDeparse].push_back({(w.addr - PPU_REG_DP0_BASE) / 4, w.data});
+  if (ppu::bank_image(graph.deparse, reason).empty()) return false;
+  if (which == 0) config.graph_name = graph.name;
   return true;
 }
 
@@ -182,7 +185,6 @@ bool error_tables(Config &config, const std::vector<Packet> &packets, std::strin
     return false;
   }
   tables.entry[1][chosen].bad_tcam = true;
-  config.lists[kListParser] = to_list(ppu::parser_writes(tables, false));
   config.table_parity_expected = 1;
   config.parity_info = 0x80000000u | (static_cast<uint32_t>(chosen) << 8) | 1u;
   config.parity_phvs = chosen_hits;
@@ -216,7 +218,6 @@ bool part_parity_tables(Config &config, const std::vector<Packet> &packets, int 
     return false;
   }
   (part == 1 ? tables.entry[1][chosen].bad_short : tables.entry[1][chosen].bad_wide) = true;
-  config.lists[kListParser] = to_list(ppu::parser_writes(tables, false));
   config.table_parity_expected = part == 1 ? 1 : -1;
   config.parity_info = 0x80000000u | (static_cast<uint32_t>(chosen) << 8) | (static_cast<uint32_t>(part) << 4) | 1u;
   config.parity_phvs = chosen_hits;
@@ -897,42 +898,14 @@ Packet soak_built(Rng &rng, uint32_t serial) {
   return packet;
 }
 
-// The running program with the destination and source addresses of the
-// Ethernet slot swapped, so the bank that serves a packet shows in its egress
-bool swapped_addresses(const ppu::DeparseProgram &program, ppu::DeparseProgram &variant, WriteList &list,
-                       std::string &reason) {
-  if (program.slots.empty() || program.slots[0].hv_idx != ppu::kHvEthernet || program.slots[0].cap < 12) {
-    reason = "the first deparse slot is not the Ethernet header";
-    return false;
-  }
-  variant = program;
-  int pos = program.slots[0].pos;
-  for (int i = 0; i < 6; i++) std::swap(variant.template_source[pos + i], variant.template_source[pos + 6 + i]);
-  std::vector<ppu::RegWrite> bank = ppu::deparser_writes(variant, 0, reason);
-  if (bank.empty()) return false;
-  for (const auto &w : bank)
-    if (w.addr >= PPU_REG_DP0_BASE && w.addr < PPU_REG_DP(0, PPU_DP_BANK_WORDS))
-      list.push_back({(w.addr - PPU_REG_DP0_BASE) / 4, w.data});
-  return true;
-}
-
 bool soak_config(int seed, int count, Config &config, std::vector<Packet> &packets, std::string &reason) {
   Rng rng(static_cast<uint64_t>(seed) * 1000003 + 4);
   config.soak = true;
   config.graphs = 2;
   if (!load_graph(config, kSoakEditGraph, edit_graph(), reason)) return false;
-  Config tunnel;
-  tunnel.stages = config.stages;
-  if (!load_graph(tunnel, 0, ppu::tunnel_graph(), reason)) return false;
-  config.graph[kSoakTunnelGraph] = tunnel.graph[0];
-  config.tables[kSoakTunnelGraph] = tunnel.tables[0];
-  config.graph_lists[kSoakEditGraph][0] = config.lists[kListParser];
-  config.graph_lists[kSoakEditGraph][1] = config.lists[kListDeparse];
-  config.graph_lists[kSoakTunnelGraph][0] = tunnel.lists[kListParser];
-  config.graph_lists[kSoakTunnelGraph][1] = tunnel.lists[kListDeparse];
+  if (!load_graph(config, kSoakTunnelGraph, ppu::tunnel_graph(), reason)) return false;
   for (int g = 0; g < 2; g++)
-    if (!swapped_addresses(config.graph[g].deparse, config.soak_variant[g], config.graph_lists[g][2], reason))
-      return false;
+    if (!bank_program(config, g, 1, reason)) return false;
 
   // The three generator sets, each checked against scapy under its own graph
   std::vector<Packet> sets[3];
@@ -966,10 +939,87 @@ bool soak_config(int seed, int count, Config &config, std::vector<Packet> &packe
 
 }  // namespace
 
+namespace {
+bool make_scenario(const std::string &test, int seed, int count, Config &config, std::vector<Packet> &packets,
+                   std::string &reason);
+}  // namespace
+
 // SCENARIOS
 bool make_config(const std::string &test, int seed, int count, Config &config, std::vector<Packet> &packets,
                  std::string &reason) {
   if (test == "soak") return soak_config(seed, count, config, packets, reason);
+  if (!make_scenario(test, seed, count, config, packets, reason)) return false;
+  config.named[1] = false;
+  return true;
+}
+
+// BANK CONTENTS
+// A graph that a bank can be loaded from by name. Graphs of the test keep
+// their index, and a name not loaded yet is built at the next free one.
+int graph_by_name(Config &config, const std::string &name, std::string &reason) {
+  for (size_t g = 0; g < config.graph.size(); g++)
+    if (config.named[g] && config.graph[g].name == name) return static_cast<int>(g);
+  ppu::Graph graph;
+  if (name == "fixed") graph = ppu::fixed_graph();
+  else if (name == "tunnel") graph = ppu::tunnel_graph();
+  else if (name == "tunnel_mark") graph = ppu::tunnel_mark_graph();
+  else if (name == "edit") graph = edit_graph();
+  else if (name == "loop") graph = loop_graph();
+  else {
+    reason = "no graph named " + name;
+    return -1;
+  }
+  graph.name = name;
+  int which = static_cast<int>(std::max<size_t>(config.graph.size(), 2));
+  if (!load_graph(config, which, graph, reason)) return -1;
+  return which;
+}
+
+// Variant 0 is the graph's own program, variant 1 the same with the
+// destination and source addresses of its Ethernet slot swapped.
+const ppu::DeparseProgram *bank_program(Config &config, int graph, int variant, std::string &reason) {
+  if (graph < 0 || graph >= static_cast<int>(config.graph.size())) {
+    reason = "no such graph";
+    return nullptr;
+  }
+  const ppu::DeparseProgram &program = config.graph[graph].deparse;
+  if (variant == 0) return &program;
+  if (!config.swapped_built[graph]) {
+    if (program.slots.empty() || program.slots[0].hv_idx != ppu::kHvEthernet || program.slots[0].cap < 12) {
+      reason = "the first deparse slot is not the Ethernet header";
+      return nullptr;
+    }
+    ppu::DeparseProgram swapped = program;
+    int pos = program.slots[0].pos;
+    for (int i = 0; i < 6; i++) std::swap(swapped.template_source[pos + i], swapped.template_source[pos + 6 + i]);
+    if (ppu::bank_image(swapped, reason).empty()) return nullptr;
+    config.swapped[graph] = swapped;
+    config.swapped_built[graph] = true;
+  }
+  return &config.swapped[graph];
+}
+
+// Every entry, the start entry, the limits and the deparse program of one
+// bank into kListBank. A bank that held another graph has its other entries
+// cleared.
+bool bank_writes(Config &config, int graph, int variant, int bank, bool clear_unused, std::string &reason) {
+  const ppu::DeparseProgram *program = bank_program(config, graph, variant, reason);
+  if (!program) return false;
+  std::vector<ppu::RegWrite> deparse = ppu::deparser_writes(*program, bank, reason);
+  if (deparse.empty()) return false;
+  WriteList &list = config.lists[kListBank];
+  list.clear();
+  for (const auto &w : ppu::parser_writes(config.tables[graph], clear_unused))
+    list.push_back({w.addr, w.addr == PPU_REG_CMD ? (w.data & ~kCmdBank) | (bank ? kCmdBank : 0) : w.data});
+  for (const auto &w : deparse)
+    if (w.addr != PPU_REG_DP_CTRL) list.push_back({w.addr, w.data});
+  return true;
+}
+
+namespace {
+
+bool make_scenario(const std::string &test, int seed, int count, Config &config, std::vector<Packet> &packets,
+                   std::string &reason) {
   Rng rng(static_cast<uint64_t>(seed) * 1000003 + test.size());
   bool tunnels = test == "edit_tunnel" || test == "corner";
   bool deparse = test == "insert_small" || test == "insert_uniform" || test == "remove_small" ||
@@ -1064,21 +1114,10 @@ bool make_config(const std::string &test, int seed, int count, Config &config, s
     return part_parity_tables(config, packets, test == "collide_parity_wide" ? 2 : 1, reason);
   }
   if (test == "collide_bank") {
-    // The second program swaps the destination and source MAC addresses in
-    // the template, so every packet shows which bank rebuilt it.
-    ppu::Graph swapped = config.graph[0];
-    const ppu::DeparseSlot &ethernet = swapped.deparse.slots.front();
-    if (ethernet.pos != 0 || ethernet.cap < 12) {
-      reason = "the first deparse slot is not the Ethernet header";
-      return false;
-    }
-    for (int i = 0; i < 6; i++) std::swap(swapped.deparse.template_source[i], swapped.deparse.template_source[6 + i]);
-    std::vector<ppu::RegWrite> bank = ppu::deparser_writes(swapped.deparse, 0, reason);
-    if (bank.empty()) return false;
-    for (const auto &w : bank)
-      if (w.addr >= PPU_REG_DP0_BASE && w.addr < PPU_REG_DP(0, PPU_DP_BANK_WORDS))
-        config.lists[kListDeparseSwap].push_back({(w.addr - PPU_REG_DP0_BASE) / 4, w.data});
-    config.graph[1] = swapped;
+    // The standby bank gets the graph with a program that swaps the
+    // destination and source MAC addresses, so every packet shows which bank
+    // rebuilt it.
+    if (!bank_program(config, 0, 1, reason)) return false;
     config.bank_swap = true;
     config.drop_percent = 10;
     config.port_percent = 30;
@@ -1173,6 +1212,8 @@ bool make_config(const std::string &test, int seed, int count, Config &config, s
   return false;
 }
 
+}  // namespace
+
 // Staging image of a loaded entry, as a readback returns it
 uint32_t entry_image_word(const Config &config, int stage, int index, int word) {
   ppu::Words image = ppu::staging_image(config.tables[0].entry[stage][index]);
@@ -1207,7 +1248,7 @@ void model_parse(const Config &config, int graph, const Packet &packet, Phv &out
   std::copy(packet.bytes.begin(), packet.bytes.begin() + wlen, window);
   ppu::ParseOut result;
   const ppu::Tables cleared;
-  const ppu::Tables &tables = packet.tables_cleared ? cleared : config.tables[graph];
+  const ppu::Tables &tables = graph < 0 ? cleared : config.tables[graph];
   ppu::model_parse(tables, window, wlen, packet.bytes.size() > WINDOW_BYTES, result);
   std::copy(result.phv, result.phv + PHV_BYTES, out.data);
   const ppu::Meta &m = result.meta;
@@ -1231,18 +1272,19 @@ void model_parse(const Config &config, int graph, const Packet &packet, Phv &out
   o.drop = 0;
 }
 
-bool model_deparse(const Config &config, int graph, const Packet &packet, const Phv &rtn, Packet &result) {
+bool model_deparse(const ppu::DeparseProgram &program, bool loaded, int buffer_bank, const Packet &packet,
+                   const Phv &rtn, Packet &result) {
   uint32_t words[META_WORDS];
   meta_pack(rtn.meta, words);
   ppu::Meta meta = ppu::unpack_meta(words);
   ppu::DeparseOut out;
-  ppu::model_deparse(config.graph[graph].deparse, !packet.tables_cleared, rtn.data, meta, packet.bytes, out);
+  ppu::model_deparse_paired(program, loaded, buffer_bank, rtn.data, meta, packet.bytes, out);
   result.egress = out.bytes;
   result.egress_known = out.known;
   result.egress_header = out.header_len;
   result.egress_port = static_cast<uint8_t>(out.port);
   result.egress_err = packet.err;
-  result.dp_error = out.status == ppu::kCapacity || out.status == ppu::kNoProgram;
+  result.dp_error = out.status == ppu::kCapacity || out.status == ppu::kNoProgram || out.status == ppu::kBankMismatch;
   return out.status == ppu::kSent;
 }
 
@@ -1567,20 +1609,6 @@ void soak_edit(const Config &config, Rng &rng, Packet &packet, const Phv &phv) {
     edit.bytes.push_back({at, static_cast<uint8_t>(ttl - 1)});
   }
   if (rng.chance(4)) edit.drop = true;
-}
-
-// Egress under both deparse programs, the one that serves is known when the
-// return is accepted
-void soak_variants(const Config &config, Packet &packet, const Phv &rtn) {
-  uint32_t words[META_WORDS];
-  meta_pack(rtn.meta, words);
-  ppu::Meta meta = ppu::unpack_meta(words);
-  for (int v = 0; v < 2; v++) {
-    const ppu::DeparseProgram &program = v ? config.soak_variant[packet.graph] : config.graph[packet.graph].deparse;
-    ppu::DeparseOut out;
-    ppu::model_deparse(program, !packet.tables_cleared, rtn.data, meta, packet.bytes, out);
-    packet.egress_variant[v] = out.bytes;
-  }
 }
 
 }  // namespace tb

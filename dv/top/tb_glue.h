@@ -21,17 +21,18 @@ using WriteList = std::vector<std::pair<uint32_t, uint32_t>>;
 
 // WRITE LISTS
 enum ListKind {
-  kListParser = 0,      // every entry, start entry and limits of graph 0
-  kListDeparse = 1,     // deparse bank words 0 to 199, as word index and data
-  kListStart = 2,       // start entry of graph 1, for a change under traffic
-  kListAlternate = 3,   // entries and limits of graph 1 that graph 0 lacks
-  kListDeparseSwap = 4, // deparse bank words of graph 0's program with the MAC addresses swapped
-  kLists = 5
+  kListBank = 0,        // a whole bank: entries, start entry, limits and deparse program, as address and data
+  kListStart = 1,       // start entry of graph 1, for a change under traffic
+  kListAlternate = 2,   // entries and limits of graph 1 that graph 0 lacks
+  kLists = 3
 };
+
+constexpr uint32_t kCmdBank = 1u << 12;   // CMD bit naming the configuration bank
 
 struct Config {
   std::string graph_name;
-  int graphs = 1;                       // graph 1 is the one a test switches to
+  int graphs = 1;                       // graph 1 is the one a live commit turns graph 0 into
+  int startup_graph = 0;                // graph that configure() loads
   int stages = ppu::kStages;            // stages of the design under test
   size_t send_limit = SIZE_MAX;
   bool need_capture = true;
@@ -44,8 +45,11 @@ struct Config {
   int port_percent = 0;
   int vlan_pop_percent = 0;
   int ttl_percent = 0;
-  ppu::Graph graph[2];
-  ppu::Tables tables[2];
+  std::vector<ppu::Graph> graph = std::vector<ppu::Graph>(2);
+  std::vector<ppu::Tables> tables = std::vector<ppu::Tables>(2);
+  std::vector<bool> named = std::vector<bool>(2, false);   // graphs a bank can be loaded from by name
+  std::vector<ppu::DeparseProgram> swapped = std::vector<ppu::DeparseProgram>(2);   // Ethernet addresses swapped
+  std::vector<bool> swapped_built = std::vector<bool>(2, false);
   std::vector<ppu::Dissection> dissections;
   WriteList lists[kLists];
   std::vector<ppu::Words> spare;        // staging images for the register tests
@@ -59,12 +63,10 @@ struct Config {
   int latency_total = 0;
   int edit_bytes_max = 0;               // an edit of exactly this many bytes must reach the egress
   bool fault_any = false;               // returns of dropped packets are faulted too
-  bool bank_swap = false;               // graph 1 holds the swapped program of a bank switch under traffic
+  bool bank_swap = false;               // a bank switch under traffic to the swapped-address program
 
   // SOAK
-  bool soak = false;                    // graphs change at resets and edits are drawn per packet
-  WriteList graph_lists[2][3];          // parser, deparse and swapped-address deparse lists of each graph
-  ppu::DeparseProgram soak_variant[2];  // deparse program of each graph with the Ethernet addresses swapped
+  bool soak = false;                    // graphs change at resets and bank switches, edits drawn per packet
 };
 
 // SPARE IMAGES
@@ -80,6 +82,9 @@ enum SpareImage {
 
 bool make_config(const std::string &test, int seed, int count, Config &config, std::vector<Packet> &packets,
                  std::string &reason);
+int graph_by_name(Config &config, const std::string &name, std::string &reason);
+const ppu::DeparseProgram *bank_program(Config &config, int graph, int variant, std::string &reason);
+bool bank_writes(Config &config, int graph, int variant, int bank, bool clear_unused, std::string &reason);
 const WriteList &config_writes(const Config &config, int which);
 uint32_t entry_image_word(const Config &config, int stage, int index, int word);
 bool entry_valid(const Config &config, int stage, int index);
@@ -87,12 +92,12 @@ uint32_t spare_word(const Config &config, int which, int word);
 int spare_parity(const Config &config, int which);
 
 void model_parse(const Config &config, int graph, const Packet &packet, Phv &out);
-bool model_deparse(const Config &config, int graph, const Packet &packet, const Phv &rtn, Packet &result);
+bool model_deparse(const ppu::DeparseProgram &program, bool loaded, int buffer_bank, const Packet &packet,
+                   const Phv &rtn, Packet &result);
 std::string dissection_check(const Config &config, int graph, const Packet &packet, const Phv &phv);
 int kind_error(const std::string &name);
 void choose_edit(const Config &config, Rng &rng, Packet &packet, const Phv &phv);
 void soak_edit(const Config &config, Rng &rng, Packet &packet, const Phv &phv);
-void soak_variants(const Config &config, Packet &packet, const Phv &rtn);
 
 }  // namespace tb
 

@@ -266,6 +266,31 @@ module tb_top
     end
   end
 
+  logic [ID_W-1:0] read_id;
+
+  // RESET OF THE BANK MODEL
+  always @(posedge clk) begin
+    if (!rst_n) tb_bank_reset();
+  end
+
+  // BUFFER READ PORT, FOR THE FINISH OF DISCARDED PACKETS
+  // The ID of the packet being read moves on only with a beat taken.
+  always @(posedge clk) begin
+    logic [ID_W-1:0] id;
+    if (rst_n) begin
+      id = read_id;
+      for (int s = 0; s < RD_SEGS; s++) begin
+        if (pbr_valid[s] !== 1'b1) continue;
+        if (pbr_sop[s]) begin
+          tb_pbr_offer(pbr_id[s*ID_W +: ID_W], cycle);
+          id = pbr_id[s*ID_W +: ID_W];
+        end
+        if (pbr_eop[s] && pbr_ready) tb_pbr_eop(id, cycle);
+      end
+      if (pbr_ready && |pbr_valid) read_id = id;
+    end
+  end
+
   // RETURN ACCEPT, FOR THE DEPARSER LATENCY
   // A return counts as isolated when the egress is idle and ready, its packet
   // was written whole to the buffer and every older packet has left.
@@ -344,9 +369,17 @@ module tb_top
   // CONFIGURATION
   // Staging words already holding the value are not written again, which
   // takes most of the load time off. The cache is dropped at every reset.
+  localparam int LIST_BANK      = 0;
+  localparam int LIST_START     = 1;
+  localparam int LIST_ALTERNATE = 2;
+  localparam int CMD_BANK_BIT   = 12;
+  localparam int BANK_POLLS     = 5000;
+
   bit [31:0] staged[int];
   bit [1:0]  resp_last;
 
+  // Commands of a whole-bank list name their bank. Those of the other lists
+  // are live commits and name the active bank.
   task automatic load_list(input int which);
     int addr;
     int data;
@@ -356,40 +389,75 @@ module tb_top
         if (staged.exists(addr) && staged[addr] == data) continue;
         staged[addr] = data;
       end
+      if (addr == regs.reg_cmd && which != LIST_BANK) data[CMD_BANK_BIT] = tb_bank_active() != 0;
       reg_write(16'(addr), data);
     end
   endtask
 
-  // The deparse program goes into the inactive bank, then the banks switch.
-  task automatic load_deparser();
-    bit [31:0] status;
-    bit [15:0] base;
-    int        word;
-    int        data;
-    int        bank;
-    int        polls;
+  // BANK HOOKS
+  // load_bank fills the standby bank from a named graph ("" for the test's
+  // own): every stage's entries, the start entry, the limits and the deparse
+  // program, with the Ethernet addresses swapped for variant 1. Traffic may
+  // run meanwhile.
+  task automatic load_bank(input string graph, input int variant = 0);
+    if (tb_bank_prepare(graph, variant) < 0) fail($sformatf("bank not loadable from graph '%s'", graph));
+    else load_list(LIST_BANK);
+  endtask
 
-    reg_read(regs.reg_status, status);
-    bank = status[1] ? 0 : 1;
-    base = bank ? regs.reg_dp1_base : regs.reg_dp0_base;
-    for (int i = 0; i < tb_cfg_count(1); i++) begin
-      tb_cfg_get(1, i, word, data);
-      reg_write(base + 16'(4 * word), data);
-    end
-    reg_write(regs.reg_dp_ctrl, regs.dp_ctrl_switch);
+  // A DP_CTRL write of a switch request (bits 1), force-complete (2) or
+  // both (3). The model judges the response and takes the request cycle.
+  task automatic bank_ctrl(input bit [1:0] bits, output bit [1:0] resp);
+    u_axi.write(16'(regs.reg_dp_ctrl), 32'(bits), resp);
+  endtask
+
+  task automatic bank_switch();
+    bit [1:0] resp;
+    bank_ctrl(2'b01, resp);
+  endtask
+
+  task automatic bank_force();
+    bit [1:0] resp;
+    bank_ctrl(2'b10, resp);
+  endtask
+
+  // Polls STATUS until the switch has ended, each read judged by the model,
+  // then expects IRQ_STATUS bit 6 once the end is certain, and clears it.
+  task automatic bank_wait_end(input string what);
+    bit [31:0] status;
+    bit [31:0] value;
+    int        polls;
+    longint    last;
     polls = 0;
     do begin
       reg_read(regs.reg_status, status);
-      if (++polls > 1000) $fatal(1, "deparse bank switch still pending");
+      if (tb_bank_status(u_axi.read_taken, int'(status)) != 0) fail($sformatf("%s: STATUS %h", what, status));
+      if (++polls > BANK_POLLS) $fatal(1, "%s: bank switch still pending after %0d polls", what, polls);
     end while (status[2]);
-    if (status[1] != bank[0]) fail($sformatf("active deparse bank %0d after the switch, expected %0d", status[1], bank));
-    if (!status[3 + bank]) fail($sformatf("deparse bank %0d not marked loaded", bank));
+    last = tb_bank_end_last();
+    if (last == -1) fail($sformatf("%s: the switch ended before its old packets finished", what));
+    while (cycle <= last) @(posedge clk);
+    reg_read(regs.reg_status, status);
+    if (tb_bank_status(u_axi.read_taken, int'(status)) != 0) fail($sformatf("%s: STATUS %h after the end", what, status));
+    reg_read(regs.reg_irq_status, value);
+    if (!value[6]) fail($sformatf("%s: IRQ_STATUS %h without the bank switch end bit", what, value));
+    reg_write(regs.reg_irq_status, 32'h40);
   endtask
 
+  // Holds tx_ready low for this many cycles, then restores the ready mode
+  task automatic hold_tx(input int cycles);
+    int mode;
+    mode = u_tx.ready_mode;
+    u_tx.ready_mode = 3;
+    repeat (cycles) @(posedge clk);
+    u_tx.ready_mode = mode;
+  endtask
+
+  // Bring-up: the graph goes into the standby bank, then the banks switch.
   task automatic configure();
     reg_expect(regs.reg_id, regs.id_value);
-    load_list(0);
-    load_deparser();
+    load_bank("");
+    bank_switch();
+    bank_wait_end("bring-up");
   endtask
 
   task automatic reset_dut(input int cycles);
@@ -585,9 +653,12 @@ module tb_top
   localparam int TABLE_LIMITS    = 2;
   localparam int SLVERR          = 2;
 
+  // Commands name the active bank unless told otherwise
   function automatic bit [31:0] cmd_word(input int op, input int table_sel, input int parts, input int stage,
-                                         input int index);
-    return 32'(op) | (32'(table_sel) << 2) | (32'(parts) << 4) | (32'(stage) << 8) | (32'(index) << 16);
+                                         input int index, input int bank = -1);
+    if (bank < 0) bank = tb_bank_active();
+    return 32'(op) | (32'(table_sel) << 2) | (32'(parts) << 4) | (32'(stage) << 8) | (32'(bank) << CMD_BANK_BIT) |
+           (32'(index) << 16);
   endfunction
 
   task automatic stage_spare(input int which);
@@ -688,6 +759,7 @@ module tb_top
     longint    spacing;
     longint    spacing_min;
     int        discards_before;
+    int        old_bank;
 
     // FIRST CYCLE AFTER RESET
     // The block must take a write and a read issued in the first cycle, and
@@ -757,6 +829,8 @@ module tb_top
     reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_LIMITS, 0, 12, 0), SLVERR);
     reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 0, 3, 5), SLVERR);
     reg_write(regs.reg_cmd, cmd_word(OP_READBACK, TABLE_ENTRY, 0, 3, 5), SLVERR);
+    reg_write(regs.reg_dp_ctrl, 32'h2, SLVERR);
+    reg_write(regs.reg_dp_ctrl, 32'h3, SLVERR);
     reg_expect(regs.reg_status, 32'h0);
     reg_expect(regs.reg_irq_status, 32'h0);
 
@@ -816,12 +890,9 @@ module tb_top
     readback(cmd_word(OP_READBACK, TABLE_ENTRY, 7, 11, 31), "stage 11 entry 31");
     expect_entry("stage 11 entry 31 after a TCAM commit", 7, source);
 
-    // ALTERNATE START ENTRIES
-    // Graph 1's stage 0 entries go in now. No packet reaches their state
-    // until its start entry is committed under traffic below.
-    load_list(3);
-
     // BANK SWITCH UNDER BACKPRESSURE
+    // The standby bank takes the whole graph while the egress is held, and
+    // the switch then waits for the old bank's packets held on the egress.
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 30;
     u_rx.start_percent = 50;
@@ -832,17 +903,13 @@ module tb_top
     repeat (200) @(posedge clk);
     if (u_tx.packets != 0) fail("egress moved while tx_ready was held low");
 
-    reg_read(regs.reg_status, status);
-    bank_base = status[1] ? regs.reg_dp0_base : regs.reg_dp1_base;
-    for (int i = 0; i < tb_cfg_count(1); i++) begin
-      int word;
-      int bank_data;
-      tb_cfg_get(1, i, word, bank_data);
-      reg_write(bank_base + 16'(4 * word), bank_data);
-    end
+    old_bank = tb_bank_active();
+    load_bank("");
+    bank_base = old_bank ? regs.reg_dp0_base : regs.reg_dp1_base;
     reg_write(regs.reg_dp_ctrl, 32'h1);
     reg_read(regs.reg_status, status);
     if (!status[2]) fail("no bank switch pending while the egress is held");
+    if (tb_bank_status(u_axi.read_taken, int'(status)) != 0) fail($sformatf("STATUS %h after the request", status));
     reg_read(regs.reg_dp0_base + 16'h0010, value);
     reg_write(regs.reg_dp0_base + 16'h0010, ~value, SLVERR);
     reg_expect(regs.reg_dp0_base + 16'h0010, value);
@@ -850,26 +917,31 @@ module tb_top
     reg_write(regs.reg_dp1_base + 16'h0220, ~value, SLVERR);
     reg_expect(regs.reg_dp1_base + 16'h0220, value);
     reg_write(regs.reg_dp_ctrl, 32'h1, SLVERR);
+    reg_write(regs.reg_dp_ctrl, 32'h3, SLVERR);
+    reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 7, 11, 31, old_bank), SLVERR);
+    readback(cmd_word(OP_READBACK, TABLE_ENTRY, 7, 11, 31, old_bank), "stage 11 entry 31 of the old bank");
+    expect_entry("stage 11 entry 31 of the old bank after a refused commit", 7, source);
     repeat (2000) @(posedge clk);
     reg_read(regs.reg_status, status);
     if (!status[2]) fail("bank switch completed while the egress was held");
+    if (tb_bank_status(u_axi.read_taken, int'(status)) != 0) fail($sformatf("STATUS %h with the egress held", status));
     $display("bank switch pending with the egress held for %0d cycles, %0d returns taken, %0d packets sent",
              2000, u_mau.returns, u_tx.packets);
 
     u_tx.ready_mode = 0;
-    begin
-      int polls;
-      polls = 0;
-      do begin
-        reg_read(regs.reg_status, status);
-        if (++polls > 2000) $fatal(1, "bank switch still pending after the egress was released");
-      end while (status[2]);
-    end
+    bank_wait_end("switch after the egress was released");
+    reg_read(regs.reg_status, status);
     if (status[1] !== (bank_base == regs.reg_dp1_base))
       fail($sformatf("active bank %0d after the switch", status[1]));
     if (status[4:3] !== 2'b11) fail($sformatf("banks loaded %b after the switch, expected 11", status[4:3]));
     reg_write(bank_base, 32'h0, SLVERR);
     while (tb_outstanding() > 0) @(posedge clk);
+
+    // ALTERNATE START ENTRIES
+    // Graph 1's stage 0 entries go into the active bank now. No packet
+    // reaches their state until its start entry is committed under traffic
+    // below.
+    load_list(LIST_ALTERNATE);
 
     // BACK-TO-BACK COMMANDS AT LINE RATE
     // A live entry is committed again and again with its own data, with
@@ -924,7 +996,7 @@ module tb_top
 
     // START ENTRY CHANGE UNDER TRAFFIC
     if (!u_rx.busy()) fail("traffic ended before the start entry change");
-    load_list(2);
+    load_list(LIST_START);
 
     readback(cmd_word(OP_READBACK, TABLE_ENTRY, 7, real_stage, real_index), "a live entry");
     for (int w = 0; w < ENTRY_WORDS; w++)
@@ -1041,7 +1113,7 @@ module tb_top
     tb_send_limit(-1);
     repeat (300) @(posedge clk);
     if (!u_rx.busy()) fail("traffic ended before the table commit");
-    load_list(3);
+    load_list(LIST_ALTERNATE);
     wait_done();
     $display("table commit under traffic: %0d packets parsed by the old entry, %0d by the new, first new at sequence %0d",
              tb_graph_count(0), tb_graph_count(1), tb_graph_switch());

@@ -347,15 +347,13 @@
   endtask
 
   // BANK SWITCH UNDER TRAFFIC
-  // The new program swaps the MAC addresses. Returns taken up to the cycle
-  // of the switch request are rebuilt by the old program, later ones by the
-  // new, and the packet being rebuilt keeps its bank to the end.
+  // The standby bank takes the graph with a program that swaps the MAC
+  // addresses, and the switch comes while a queue of returns is being taken.
+  // Every packet must be rebuilt by the program of the bank it entered the
+  // lanes with, whenever its return is taken.
   task automatic test_collide_bank();
     bit [31:0] status;
-    bit [15:0] base;
-    int        word;
-    int        data;
-    int        polls;
+    int        old_bank;
     u_rx.pace_mode       = 2;
     u_rx.idle_percent    = 20;
     u_rx.start_percent   = 50;
@@ -367,13 +365,8 @@
     configure();
     u_rx.enable = 1'b1;
     while (u_mau.returns < tb_phase_end(0)) @(posedge clk);
-
-    reg_read(regs.reg_status, status);
-    base = status[1] ? regs.reg_dp0_base : regs.reg_dp1_base;
-    for (int i = 0; i < tb_cfg_count(4); i++) begin
-      tb_cfg_get(4, i, word, data);
-      reg_write(base + 16'(4 * word), data);
-    end
+    old_bank = tb_bank_active();
+    load_bank("", 1);
 
     // Returns are held back for a while, so that a queue of them is being
     // taken when the request arrives.
@@ -382,21 +375,15 @@
     u_mau.stall_percent = 0;
     repeat (3) @(posedge clk);
     if (!u_rx.busy() || u_mau.pending() == 0) fail("traffic ended before the bank switch");
-    tb_bank_request();
-    reg_write(regs.reg_dp_ctrl, regs.dp_ctrl_switch);
-    tb_bank_switch(u_axi.write_taken);
-    polls = 0;
-    do begin
-      reg_read(regs.reg_status, status);
-      if (++polls > 2000) $fatal(1, "bank switch under traffic still pending");
-    end while (status[2]);
-    if (status[1] !== (base == regs.reg_dp1_base)) fail($sformatf("active bank %0d after the switch", status[1]));
+    bank_switch();
+    bank_wait_end("bank switch under traffic");
+    reg_read(regs.reg_status, status);
+    if (status[1] !== 1'(1 - old_bank)) fail($sformatf("active bank %0d after the switch", status[1]));
 
     wait_done();
-    $display("bank switch under traffic: %0d returns rebuilt by the old program, %0d by the new",
+    $display("bank switch under traffic: %0d old-bank packets rebuilt from returns taken after the request, %0d new-bank packets",
              tb_bank_count(0), tb_bank_count(1));
-    if (tb_bank_count(0) == 0 || tb_bank_count(1) == 0) fail("the bank switch did not split the returns");
-    $display("bank switch under traffic: last old-program return %0d cycles from the request, first new one %0d",
-             tb_bank_edge(0), tb_bank_edge(1));
+    if (tb_bank_count(0) == 0 || tb_bank_count(1) == 0)
+      fail("no old-bank return was taken after the request, or no packet took the new bank");
     finish_test(1'b0);
   endtask

@@ -154,51 +154,42 @@
   endtask
 
   // BANK SWITCH UNDER TRAFFIC
-  // The inactive bank gets the running program with the Ethernet addresses
-  // swapped, or the original again, so every packet shows the bank that
-  // served it. The switch stays pending until the last packet on the old
-  // bank has left, so just after the request both a pending and a completed
-  // switch are allowed. Either way a write to the new bank is refused, as a
-  // write during a switch or as one to the active bank.
+  // The standby bank takes the edit or the tunnel graph, with its own
+  // program or with the Ethernet addresses swapped, never what the active
+  // bank holds, so every packet shows the bank that parsed and rebuilt it.
+  // During the switch a write to either program is refused, as a write
+  // during a switch or as one to the active bank.
   task automatic soak_bank_switch();
     bit [31:0] status;
     bit [31:0] value;
     bit [15:0] base;
     int        bank;
-    int        word;
-    int        data;
-    int        polls;
+    int        graph;
     int        variant;
     bit        pending;
 
     reg_read(regs.reg_status, status);
-    if (status[2]) fail("a deparse bank switch is pending before the request");
-    bank = status[1] ? 0 : 1;
+    if (status[2]) fail("a bank switch is pending before the standby bank is loaded");
+    bank = 1 - tb_bank_active();
+    graph = $urandom_range(1);
+    variant = $urandom_range(1);
+    if (graph == tb_bank_graph(1 - bank) && variant == tb_bank_variant(1 - bank)) variant = 1 - variant;
+    load_bank(graph ? "tunnel" : "edit", variant);
     base = bank ? regs.reg_dp1_base : regs.reg_dp0_base;
-    variant = 1 - tb_soak_program_active();
-    tb_soak_program(variant);
-    for (int i = 0; i < tb_cfg_count(1); i++) begin
-      tb_cfg_get(1, i, word, data);
-      reg_write(base + 16'(4 * word), data);
-    end
-    tb_soak_switch_open(variant);
-    reg_write(regs.reg_dp_ctrl, regs.dp_ctrl_switch);
-    tb_soak_switch(variant, u_axi.write_taken, u_axi.write_response);
+    bank_switch();
     reg_read(regs.reg_status, status);
     pending = status[2];
+    if (tb_bank_status(u_axi.read_taken, int'(status)) != 0) fail($sformatf("STATUS %h after a soak switch", status));
     reg_read(base + 16'h0010, value);
     reg_write(base + 16'h0010, ~value, SLVERR);
     reg_expect(base + 16'h0010, value);
-    polls = 0;
-    while (status[2]) begin
-      reg_read(regs.reg_status, status);
-      if (++polls > SOAK_POLLS) $fatal(1, "deparse bank switch still pending after %0d polls", polls);
-    end
-    if (status[1] != bank[0]) fail($sformatf("active deparse bank %0d after a switch under traffic", status[1]));
-    if (!status[3 + bank]) fail($sformatf("deparse bank %0d not marked loaded after its switch", bank));
+    bank_wait_end("soak bank switch");
+    reg_read(regs.reg_status, status);
+    if (status[1] != bank[0]) fail($sformatf("active bank %0d after a switch under traffic", status[1]));
+    if (!status[3 + bank]) fail($sformatf("deparse program of bank %0d not marked loaded after its switch", bank));
     soak_switches++;
-    $display("soak: bank switch to %0d (%s program) at cycle %0d, %s after the request, %0d status polls", bank,
-             variant ? "swapped-address" : "loaded", cycle, pending ? "pending" : "complete", polls);
+    $display("soak: bank switch to %0d (%s graph, %s program) at cycle %0d, %s after the request", bank,
+             graph ? "tunnel" : "edit", variant ? "swapped-address" : "own", cycle, pending ? "pending" : "complete");
   endtask
 
   // IRQ_STATUS bits 0 to 4, the irq output and PARITY_INFO with no traffic
