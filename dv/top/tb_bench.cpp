@@ -1286,26 +1286,45 @@ void tb_bank_reset() {
   bench.faults_at.clear();
 }
 
+// The whole-bank list for a given bank, from a graph name that may end in
+// "+swap" for the swapped-address program, with every unused entry cleared
+// when whole is set. Returns 0, or 1 when the graph has no bank image.
+int tb_bank_load(const char *name, int variant, int bank, int whole) {
+  std::string reason;
+  std::string graph_name = name;
+  size_t plus = graph_name.find('+');
+  if (plus != std::string::npos) {
+    if (graph_name.substr(plus) != "+swap") {
+      printf("no program variant %s\n", name);
+      return 1;
+    }
+    graph_name.resize(plus);
+    variant = 1;
+  }
+  int graph = graph_name.empty() ? bench.config.startup_graph : graph_by_name(bench.config, graph_name, reason);
+  if (graph < 0 || !bank_writes(bench.config, graph, variant, bank & 1, whole != 0, reason)) {
+    printf("bank %d cannot be loaded from graph %s: %s\n", bank & 1, name, reason.c_str());
+    return 1;
+  }
+  bench.content[bank & 1].graph = graph;
+  bench.content[bank & 1].variant = variant;
+  if (graph == 0) bench.parity_bank = bank & 1;
+  printf("bank %d loaded with graph %s%s\n", bank & 1, bench.config.graph[graph].name.c_str(),
+         variant ? " and the swapped-address program" : "");
+  fflush(stdout);
+  return 0;
+}
+
 // Builds the write list of a whole standby bank (kListBank) from a named
 // graph, or from the test's own graph when the name is empty. Variant 1 has
 // the Ethernet addresses swapped in the deparse program. Returns the bank,
 // or -1.
 int tb_bank_prepare(const char *name, int variant) {
-  std::string reason;
-  int graph = *name ? graph_by_name(bench.config, name, reason) : bench.config.startup_graph;
   int bank = bench.banks.active() ^ 1;
-  bool clear = bench.content[bank].graph >= 0;
-  if (graph < 0 || !bank_writes(bench.config, graph, variant, bank, clear, reason)) {
-    printf("bank %d cannot be loaded from graph %s: %s\n", bank, *name ? name : "of the test", reason.c_str());
+  if (tb_bank_load(name, variant, bank, bench.content[bank].graph >= 0) != 0) {
     bench.failures++;
     return -1;
   }
-  bench.content[bank].graph = graph;
-  bench.content[bank].variant = variant;
-  if (graph == 0) bench.parity_bank = bank;
-  printf("bank %d loaded with graph %s%s\n", bank, bench.config.graph[graph].name.c_str(),
-         variant ? " and the swapped-address program" : "");
-  fflush(stdout);
   return bank;
 }
 
@@ -1332,7 +1351,7 @@ int tb_last_lane_sequence() {
 
 // A return fault for the packet of this sequence, or for the next PHV when
 // seq is -1: kind 1 withholds the return and kind 4 gives it the other bank.
-void tb_fault_return(int kind, int seq) {
+void tb_bank_fault_at(int seq, int kind) {
   if (kind != kFaultWithhold && kind != kFaultBank) return;
   if (seq < 0) bench.next_fault = kind;
   else bench.faults_at[static_cast<uint32_t>(seq)] = kind;

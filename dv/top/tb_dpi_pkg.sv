@@ -72,7 +72,6 @@ package tb_dpi_pkg;
   import "DPI-C" function int     tb_bank_count(input int kind);
   import "DPI-C" function int     tb_packet_bank(input int seq);
   import "DPI-C" function int     tb_last_lane_sequence();
-  import "DPI-C" function void    tb_fault_return(input int kind, input int seq);
   import "DPI-C" function int     tb_bank_faults(input int kind);
 
   // SOAK

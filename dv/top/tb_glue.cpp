@@ -1020,6 +1020,7 @@ namespace {
 
 bool make_scenario(const std::string &test, int seed, int count, Config &config, std::vector<Packet> &packets,
                    std::string &reason) {
+  if (test.rfind("bank_", 0) == 0 && bank_scenario) return bank_scenario(test, seed, count, config, packets, reason);
   Rng rng(static_cast<uint64_t>(seed) * 1000003 + test.size());
   bool tunnels = test == "edit_tunnel" || test == "corner";
   bool deparse = test == "insert_small" || test == "insert_uniform" || test == "remove_small" ||
@@ -1206,6 +1207,26 @@ bool make_scenario(const std::string &test, int seed, int count, Config &config,
     packets.insert(packets.begin() + static_cast<long>(std::min<size_t>(120, packets.size())), jumbo_packet(60000));
     packets.insert(packets.begin() + static_cast<long>(std::min<size_t>(600, packets.size())), jumbo_packet(60001));
     config.required_edits = 1u << kEditInsert64;
+    return true;
+  }
+  if (test.rfind("bank_", 0) == 0) {
+    config.port_percent = 30;
+    if (test.find("line64") != std::string::npos) {
+      config.line_rate = true;
+      line64_packets(packets, count > 0 ? count : 20000, rng);
+    } else if (test.find("mix") != std::string::npos) {
+      config.line_rate = true;
+      mix_packets(packets, count > 0 ? count : 20000, rng);
+    } else {
+      int total = count > 0 ? count : 1000;
+      for (int i = 0; i < total; i++) {
+        packets.push_back(build_udp(60 + rng.below(1400), static_cast<uint32_t>(i), static_cast<int>(rng.below(3)),
+                                    rng.chance(30)));
+        packets.back().port = static_cast<uint8_t>(rng.below(256));
+        if (i % 100 == 99) config.phase_end.push_back(packets.size());
+      }
+      config.phase_end.push_back(packets.size());
+    }
     return true;
   }
   reason = "no scenario named " + test;

@@ -82,6 +82,12 @@ enum SpareImage {
 
 bool make_config(const std::string &test, int seed, int count, Config &config, std::vector<Packet> &packets,
                  std::string &reason);
+// A bank test may supply its own scenario. Without one, a test named
+// bank_* runs the fixed graph with minimum frames at line rate (a name with
+// line64), the mix of test mix (a name with mix), or mixed sizes in phases
+// of 100 packets.
+bool bank_scenario(const std::string &test, int seed, int count, Config &config, std::vector<Packet> &packets,
+                   std::string &reason) __attribute__((weak));
 int graph_by_name(Config &config, const std::string &name, std::string &reason);
 const ppu::DeparseProgram *bank_program(Config &config, int graph, int variant, std::string &reason);
 bool bank_writes(Config &config, int graph, int variant, int bank, bool clear_unused, std::string &reason);

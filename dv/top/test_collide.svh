@@ -363,10 +363,10 @@
     u_mau.pair_percent   = 50;
     u_tx.ready_mode      = 1;
     configure();
-    u_rx.enable = 1'b1;
-    while (u_mau.returns < tb_phase_end(0)) @(posedge clk);
     old_bank = tb_bank_active();
     load_bank("", 1);
+    u_rx.enable = 1'b1;
+    while (u_mau.returns < tb_phase_end(0)) @(posedge clk);
 
     // Returns are held back for a while, so that a queue of them is being
     // taken when the request arrives.
