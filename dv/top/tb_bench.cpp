@@ -1140,6 +1140,9 @@ int tb_final(int line_rate) {
       bench.failures++;
     }
   }
+  printf("banks: %d switches since reset, bank %d active; returns naming the other bank %d, returns withheld %d,"
+         " buffer packets discarded by a forced switch end %d\n", bench.banks.switches(), bench.banks.active(),
+         bench.bank_flips, bench.returns_lost, bench.force_discards);
   printf("lane latency: %lld cycles (constant over %lld packets)\n", static_cast<long long>(bench.lane_latency.min),
          static_cast<long long>(bench.lane_latency.count));
   printf("bus to PHV latency: min %lld max %lld cycles\n", static_cast<long long>(bench.bus_latency.min),
