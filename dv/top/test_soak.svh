@@ -11,7 +11,6 @@
   localparam int SOAK_TBL_PARITY    = 15;
   localparam int SOAK_SETTLE        = 64;     // cycles a counted event may trail the testbench's count
   localparam int SOAK_HOLD_MAX      = 400;    // longest burst of egress ready held low
-  localparam int SOAK_POLLS         = 5000;
   localparam int SOAK_IRQ_CAUSES    = 5;      // IRQ_STATUS bits 0 to 4, readback done left out
   localparam int SOAK_MARGIN        = 200;    // packets sent past a reset point before the stream waits
 
