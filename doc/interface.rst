@@ -817,12 +817,13 @@ one. Lane entry is observed on the dispatcher interface instance ``lanes`` of
 costs no slot, stall or window of capacity, and it marks the new bank's
 deparse program loaded.
 
-Packets finish in lane entry order. A packet finishes when its last segment
-is taken on the egress bus, or when its buffer packet is discarded at
-pairing (a drop, a deparse error, a resynchronisation discard or a forced
-switch end). The packets that entered the lanes with the old bank and had
-not finished at the request are the old bank's, and the switch stays pending
-until the last of them finishes. Then ``STATUS`` bit 2 reads low and
+A packet finishes when its last segment is taken on the egress bus, or when
+its buffer packet is discarded at pairing (a drop, a deparse error, a
+resynchronisation discard or a forced switch end). Buffer packets reach
+pairing in lane entry order, but a discard at pairing can finish a packet
+before an older kept packet has left the egress. The packets that entered
+the lanes with the old bank and had not finished at the request are the old
+bank's, and the switch stays pending until every one of them has finished. Then ``STATUS`` bit 2 reads low and
 ``IRQ_STATUS`` bit 6 is set, both within 64 cycles of that finish. A switch
 with no unfinished packet of the old bank ends within 64 cycles of its
 request cycle. No packet ID is compared to decide a bank, so the IDs in
