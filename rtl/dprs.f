@@ -1,3 +1,4 @@
+rtl/ppu_dprs_bank.sv
 rtl/ppu_dprs_prog.sv
 rtl/ppu_dprs_cmp.sv
 rtl/ppu_csum_upd.sv

@@ -1,2 +1,4 @@
 rtl/ppu_dprs_chk.sv
+rtl/ppu_dprs_bank_chk.sv
 rtl/ppu_dprs_bind.sv
+rtl/ppu_dprs_bank_bind.sv

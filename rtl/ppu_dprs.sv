@@ -1,4 +1,4 @@
-// Deparser: header engines, deparse program and realigner.
+// Deparser: bank state, header engines, deparse programs and realigner.
 module ppu_dprs
   import ppu_pkg::*;
 (
@@ -14,75 +14,74 @@ module ppu_dprs
 
   ppu_hdr_if hdr ();
 
-  logic unused_lanes;
-
-  assign unused_lanes = ^lanes.lane;
-
   logic     [1:0][DP_BENES_CTL_W-1:0] benes;
   dp_slot_t [1:0][      DP_SLOTS-1:0] slots;
-  logic                               active;
-  logic     [1:0]                     loaded;
-  logic     [1:0]                     bank_busy;
-  logic                               switching;
-  logic                               take_bank;
-  logic     [1:0]                     take_loaded;
+  logic     [1:0]                     entered;
+  logic                               entered_bank;
+  logic                               force_on;
+  logic     [2:0]                     finished;
+  logic     [7:0]                     jobs_made;
+  logic     [7:0]                     jobs_sent;
+  logic                               old_waiting;
   logic     [1:0]                     unused_take_dp_err;
   logic     [1:0]                     unused_take_drops;
 
-  // PROGRAM
-  ppu_dprs_prog u_prog (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .dcfg     (dcfg),
-      .bank_busy(bank_busy),
-      .benes    (benes),
-      .slots    (slots),
-      .active   (active),
-      .loaded   (loaded)
+  // BANK STATE
+  ppu_dprs_bank u_bank (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lanes       (lanes),
+      .dcfg        (dcfg),
+      .finished    (finished),
+      .jobs_made   (jobs_made),
+      .jobs_sent   (jobs_sent),
+      .old_waiting (old_waiting),
+      .entered     (entered),
+      .entered_bank(entered_bank),
+      .force_on    (force_on)
   );
 
-  // BANK OF A RETURN
-  // The switch request reaches the deparser in the cycle after its register
-  // write was taken on the bus, and returns taken from that cycle on belong
-  // to the new bank. They take it here, a cycle ahead of the active flop.
-  // The register port runs one write at a time, so the new bank is never
-  // written in that cycle.
-  assign switching = dcfg.switch_req && !dcfg.pending;
-  assign take_bank = active ^ switching;
-
-  always_comb begin
-    take_loaded = loaded;
-    if (switching) take_loaded[!active] = 1'b1;
-  end
+  // PROGRAM
+  ppu_dprs_prog u_prog (
+      .clk  (clk),
+      .dcfg (dcfg),
+      .benes(benes),
+      .slots(slots)
+  );
 
   // HEADER ENGINES
   // The unit's own counts of returns taken are left unused. DROPS and
   // DP_ERR count where pairing meets the buffer packet, in the realigner.
   ppu_dprs_hdr u_hdr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .rtn      (rtn),
-      .hdr      (hdr.src),
-      .benes    (benes),
-      .slots    (slots),
-      .active   (take_bank),
-      .loaded   (take_loaded),
-      .bank_busy(bank_busy),
-      .dp_err   (unused_take_dp_err),
-      .drops    (unused_take_drops)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .rtn   (rtn),
+      .hdr   (hdr.src),
+      .benes (benes),
+      .slots (slots),
+      .loaded(dcfg.loaded),
+      .dp_err(unused_take_dp_err),
+      .drops (unused_take_drops)
   );
 
   // REALIGNER
   ppu_dprs_rlgn u_rlgn (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .hdr     (hdr.dst),
-      .pbr     (pbr),
-      .tx      (tx),
-      .pkts_out(evt.pkts_out),
-      .mismatch(evt.mau_mismatch),
-      .drops   (evt.drops),
-      .dp_err  (evt.dp_err)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .hdr         (hdr.dst),
+      .pbr         (pbr),
+      .tx          (tx),
+      .entered     (entered),
+      .entered_bank(entered_bank),
+      .force_on    (force_on),
+      .finished    (finished),
+      .jobs_made   (jobs_made),
+      .jobs_sent   (jobs_sent),
+      .old_waiting (old_waiting),
+      .pkts_out    (evt.pkts_out),
+      .mismatch    (evt.mau_mismatch),
+      .drops       (evt.drops),
+      .dp_err      (evt.dp_err)
   );
 
 endmodule

@@ -1,8 +1,7 @@
 // Binding of the deparser checker into the header unit.
 bind ppu_dprs_hdr ppu_dprs_chk #(
     .DEPTH(DEPTH),
-    .OCCUPANCY_W(OCCUPANCY_W),
-    .USE_W(USE_W)
+    .OCCUPANCY_W(OCCUPANCY_W)
 ) u_chk (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -13,10 +12,6 @@ bind ppu_dprs_hdr ppu_dprs_chk #(
     .hdr_valid(hdr.valid),
     .hdr_ready(hdr.ready),
     .hdr_rec  (hdr.rec),
-    .bank_done(hdr.bank_done),
-    .active   (active),
-    .take     (take),
-    .in_use   (in_use),
     .count    (count),
     .in_flight(in_flight)
 );

@@ -1,10 +1,9 @@
-// Assertions on the return port, the header records and the bank use counts.
+// Assertions on the return port and the header records.
 module ppu_dprs_chk
   import ppu_pkg::*;
 #(
     parameter int DEPTH = 18,
-    parameter int OCCUPANCY_W = 6,
-    parameter int USE_W = 10
+    parameter int OCCUPANCY_W = 6
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -15,10 +14,6 @@ module ppu_dprs_chk
     input logic      [            1:0]            hdr_valid,
     input logic                                   hdr_ready,
     input hdr_rec_t  [            1:0]            hdr_rec,
-    input logic      [            1:0][      2:0] bank_done,
-    input logic                                   active,
-    input logic      [            1:0]            take,
-    input logic      [            1:0][USE_W-1:0] in_use,
     input logic      [OCCUPANCY_W-1:0]            count,
     input logic      [OCCUPANCY_W-1:0]            in_flight
 );
@@ -60,21 +55,5 @@ module ppu_dprs_chk
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
     (OCCUPANCY_W + 1)'(count) + (OCCUPANCY_W + 1)'(in_flight) <= (OCCUPANCY_W + 1)'(DEPTH));
-
-  // BANK USE
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    logic [USE_W:0] added;
-
-    assign added = (active == 1'(b)) ? (USE_W + 1)'(take[0]) + (USE_W + 1)'(take[1]) : '0;
-
-    a_use_positive :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (USE_W + 1)'(bank_done[b]) <= (USE_W + 1)'(in_use[b]) + added);
-
-    a_take_active_only :
-    assert property (@(posedge clk) disable iff (!rst_n) active != 1'(b) |=> in_use[b] <= $past(
-        in_use[b]
-    ));
-  end
 
 endmodule

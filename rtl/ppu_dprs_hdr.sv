@@ -8,11 +8,9 @@ module ppu_dprs_hdr
           ppu_hdr_if.src hdr,
 
     // PROGRAM
-    input  logic     [1:0][DP_BENES_CTL_W-1:0] benes,
-    input  dp_slot_t [1:0][      DP_SLOTS-1:0] slots,
-    input  logic                               active,
-    input  logic     [1:0]                     loaded,
-    output logic     [1:0]                     bank_busy,
+    input logic     [1:0][DP_BENES_CTL_W-1:0] benes,
+    input dp_slot_t [1:0][      DP_SLOTS-1:0] slots,
+    input logic     [1:0]                     loaded,
 
     // EVENTS
     output logic [1:0] dp_err,
@@ -23,7 +21,6 @@ module ppu_dprs_hdr
   localparam int DEPTH = ENGINE_LATENCY + 4;  // record pairs
   localparam int PTR_W = $clog2(DEPTH);
   localparam int OCCUPANCY_W = $clog2(2 * DEPTH + 1);
-  localparam int USE_W = 10;
   localparam int PATCHES = ROLES;  // checksum words a record
 
   // Record fields that arrive after the region, one engine
@@ -69,8 +66,8 @@ module ppu_dprs_hdr
         .in_csum        (rtn.meta[e].csum),
         .in_egr_port    (rtn.meta[e].egr_port),
         .in_drop        (rtn.meta[e].drop),
-        .in_bank        (active),
-        .in_no_prog     (!loaded[active]),
+        .in_bank        (rtn.meta[e].bank),
+        .in_no_prog     (!loaded[rtn.meta[e].bank]),
         .benes          (benes),
         .slots          (slots),
         .region_valid   (region_valid[e]),
@@ -218,25 +215,6 @@ module ppu_dprs_hdr
     end else begin
       rtn.ready <= occupancy_next < OCCUPANCY_W'(DEPTH);
     end
-  end
-
-  // BANK USE
-  logic [1:0][USE_W-1:0] in_use;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      in_use <= '0;
-    end else begin
-      for (int b = 0; b < 2; b++) begin
-        logic [USE_W-1:0] added;
-        added = (active == 1'(b)) ? USE_W'(take[0]) + USE_W'(take[1]) : '0;
-        in_use[b] <= in_use[b] + added - USE_W'(hdr.bank_done[b]);
-      end
-    end
-  end
-
-  for (genvar b = 0; b < 2; b++) begin : g_busy
-    assign bank_busy[b] = in_use[b] != '0;
   end
 
   // EVENTS

@@ -1,21 +1,15 @@
-// Double-buffered deparse program with its register read port and bank switch.
+// Deparse programs of both banks with their register write and read ports.
 module ppu_dprs_prog
   import ppu_pkg::*;
 (
     input logic clk,
-    input logic rst_n,
     ppu_dcfg_if.dprs dcfg,
-    input logic [1:0] bank_busy,  // packets of the bank still in the deparser
     output logic [1:0][DP_BENES_CTL_W-1:0] benes,
-    output dp_slot_t [1:0][DP_SLOTS-1:0] slots,
-    output logic active,
-    output logic [1:0] loaded
+    output dp_slot_t [1:0][DP_SLOTS-1:0] slots
 );
 
   localparam int SLOT_BASE = DP_BENES_WORDS;
   localparam int HIGH_W = DP_SLOT_W - 32;
-
-  logic pending;
 
   // PROGRAM STORAGE
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -58,27 +52,5 @@ module ppu_dprs_prog
       dcfg.rdata <= (32'(dcfg.raddr) < DP_BANK_WORDS) ? read_words[dcfg.raddr] : '0;
     end
   end
-
-  // BANK SWITCH
-  // The old bank is the inactive one while a switch is pending. Its busy flag
-  // already counts returns accepted in the cycle of the request.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      active  <= 1'b0;
-      pending <= 1'b0;
-      loaded  <= '0;
-    end else if (dcfg.switch_req && !pending) begin
-      active          <= !active;
-      pending         <= 1'b1;
-      loaded[!active] <= 1'b1;
-    end else if (pending && !bank_busy[!active]) begin
-      pending <= 1'b0;
-    end
-  end
-
-  assign dcfg.active  = active;
-  assign dcfg.pending = pending;
-  assign dcfg.loaded  = loaded;
-  assign dcfg.switch_done = 1'b0;
 
 endmodule

@@ -1,0 +1,158 @@
+// Configuration bank state of the deparser and the end of a bank switch.
+module ppu_dprs_bank
+  import ppu_pkg::*;
+#(
+    parameter int COUNT_W = 20,  // packets between lane entry and finish
+    parameter int FINISH_W = 3,  // packets finished a cycle
+    parameter int FORCE_DELAY = 64  // request cycle to the first forced discard
+) (
+    input logic            clk,
+    input logic            rst_n,
+          ppu_lane_if.mon  lanes,
+          ppu_dcfg_if.dprs dcfg,
+
+    // REALIGNER
+    input  logic [FINISH_W-1:0] finished,      // packets that finished this cycle
+    input  logic [         7:0] jobs_made,     // kept packets paired, wrapping
+    input  logic [         7:0] jobs_sent,     // kept packets sent, wrapping
+    input  logic                old_waiting,   // old buffer packets not yet paired
+    output logic [         1:0] entered,       // lane entries, one cycle late
+    output logic                entered_bank,  // their bank
+    output logic                force_on       // discard old packets without a return
+);
+
+  localparam int AGE_W = $clog2(FORCE_DELAY);
+  localparam int SETTLE = 8;  // cycles after the switch until pairing shows old packets
+
+  // LANE ENTRIES
+  // Entries are taken a cycle late, and the switch is delayed to match. A
+  // window enters with the new bank from the third cycle after the request
+  // cycle, which is the second cycle after switch_req.
+  logic [         1:0] entered_q;
+  logic [         1:0] switch_q;
+  logic                entered_bank_q;
+  logic [FINISH_W-1:0] finished_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entered_q      <= '0;
+      switch_q       <= '0;
+      entered_bank_q <= 1'b0;
+      finished_q     <= '0;
+    end else begin
+      entered_q      <= 2'(lanes.lane[0].pkt) + 2'(lanes.lane[1].pkt);
+      switch_q       <= {switch_q[0], dcfg.switch_req};
+      entered_bank_q <= entered_bank_q ^ switch_q[1];
+      finished_q     <= finished;
+    end
+  end
+
+  assign entered      = entered_q;
+  assign entered_bank = entered_bank_q;
+
+  // IN-FLIGHT COUNTS
+  // Packets are paired in lane entry order, so the old bank's packets are
+  // the first old_q to finish after the snapshot. A discard at pairing can
+  // overtake kept packets that are still leaving, so the switch also waits
+  // for every kept packet paired up to the last old buffer packet. The mark
+  // follows the paired count until pairing has taken that packet, and over
+  // the first cycles, while pairing has not yet seen the switch.
+  logic [COUNT_W-1:0] inflight_q;
+  logic [COUNT_W-1:0] inflight_next;
+  logic [COUNT_W-1:0] old_q;
+  logic               counting_q;
+  logic               old_low;
+  logic [        7:0] mark_q;
+  logic [        7:0] jobs_made_q;
+  logic [        7:0] jobs_sent_q;
+  logic [        1:0] waiting_q;
+  logic               settled;
+  logic [        7:0] jobs_left;
+  logic               done_now;
+
+  assign inflight_next = inflight_q + COUNT_W'(entered_q) - COUNT_W'(finished_q);
+  assign old_low = (old_q < COUNT_W'(finished_q));
+  assign jobs_left = mark_q - jobs_sent_q;
+  assign done_now = counting_q && settled && (old_q == '0) && (jobs_left == '0 || jobs_left[7]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_q      <= '0;
+      jobs_made_q <= '0;
+      jobs_sent_q <= '0;
+      waiting_q   <= '0;
+    end else begin
+      jobs_made_q <= jobs_made;
+      jobs_sent_q <= jobs_sent;
+      waiting_q   <= {waiting_q[0], old_waiting};
+      if (!settled || waiting_q != '0) mark_q <= jobs_made_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+      old_q      <= '0;
+      counting_q <= 1'b0;
+    end else begin
+      inflight_q <= inflight_next;
+      if (switch_q[1]) begin
+        old_q      <= inflight_next;
+        counting_q <= 1'b1;
+      end else begin
+        old_q <= old_low ? '0 : old_q - COUNT_W'(finished_q);
+        if (done_now) counting_q <= 1'b0;
+      end
+    end
+  end
+
+  // SWITCH STATE
+  logic             active_q;
+  logic             pending_q;
+  logic [BANKS-1:0] loaded_q;
+  logic             done_q;
+  logic             forcing_q;
+  logic [AGE_W-1:0] age_q;
+  logic             aged_q;
+  logic             force_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active_q  <= 1'b0;
+      pending_q <= 1'b0;
+      loaded_q  <= '0;
+      done_q    <= 1'b0;
+      forcing_q <= 1'b0;
+      age_q     <= '0;
+      aged_q    <= 1'b0;
+      force_q   <= 1'b0;
+    end else begin
+      done_q <= 1'b0;
+      if (dcfg.switch_req && !pending_q) begin
+        active_q            <= !active_q;
+        pending_q           <= 1'b1;
+        loaded_q[!active_q] <= 1'b1;
+        age_q               <= '0;
+        aged_q              <= 1'b0;
+      end else if (pending_q && done_now) begin
+        pending_q <= 1'b0;
+        forcing_q <= 1'b0;
+        done_q    <= 1'b1;
+      end else if (pending_q) begin
+        if (dcfg.force_req) forcing_q <= 1'b1;
+        if (!aged_q) age_q <= age_q + 1'b1;
+        if (age_q == AGE_W'(FORCE_DELAY - 3)) aged_q <= 1'b1;
+      end
+      force_q <= forcing_q && aged_q && pending_q && !done_now;
+    end
+  end
+
+  assign settled          = pending_q && (age_q >= AGE_W'(SETTLE));
+
+  assign force_on         = force_q;
+  assign dcfg.active      = active_q;
+  assign dcfg.pending     = pending_q;
+  assign dcfg.loaded      = loaded_q;
+  assign dcfg.switch_done = done_q;
+
+endmodule
