@@ -12,6 +12,7 @@ module ppu_dprs_pair
     parameter int STORE = 32,  // segment store depth
     parameter int JOBS = 16,
     parameter int SEQUENCE_W = 16,  // segment sequence number
+    parameter int COUNT_W = 20,  // packets between lane entry and pairing
     localparam int BYTE_COUNT_W = $clog2(SEGMENT_BYTES + 1),
     localparam int SHIFT_W = $clog2(SEGMENT_BYTES),
     localparam int DELTA_W = ((OFFSET_W > HEADER_LEN_W) ? OFFSET_W : HEADER_LEN_W) + 1,
@@ -44,6 +45,12 @@ module ppu_dprs_pair
     input  logic [1:0][HEADER_BYTES*8-1:0] rec_hdr,
     output logic                           rec_ready,
 
+    // BANK OF THE BUFFER PACKETS
+    input  logic [1:0] entered,       // packets that entered the lanes
+    input  logic       entered_bank,  // their bank
+    input  logic       force_on,      // discard old packets without a return
+    output logic       old_waiting,   // old-bank buffer packets not yet taken
+
     // ROOM BEHIND
     input logic [SEQUENCE_W-1:0] store_wr,
     input logic [SEQUENCE_W-1:0] store_rd,
@@ -57,7 +64,6 @@ module ppu_dprs_pair
     output logic [PAIRS-1:0]                     fill_valid,
     output logic [PAIRS-1:0][         JOB_W-1:0] fill_job,
     output logic [PAIRS-1:0][        PORT_W-1:0] fill_port,
-    output logic [PAIRS-1:0]                     fill_bank,
     output logic [PAIRS-1:0][  HEADER_LEN_W-1:0] fill_hlen_new,
     output logic [PAIRS-1:0][       SHIFT_W-1:0] fill_shift,
     output logic [PAIRS-1:0][HEADER_BYTES*8-1:0] fill_hdr,
@@ -77,7 +83,7 @@ module ppu_dprs_pair
 
     // EVENTS
     output logic ev_mismatch,
-    output logic [1:0][GROUP_W-1:0] ev_discard,  // matched records discarded, per bank
+    output logic [GROUP_W-1:0] ev_finish,  // buffer packets discarded
     output logic [GROUP_W-1:0] ev_drops,  // matched records with drop
     output logic [GROUP_W-1:0] ev_dp_err  // matched records with a deparse error alone
 );
@@ -257,11 +263,61 @@ module ppu_dprs_pair
     end
   end
 
+  // BANK OF THE BUFFER PACKETS
+  // The n-th buffer packet taken has the bank of the n-th lane entry. When
+  // the bank of the entries turns, the packets entered and not yet taken are
+  // the old bank's, and they are the next ones taken. The counts take their
+  // next value from candidates worked out for every number taken, so the
+  // pairing decision reaches them through a multiplexer alone.
+  logic [COUNT_W-1:0]              wait_q;  // entered and not yet taken
+  logic [COUNT_W-1:0]              old_q;  // of those, the old bank's
+  logic [    PAIRS:1]              old_left_q;  // bit g: at least g old packets
+  logic                            bank_q;  // bank of the latest entries
+  logic                            bank_turn;
+  logic [    PAIRS:0][COUNT_W-1:0] wait_cand;
+  logic [    PAIRS:0][COUNT_W-1:0] old_cand;
+  logic [    PAIRS:0][    PAIRS:1] left_cand;
+  logic [    PAIRS:1]              buf_bank;
+  logic [GROUP_W-1:0]              taken_n;
+
+  assign bank_turn   = (entered_bank != bank_q);
+  assign old_waiting = old_left_q[1];
+
+  always_comb begin
+    for (int k = 0; k <= PAIRS; k++) begin
+      wait_cand[k] = wait_q + COUNT_W'(entered) - COUNT_W'(k);
+      if (bank_turn) begin
+        old_cand[k] = wait_q - COUNT_W'(k);
+      end else if (old_q < COUNT_W'(k)) begin
+        old_cand[k] = '0;
+      end else begin
+        old_cand[k] = old_q - COUNT_W'(k);
+      end
+      for (int g = 1; g <= PAIRS; g++) left_cand[k][g] = (old_cand[k] >= COUNT_W'(g));
+    end
+    for (int g = 1; g <= PAIRS; g++) buf_bank[g] = bank_q ^ old_left_q[g];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_q     <= '0;
+      old_q      <= '0;
+      old_left_q <= '0;
+      bank_q     <= 1'b0;
+    end else begin
+      wait_q     <= wait_cand[taken_n];
+      old_q      <= old_cand[taken_n];
+      old_left_q <= left_cand[taken_n];
+      bank_q     <= entered_bank;
+    end
+  end
+
   // PAIRING
   // Group g of the beat is the packet that starts at its g-th pending SOP,
   // group 0 the packet still open from earlier segments. Group g pairs with
   // record g-1 of the queue, and the first group whose IDs differ ends the
-  // fast path for this cycle.
+  // fast path for this cycle. A record whose bank differs from its buffer
+  // packet's is paired and discarded like one with a deparse error.
   //
   // The keep flags count only for records in the queue. A slot that was never
   // written is unknown after reset, and the job allocation selects its record
@@ -269,6 +325,7 @@ module ppu_dprs_pair
   logic [      PAIRS:1][   RECORD_PTR_W-1:0] rec_at;
   logic [      PAIRS:1]                      rec_here;
   logic [      PAIRS:1]                      rec_keep;
+  logic [      PAIRS:1]                      rec_bank_at;
   logic [      PAIRS:1]                      group_open;
   logic [      PAIRS:1][           ID_W-1:0] group_id;
   logic [      PAIRS:1]                      group_eq;
@@ -278,6 +335,8 @@ module ppu_dprs_pair
   logic                                      slow;
   logic                                      slow_buf;
   logic                                      slow_rec;
+  logic                                      force_buf;
+  logic                                      drop_buf;
   logic                                      open_keep_q;
   logic [  SHIFT_W-1:0]                      open_shift_q;
   logic [      PAIRS:0]                      group_keep;
@@ -304,7 +363,8 @@ module ppu_dprs_pair
         end
       end
       rec_here[g]    = (record_count >= RECORD_COUNT_W'(g));
-      rec_keep[g]    = rec_here[g] && record_keep[rec_at[g]];
+      rec_bank_at[g] = record_bank[rec_at[g]];
+      rec_keep[g]    = rec_here[g] && record_keep[rec_at[g]] && (rec_bank_at[g] == buf_bank[g]);
       group_eq[g]    = group_open[g] && rec_here[g] && (record_id[rec_at[g]] == group_id[g]);
       group_shift[g] = record_shift[rec_at[g]];
       group_seg_delta[g] = record_seg_delta[rec_at[g]];
@@ -323,16 +383,19 @@ module ppu_dprs_pair
     slow          = group_open[1] && (record_count != '0) && !group_eq[1];
     slow_buf      = slow && !id_diff[ID_W-1];
     slow_rec      = slow && id_diff[ID_W-1];
+    // A forced switch end drops an old packet that finds no record waiting
+    force_buf     = force_on && old_left_q[1] && group_open[1] && (record_count == '0);
+    drop_buf      = slow_buf || force_buf;
     group_keep[0] = open_keep_q;
     for (int g = 1; g <= PAIRS; g++) group_keep[g] = rec_keep[g];
-    if (slow_buf) group_keep[1] = 1'b0;
+    if (drop_buf) group_keep[1] = 1'b0;
 
     for (int s = 0; s < READ_SEGS; s++) begin
       proceed[s] = 1'b0;
       if (rank[s] == '0) begin
         proceed[s] = 1'b1;
       end else if (int'(rank[s]) <= PAIRS) begin
-        proceed[s] = fast_ok[GROUP_W'(rank[s])] || (slow_buf && rank[s] == RANK_W'(1));
+        proceed[s] = fast_ok[GROUP_W'(rank[s])] || (drop_buf && rank[s] == RANK_W'(1));
       end
       proceed[s]  = proceed[s] && pending[s] && room_ok;
       keep_seg[s] = 1'b0;
@@ -343,34 +406,37 @@ module ppu_dprs_pair
   // RECORD POPS AND DISCARD EVENTS
   // Drops and deparse errors count here, where a record meets its buffer
   // packet. A record that resynchronisation discards counts as a mismatch
-  // alone, whatever it carries.
-  logic [GROUP_W-1:0]              alloc_n;
-  logic                            any_group;
-  logic [GROUP_W-1:0]              last_group;
-  logic [        1:0][GROUP_W-1:0] discard_n;
-  logic [GROUP_W-1:0]              drops_n;
-  logic [GROUP_W-1:0]              dp_err_n;
+  // alone, whatever it carries. Every buffer packet discarded here finishes.
+  logic [GROUP_W-1:0] alloc_n;
+  logic               any_group;
+  logic [GROUP_W-1:0] last_group;
+  logic [GROUP_W-1:0] finish_n;
+  logic [GROUP_W-1:0] drops_n;
+  logic [GROUP_W-1:0] dp_err_n;
 
   always_comb begin
-    record_pop_n   = '0;
-    alloc_n    = '0;
-    discard_n  = '0;
-    drops_n    = '0;
-    dp_err_n   = '0;
-    last_group = '0;
+    record_pop_n = '0;
+    alloc_n      = '0;
+    taken_n      = '0;
+    finish_n     = '0;
+    drops_n      = '0;
+    dp_err_n     = '0;
+    last_group   = '0;
     if (room_ok) begin
       if (slow_rec) begin
         record_pop_n = GROUP_W'(1);
-        discard_n[record_bank[rec_at[1]]] = GROUP_W'(1);
-      end else if (slow_buf) begin
+      end else if (drop_buf) begin
         last_group = GROUP_W'(1);
+        taken_n    = GROUP_W'(1);
+        finish_n   = GROUP_W'(1);
       end else begin
-        record_pop_n   = fast_n;
-        alloc_n    = kept_upto[fast_n];
-        last_group = fast_n;
+        record_pop_n = fast_n;
+        alloc_n      = kept_upto[fast_n];
+        last_group   = fast_n;
+        taken_n      = fast_n;
         for (int g = 1; g <= PAIRS; g++) begin
           if (fast_ok[g] && !group_keep[g]) begin
-            discard_n[record_bank[rec_at[g]]] += GROUP_W'(1);
+            finish_n += GROUP_W'(1);
             if (record_drop[rec_at[g]]) begin
               drops_n += GROUP_W'(1);
             end else begin
@@ -425,7 +491,6 @@ module ppu_dprs_pair
     fill_job   = fill_job_q;
     for (int i = 0; i < PAIRS; i++) begin
       fill_port[i]     = record_port[fill_rec_q[i]];
-      fill_bank[i]     = record_bank[fill_rec_q[i]];
       fill_hlen_new[i] = record_hlen_new[fill_rec_q[i]];
       fill_shift[i]    = record_shift[fill_rec_q[i]];
       fill_hdr[i]      = record_hdr[fill_rec_q[i]];
@@ -463,15 +528,15 @@ module ppu_dprs_pair
       step_job_tail <= '0;
       step_job_next <= '0;
       ev_mismatch   <= 1'b0;
-      ev_discard    <= '0;
+      ev_finish     <= '0;
       ev_drops      <= '0;
       ev_dp_err     <= '0;
     end else begin
       step_wr       <= keep_seg;
       step_job_tail <= job_tail_q;
       step_job_next <= job_tail_q + (JOB_W + 1)'(alloc_n);
-      ev_mismatch   <= room_ok && slow;
-      ev_discard    <= discard_n;
+      ev_mismatch   <= room_ok && (slow || force_buf);
+      ev_finish     <= finish_n;
       ev_drops      <= drops_n;
       ev_dp_err     <= dp_err_n;
     end

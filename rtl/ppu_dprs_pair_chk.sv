@@ -1,26 +1,41 @@
-// Pairing outcome checks, bound into ppu_dprs_pair.
+// Pairing outcome and buffer bank checks, bound into ppu_dprs_pair.
 module ppu_dprs_pair_chk
   import ppu_pkg::*;
 #(
     parameter int READ_SEGS = RD_SEGS,
     parameter int PAIRS = 3,
-    parameter int GROUP_W = 2
+    parameter int GROUP_W = 2,
+    parameter int COUNT_W = 20
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic [          1:0]                rec_valid,
-    input logic [          1:0][     ID_W-1:0] rec_id,
-    input logic [          1:0]                rec_drop,
-    input logic [          1:0]                rec_err,
-    input logic [          1:0]                rec_bank,
-    input logic                                rec_ready,
-    input logic [READ_SEGS-1:0]                pbr_valid,
-    input logic [READ_SEGS-1:0]                pbr_sop,
-    input logic [READ_SEGS-1:0][     ID_W-1:0] pbr_id,
-    input logic                                pbr_ready,
-    input logic [    PAIRS-1:0]                fill_valid,
-    input logic                                ev_mismatch,
-    input logic [          1:0][  GROUP_W-1:0] ev_discard
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic [          1:0]           rec_valid,
+    input logic [          1:0][ID_W-1:0] rec_id,
+    input logic [          1:0]           rec_drop,
+    input logic [          1:0]           rec_err,
+    input logic [          1:0]           rec_bank,
+    input logic                           rec_ready,
+    input logic [READ_SEGS-1:0]           pbr_valid,
+    input logic [READ_SEGS-1:0]           pbr_sop,
+    input logic [READ_SEGS-1:0][ID_W-1:0] pbr_id,
+    input logic                           pbr_ready,
+    input logic [          1:0]           entered,
+    input logic                           entered_bank,
+    input logic                           force_on,
+    input logic [    PAIRS-1:0]           fill_valid,
+    input logic                           ev_mismatch,
+    input logic [  GROUP_W-1:0]           ev_finish,
+    input logic [  GROUP_W-1:0]           ev_drops,
+    input logic [  GROUP_W-1:0]           ev_dp_err,
+    input logic [  COUNT_W-1:0]           wait_count,
+    input logic [  COUNT_W-1:0]           old_count,
+    input logic                           bank_turn,
+    input logic [  GROUP_W-1:0]           taken_n,
+    input logic [      PAIRS:1]           buf_bank,
+    input logic [      PAIRS:1]           fast_ok,
+    input logic [      PAIRS:1]           rec_here,
+    input logic [      PAIRS:1]           rec_bank_at,
+    input logic [      PAIRS:1]           group_keep
 );
 
   localparam logic [ID_W-1:0] HALF = ID_W'(2 ** (ID_W - 1));
@@ -30,44 +45,111 @@ module ppu_dprs_pair_chk
 
   default disable iff (!rst_n);
 
+  // BANK COUNTS
+  a_wait_floor :
+  assert property ((COUNT_W + 1)'(taken_n) <= (COUNT_W + 1)'(wait_count) + (COUNT_W + 1)'(entered));
+
+  a_old_within :
+  assert property (old_count <= wait_count);
+
+  // A turn of the entry bank comes only after the last switch ended, so
+  // every packet of the bank before it has been taken.
+  a_old_empty_at_turn :
+  assert property (bank_turn |-> old_count == '0);
+
+  // A pair whose banks differ is never kept
+  for (genvar g = 1; g <= PAIRS; g++) begin : g_group
+    a_mismatch_discard :
+    assert property (fast_ok[g] && rec_here[g] && rec_bank_at[g] != buf_bank[g] |-> !group_keep[g]);
+  end
+
+  // BANK OF EACH BUFFER PACKET
+  // The n-th buffer packet taken has the bank of the n-th lane entry, kept
+  // here as a plain queue.
+  logic entry_fifo[$];
+  logic bank_ok;
+  logic entry_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_fifo.delete();
+      bank_ok  <= 1'b1;
+      entry_ok <= 1'b1;
+    end else begin
+      automatic logic ok = 1'b1;
+      automatic logic present = 1'b1;
+      for (int g = 1; g <= PAIRS; g++) begin
+        if (g <= int'(taken_n)) begin
+          if (entry_fifo.size() == 0) present = 1'b0;
+          else if (entry_fifo.pop_front() != buf_bank[g]) ok = 1'b0;
+        end
+      end
+      for (int k = 0; k < int'(entered); k++) entry_fifo.push_back(entered_bank);
+      bank_ok  <= ok;
+      entry_ok <= present;
+    end
+  end
+
+  a_buffer_bank :
+  assert property (bank_ok);
+  a_entry_first :
+  assert property (entry_ok);
+
   // REFERENCE PAIRING
   // Records and buffer SOPs queue in arrival order, and the pairing rule of
-  // the specification runs on the heads. The unit can only be behind it.
+  // the specification runs on the heads, with the bank of each buffer packet
+  // from its lane entry. The unit can only be behind it. A forced switch end
+  // discards by timing, so the bounds stop once it has been on.
   typedef struct {
     logic [ID_W-1:0] id;
     logic            keep;
+    logic            drop;
     logic            bank;
   } rec_t;
 
-  rec_t            rec_fifo     [$];
-  logic [ID_W-1:0] buf_fifo     [$];
-  int unsigned     kept_q;
-  int unsigned     mismatch_q;
-  int unsigned     discard_q    [2];
-  int unsigned     fills_q;
-  int unsigned     mismatches_q;
-  int unsigned     discards_q   [2];
+  rec_t                   rec_fifo     [$];
+  logic        [ID_W-1:0] buf_fifo     [$];
+  logic                   ref_bank     [$];
+  int unsigned            kept_q;
+  int unsigned            mismatch_q;
+  int unsigned            drops_q;
+  int unsigned            dp_err_q;
+  int unsigned            finish_q;
+  int unsigned            fills_q;
+  int unsigned            mismatches_q;
+  int unsigned            got_drops_q;
+  int unsigned            got_dp_err_q;
+  int unsigned            got_finish_q;
+  logic                   forced_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rec_fifo.delete();
       buf_fifo.delete();
+      ref_bank.delete();
       kept_q       <= 0;
       mismatch_q   <= 0;
-      discard_q[0] <= 0;
-      discard_q[1] <= 0;
+      drops_q      <= 0;
+      dp_err_q     <= 0;
+      finish_q     <= 0;
       fills_q      <= 0;
       mismatches_q <= 0;
-      discards_q[0] <= 0;
-      discards_q[1] <= 0;
+      got_drops_q  <= 0;
+      got_dp_err_q <= 0;
+      got_finish_q <= 0;
+      forced_q     <= 1'b0;
     end else begin
       automatic int unsigned kept = kept_q;
       automatic int unsigned mismatch = mismatch_q;
-      automatic int unsigned discard[2] = discard_q;
+      automatic int unsigned drops = drops_q;
+      automatic int unsigned dp_err = dp_err_q;
+      automatic int unsigned finish = finish_q;
 
       if (rec_valid[0] && rec_ready) begin
         for (int k = 0; k < 2; k++) begin
-          if (rec_valid[k]) rec_fifo.push_back('{rec_id[k], !rec_drop[k] && !rec_err[k], rec_bank[k]});
+          if (rec_valid[k]) begin
+            rec_fifo.push_back('{rec_id[k], !rec_drop[k] && !rec_err[k], rec_drop[k], rec_bank[k]});
+          end
         end
       end
       if ((|pbr_valid) && pbr_ready) begin
@@ -75,46 +157,58 @@ module ppu_dprs_pair_chk
           if (pbr_valid[s] && pbr_sop[s]) buf_fifo.push_back(pbr_id[s]);
         end
       end
+      for (int k = 0; k < int'(entered); k++) ref_bank.push_back(entered_bank);
 
-      while (rec_fifo.size() > 0 && buf_fifo.size() > 0) begin
+      while (rec_fifo.size() > 0 && buf_fifo.size() > 0 && ref_bank.size() > 0) begin
         automatic logic [ID_W-1:0] d = rec_fifo[0].id - buf_fifo[0];
         if (d == '0) begin
-          if (rec_fifo[0].keep) kept++;
-          else discard[rec_fifo[0].bank]++;
+          automatic logic bank = ref_bank.pop_front();
+          if (rec_fifo[0].keep && rec_fifo[0].bank == bank) begin
+            kept++;
+          end else begin
+            finish++;
+            if (rec_fifo[0].drop) drops++;
+            else dp_err++;
+          end
           void'(rec_fifo.pop_front());
           void'(buf_fifo.pop_front());
         end else if (d < HALF) begin
           mismatch++;
+          finish++;
+          void'(ref_bank.pop_front());
           void'(buf_fifo.pop_front());
         end else begin
           mismatch++;
-          discard[rec_fifo[0].bank]++;
           void'(rec_fifo.pop_front());
         end
       end
 
-      kept_q        <= kept;
-      mismatch_q    <= mismatch;
-      discard_q[0]  <= discard[0];
-      discard_q[1]  <= discard[1];
-      fills_q       <= fills_q + $countones(fill_valid);
-      mismatches_q  <= mismatches_q + int'(ev_mismatch);
-      discards_q[0] <= discards_q[0] + int'(ev_discard[0]);
-      discards_q[1] <= discards_q[1] + int'(ev_discard[1]);
+      kept_q       <= kept;
+      mismatch_q   <= mismatch;
+      drops_q      <= drops;
+      dp_err_q     <= dp_err;
+      finish_q     <= finish;
+      fills_q      <= fills_q + $countones(fill_valid);
+      mismatches_q <= mismatches_q + int'(ev_mismatch);
+      got_drops_q  <= got_drops_q + int'(ev_drops);
+      got_dp_err_q <= got_dp_err_q + int'(ev_dp_err);
+      got_finish_q <= got_finish_q + int'(ev_finish);
+      if (force_on) forced_q <= 1'b1;
     end
   end
 
   // OUTCOMES
-  // A fill only for a kept pair, a mismatch only for a discard of the rule,
-  // and a record discard only in the bank of a record that the rule
-  // discards.
+  // A fill only for a kept pair, and each event only for an outcome of the
+  // rule.
   a_fill_kept :
   assert property (fills_q <= kept_q);
   a_mismatch_rule :
-  assert property (mismatches_q <= mismatch_q);
-  a_discard_bank0 :
-  assert property (discards_q[0] <= discard_q[0]);
-  a_discard_bank1 :
-  assert property (discards_q[1] <= discard_q[1]);
+  assert property (forced_q || mismatches_q <= mismatch_q);
+  a_drops_rule :
+  assert property (forced_q || got_drops_q <= drops_q);
+  a_dp_err_rule :
+  assert property (forced_q || got_dp_err_q <= dp_err_q);
+  a_finish_rule :
+  assert property (forced_q || got_finish_q <= finish_q);
 
 endmodule

@@ -7,6 +7,13 @@ module ppu_dprs_rlgn
            ppu_hdr_if.dst        hdr,
            ppu_sbus_if.dst       pbr,
            ppu_sbus_if.src       tx,
+    input  logic           [1:0] entered,       // lane entries
+    input  logic                 entered_bank,  // their bank
+    input  logic                 force_on,      // forced switch end
+    output logic           [2:0] finished,      // packets sent or discarded
+    output logic           [7:0] jobs_made,     // kept packets paired
+    output logic           [7:0] jobs_sent,     // kept packets sent
+    output logic                 old_waiting,   // old buffer packets not yet paired
     output logic           [2:0] pkts_out,
     output logic           [1:0] mismatch,
     output logic           [1:0] drops,
@@ -68,6 +75,9 @@ module ppu_dprs_rlgn
       .pbr_id      (pbr.tag),
       .pbr_data    (pbr.data),
       .pbr_ready   (pbr.ready),
+      .entered     (entered),
+      .entered_bank(entered_bank),
+      .force_on    (force_on),
       .rec_valid   (hdr.valid),
       .rec_id      (rec_id),
       .rec_port    (rec_port),
@@ -88,7 +98,10 @@ module ppu_dprs_rlgn
       .tx_ready    (tx.ready),
       .pkts_out    (pkts_out),
       .mismatch    (mismatch_one),
-      .bank_done   (hdr.bank_done),
+      .finished    (finished),
+      .jobs_made   (jobs_made),
+      .jobs_sent   (jobs_sent),
+      .old_waiting (old_waiting),
       .drops       (drops),
       .dp_err      (dp_err)
   );

@@ -26,7 +26,10 @@ module ppu_dprs_rlgn_chk
     input logic     [      EGRESS_SEGS-1:0][     ID_W-1:0] tx_tag,
     input logic     [      EGRESS_SEGS-1:0]                tx_discard,
     input logic     [EGRESS_SEGS*SEG_W-1:0]                tx_data,
-    input logic                                            tx_ready
+    input logic                                            tx_ready,
+    input logic     [                  1:0]                entered,
+    input logic                                            entered_bank,
+    input logic                                            force_on
 );
 
   localparam int MIN_LEN = 60;
@@ -150,6 +153,9 @@ module ppu_dprs_rlgn_chk
   // PAIRING MODEL, ORDER AND BYTE CONSERVATION
   // Records and buffer packets are paired by ID with the resynchronisation
   // rule, and the kept pairs are the packets the egress must send, in order.
+  // The n-th buffer packet has the bank of the n-th lane entry, and a pair
+  // whose banks differ is discarded. While a switch end is forced, an old
+  // buffer packet at the head with no record is discarded.
   class buf_pkt;
     int unsigned id;
     int unsigned len;
@@ -169,6 +175,7 @@ module ppu_dprs_rlgn_chk
   typedef struct {
     int unsigned id;
     bit          keep;
+    bit          bank;
     int unsigned port;
     int unsigned hold;
     int unsigned hnew;
@@ -177,6 +184,7 @@ module ppu_dprs_rlgn_chk
 
   rec_t        rec_fifo    [$];
   buf_pkt      buf_fifo    [$];
+  bit          entry_fifo  [$];
   kept_pkt     kept_fifo   [$];
   buf_pkt      rd_open_q;
   kept_pkt     tx_open_q;
@@ -194,6 +202,7 @@ module ppu_dprs_rlgn_chk
     if (!rst_n) begin
       rec_fifo.delete();
       buf_fifo.delete();
+      entry_fifo.delete();
       kept_fifo.delete();
       rd_open_q <= null;
       tx_open_q <= null;
@@ -203,13 +212,22 @@ module ppu_dprs_rlgn_chk
       automatic kept_pkt tx_open = tx_open_q;
       automatic int unsigned tx_len = tx_len_q;
 
-      // Records and buffer packets in
+      // Forced discards see only the records that came before this cycle
+      if (force_on && rec_fifo.size() == 0 && buf_fifo.size() > 0 && entry_fifo.size() > 0
+          && entry_fifo[0] != entered_bank) begin
+        void'(buf_fifo.pop_front());
+        void'(entry_fifo.pop_front());
+      end
+
+      // Records, buffer packets and lane entries in
+      for (int k = 0; k < int'(entered); k++) entry_fifo.push_back(entered_bank);
       if (hdr_fire) begin
         for (int i = 0; i < 2; i++) begin
           if (hdr_valid[i]) begin
             automatic rec_t rec;
             rec.id   = 32'(hdr_rec[i].id);
             rec.keep = !hdr_rec[i].drop && (hdr_rec[i].err == DPE_NONE);
+            rec.bank = hdr_rec[i].bank;
             rec.port = 32'(hdr_rec[i].egr_port);
             rec.hold = 32'(hdr_rec[i].hlen_old);
             rec.hnew = 32'(hdr_rec[i].hlen_new);
@@ -240,10 +258,11 @@ module ppu_dprs_rlgn_chk
       end
 
       // Pairing
-      while (rec_fifo.size() > 0 && buf_fifo.size() > 0) begin
+      while (rec_fifo.size() > 0 && buf_fifo.size() > 0 && entry_fifo.size() > 0) begin
         automatic logic [ID_W-1:0] diff = ID_W'(rec_fifo[0].id - buf_fifo[0].id);
         if (diff == '0) begin
-          if (rec_fifo[0].keep) begin
+          automatic bit bank = entry_fifo.pop_front();
+          if (rec_fifo[0].keep && rec_fifo[0].bank == bank) begin
             automatic kept_pkt kept = new();
             kept.buffer = buf_fifo[0];
             kept.port   = rec_fifo[0].port;
@@ -256,6 +275,7 @@ module ppu_dprs_rlgn_chk
           void'(buf_fifo.pop_front());
         end else if (!diff[ID_W-1]) begin
           void'(buf_fifo.pop_front());
+          void'(entry_fifo.pop_front());
         end else begin
           void'(rec_fifo.pop_front());
         end

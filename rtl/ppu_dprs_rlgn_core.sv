@@ -2,21 +2,22 @@
 module ppu_dprs_rlgn_core
   import ppu_pkg::*;
 #(
-    parameter  int READ_SEGS      = RD_SEGS,                         // buffer read segments a beat
-    parameter  int EGRESS_SEGS    = SEGS,                            // egress segments a beat
-    parameter  int SEGMENT_BYTES  = SEG_BYTES,                       // bytes a segment
-    parameter  int HEADER_BYTES   = PHV_BYTES,                       // header region bytes
-    parameter  int OFFSET_W       = OFF_W,
-    parameter  int HEADER_LEN_W   = HLEN_W,
-    parameter  int MIN_BYTES      = 60,                              // shorter packets are padded
-    parameter  int PAIRS          = 3,
-    parameter  int RECORDS        = 8,
-    parameter  int STORE          = 32,
-    parameter  int JOBS           = 16,
-    parameter  int SEQUENCE_W     = 16,
-    localparam int BYTE_COUNT_W   = $clog2(SEGMENT_BYTES + 1),
+    parameter int READ_SEGS = RD_SEGS,  // buffer read segments a beat
+    parameter int EGRESS_SEGS = SEGS,  // egress segments a beat
+    parameter int SEGMENT_BYTES = SEG_BYTES,  // bytes a segment
+    parameter int HEADER_BYTES = PHV_BYTES,  // header region bytes
+    parameter int OFFSET_W = OFF_W,
+    parameter int HEADER_LEN_W = HLEN_W,
+    parameter int MIN_BYTES = 60,  // shorter packets are padded
+    parameter int PAIRS = 3,
+    parameter int RECORDS = 8,
+    parameter int STORE = 32,
+    parameter int JOBS = 16,
+    parameter int SEQUENCE_W = 16,
+    parameter int COUNT_W = 20,  // packets between lane entry and pairing
+    localparam int BYTE_COUNT_W = $clog2(SEGMENT_BYTES + 1),
     localparam int EGRESS_COUNT_W = $clog2(EGRESS_SEGS + 1),
-    localparam int BANK_DONE_W    = $clog2(EGRESS_SEGS + PAIRS + 1)
+    localparam int FINISH_W = $clog2(EGRESS_SEGS + PAIRS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,6 +31,12 @@ module ppu_dprs_rlgn_core
     input  logic [                READ_SEGS-1:0][        ID_W-1:0] pbr_id,
     input  logic [READ_SEGS*SEGMENT_BYTES*8-1:0]                   pbr_data,
     output logic                                                   pbr_ready,
+
+    // BANK OF THE BUFFER PACKETS
+    input  logic [1:0] entered,
+    input  logic       entered_bank,
+    input  logic       force_on,
+    output logic       old_waiting,
 
     // HEADER RECORDS
     input  logic [1:0]                     rec_valid,
@@ -54,11 +61,13 @@ module ppu_dprs_rlgn_core
     input  logic                                                     tx_ready,
 
     // EVENTS
-    output logic [   EGRESS_COUNT_W-1:0]                  pkts_out,
-    output logic                                          mismatch,
-    output logic [                  1:0][BANK_DONE_W-1:0] bank_done,
-    output logic [$clog2(PAIRS + 1)-1:0]                  drops,
-    output logic [$clog2(PAIRS + 1)-1:0]                  dp_err
+    output logic [   EGRESS_COUNT_W-1:0] pkts_out,
+    output logic                         mismatch,
+    output logic [         FINISH_W-1:0] finished,   // packets sent or discarded
+    output logic [                  7:0] jobs_made,  // kept packets paired, wrapping
+    output logic [                  7:0] jobs_sent,  // kept packets sent, wrapping
+    output logic [$clog2(PAIRS + 1)-1:0] drops,
+    output logic [$clog2(PAIRS + 1)-1:0] dp_err
 );
 
   localparam int SHIFT_W = $clog2(SEGMENT_BYTES);
@@ -80,7 +89,6 @@ module ppu_dprs_rlgn_core
   logic [PAIRS-1:0] fill_valid;
   logic [PAIRS-1:0][JOB_W-1:0] fill_job;
   logic [PAIRS-1:0][PORT_W-1:0] fill_port;
-  logic [PAIRS-1:0] fill_bank;
   logic [PAIRS-1:0][HEADER_LEN_W-1:0] fill_hlen_new;
   logic [PAIRS-1:0][SHIFT_W-1:0] fill_shift;
   logic [PAIRS-1:0][HEADER_BYTES*8-1:0] fill_hdr;
@@ -96,7 +104,7 @@ module ppu_dprs_rlgn_core
   logic [JOB_W:0] step_job_tail;
   logic [JOB_W:0] step_job_next;
   logic ev_mismatch;
-  logic [1:0][GROUP_W-1:0] ev_discard;
+  logic [GROUP_W-1:0] ev_finish;
 
   ppu_dprs_pair #(
       .READ_SEGS   (READ_SEGS),
@@ -108,7 +116,8 @@ module ppu_dprs_rlgn_core
       .RECORDS (RECORDS),
       .STORE(STORE),
       .JOBS (JOBS),
-      .SEQUENCE_W   (SEQUENCE_W)
+      .SEQUENCE_W   (SEQUENCE_W),
+      .COUNT_W   (COUNT_W)
   ) u_pair (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -120,6 +129,10 @@ module ppu_dprs_rlgn_core
       .pbr_id        (pbr_id),
       .pbr_data      (pbr_data),
       .pbr_ready     (pbr_ready),
+      .entered       (entered),
+      .entered_bank  (entered_bank),
+      .force_on      (force_on),
+      .old_waiting   (old_waiting),
       .rec_valid     (rec_valid),
       .rec_id        (rec_id),
       .rec_port      (rec_port),
@@ -138,7 +151,6 @@ module ppu_dprs_rlgn_core
       .fill_valid    (fill_valid),
       .fill_job      (fill_job),
       .fill_port     (fill_port),
-      .fill_bank     (fill_bank),
       .fill_hlen_new (fill_hlen_new),
       .fill_shift    (fill_shift),
       .fill_hdr      (fill_hdr),
@@ -154,7 +166,7 @@ module ppu_dprs_rlgn_core
       .step_job_tail (step_job_tail),
       .step_job_next (step_job_next),
       .ev_mismatch   (ev_mismatch),
-      .ev_discard    (ev_discard),
+      .ev_finish     (ev_finish),
       .ev_drops      (drops),
       .ev_dp_err     (dp_err)
   );
@@ -164,7 +176,6 @@ module ppu_dprs_rlgn_core
   logic [STORE-1:0][SEGMENT_W-1:0] store_q;
 
   logic [PORT_W-1:0] job_port[JOBS];
-  logic job_bank[JOBS];
   logic [HEADER_LEN_W-1:0] job_hlen_new[JOBS];
   logic [SHIFT_W-1:0] job_shift[JOBS];
   logic [JOBS-1:0][HEADER_BYTES*8-1:0] job_hdr;
@@ -233,7 +244,6 @@ module ppu_dprs_rlgn_core
     for (int i = 0; i < PAIRS; i++) begin
       if (fill_valid[i]) begin
         job_port[fill_job[i]]     <= fill_port[i];
-        job_bank[fill_job[i]]     <= fill_bank[i];
         job_hlen_new[fill_job[i]] <= fill_hlen_new[i];
         job_shift[fill_job[i]]    <= fill_shift[i];
         job_hdr[fill_job[i]]      <= fill_hdr[i];
@@ -678,7 +688,6 @@ module ppu_dprs_rlgn_core
   logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] funnel_bytes;
   logic [EGRESS_SEGS-1:0]                   funnel_err;
   logic [EGRESS_SEGS-1:0][      PORT_W-1:0] funnel_port;
-  logic [EGRESS_SEGS-1:0]                   funnel_bank;
   logic [EGRESS_SEGS-1:0][   SEGMENT_W-1:0] funnel_body;
   logic [EGRESS_SEGS-1:0][   SEGMENT_W-1:0] funnel_head;
   logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] funnel_head_n;
@@ -704,7 +713,6 @@ module ppu_dprs_rlgn_core
         funnel_eop[s]  <= plan_last[s];
         funnel_err[s]  <= plan_last[s] && job_err[plan_job[s]];
         funnel_port[s] <= job_port[plan_job[s]];
-        funnel_bank[s] <= job_bank[plan_job[s]];
       end
     end
   end
@@ -717,7 +725,6 @@ module ppu_dprs_rlgn_core
     logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] bytes;
     logic [EGRESS_SEGS-1:0]                   err;
     logic [EGRESS_SEGS-1:0][PORT_W-1:0]       port;
-    logic [EGRESS_SEGS-1:0]                   bank;
     logic [EGRESS_SEGS-1:0][SEGMENT_W-1:0]    data;
   } beat_t;
 
@@ -729,7 +736,6 @@ module ppu_dprs_rlgn_core
     merged.eop   = funnel_eop & funnel_valid;
     merged.bytes = funnel_bytes;
     merged.err   = funnel_err;
-    merged.bank  = funnel_bank;
     for (int s = 0; s < EGRESS_SEGS; s++) begin
       merged.port[s] = funnel_sop[s] ? funnel_port[s] : '0;
       for (int b = 0; b < SEGMENT_BYTES; b++) begin
@@ -777,15 +783,32 @@ module ppu_dprs_rlgn_core
   end
 
   // EVENT COUNTS
+  // A packet finishes when its last segment is taken or when pairing
+  // discards its buffer packet. A discard can overtake kept packets still
+  // on their way out, so the job counts tell when those have left too.
+  logic [7:0] jobs_made_q;
+  logic [7:0] jobs_sent_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jobs_made_q <= '0;
+      jobs_sent_q <= '0;
+    end else begin
+      jobs_made_q <= jobs_made_q + 8'($countones(alloc_valid));
+      jobs_sent_q <= jobs_sent_q + (tx_ready ? 8'($countones(tx_valid & tx_eop)) : 8'd0);
+    end
+  end
+
+  assign jobs_made = jobs_made_q;
+  assign jobs_sent = jobs_sent_q;
+
   always_comb begin
-    pkts_out  = '0;
-    bank_done = '0;
-    for (int b = 0; b < 2; b++) bank_done[b] = BANK_DONE_W'(ev_discard[b]);
+    pkts_out = '0;
+    finished = FINISH_W'(ev_finish);
     if (tx_ready) begin
       for (int s = 0; s < EGRESS_SEGS; s++) begin
         pkts_out = pkts_out + EGRESS_COUNT_W'(tx_valid[s] && tx_sop[s]);
-        if (tx_valid[s] && tx_eop[s])
-          bank_done[skid_beat.bank[s]] = bank_done[skid_beat.bank[s]] + BANK_DONE_W'(1);
+        finished = finished + FINISH_W'(tx_valid[s] && tx_eop[s]);
       end
     end
     mismatch = ev_mismatch;
