@@ -1,4 +1,4 @@
-// Realigner testbench: random records and buffer stream against a pairing and byte model.
+// Realigner and bank state testbench: random records, buffer stream and lane entries against a pairing and byte model.
 module tb_rlgn;
   import ppu_pkg::*;
 
@@ -8,6 +8,7 @@ module tb_rlgn;
   localparam int MIN_LEN     = 60;
   localparam int WATCHDOG    = 20000;
   localparam int MAX_LATENCY = 12;  // realigner share of the deparser's 32 cycles
+  localparam int SWITCH_END  = 64;  // last finish or request to the end of a switch
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -17,18 +18,52 @@ module tb_rlgn;
   ppu_hdr_if                 hdr ();
   ppu_sbus_if #(.SEGMENTS(RD_SEGS)) pbr ();
   ppu_sbus_if #(.SEGMENTS(SEGS))    tx ();
+  ppu_lane_if                lanes ();
+  ppu_dcfg_if                dcfg ();
 
   logic [2:0] pkts_out;
   logic [1:0] mismatch;
+  logic [1:0] drops;
+  logic [1:0] dp_err;
+  logic [2:0] finished;
+  logic [7:0] jobs_made;
+  logic [7:0] jobs_sent;
+  logic       old_waiting;
+  logic [1:0] entered;
+  logic       entered_bank;
+  logic       force_on;
+
+  ppu_dprs_bank u_bank (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .lanes        (lanes.mon),
+    .dcfg         (dcfg.dprs),
+    .finished     (finished),
+    .jobs_made    (jobs_made),
+    .jobs_sent    (jobs_sent),
+    .old_waiting  (old_waiting),
+    .entered      (entered),
+    .entered_bank (entered_bank),
+    .force_on     (force_on)
+  );
 
   ppu_dprs_rlgn u_dut (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .hdr      (hdr.dst),
-    .pbr      (pbr.dst),
-    .tx       (tx.src),
-    .pkts_out (pkts_out),
-    .mismatch (mismatch)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .hdr          (hdr.dst),
+    .pbr          (pbr.dst),
+    .tx           (tx.src),
+    .entered      (entered),
+    .entered_bank (entered_bank),
+    .force_on     (force_on),
+    .finished     (finished),
+    .jobs_made    (jobs_made),
+    .jobs_sent    (jobs_sent),
+    .old_waiting  (old_waiting),
+    .pkts_out     (pkts_out),
+    .mismatch     (mismatch),
+    .drops        (drops),
+    .dp_err       (dp_err)
   );
 
   // PACKETS
@@ -38,6 +73,7 @@ module tb_rlgn;
     bit          drop;
     int          err;
     bit          bank;
+    bit          flip;  // names the other bank than its buffer packet
     int          hold;
     int          hnew;
     byte unsigned hdr[];
@@ -47,6 +83,8 @@ module tb_rlgn;
     int          id;
     int          len;
     bit          err;
+    bit          bank;  // from its lane entry
+    bit          old;  // entered before a switch took effect
     byte unsigned data[];
   endclass
 
@@ -54,7 +92,7 @@ module tb_rlgn;
     int          id;
     int          port;
     bit          err;
-    bit          bank;
+    bit          old;
     int          hold;
     int          hnew;
     int          len;
@@ -75,10 +113,15 @@ module tb_rlgn;
   exp_c exp_list[$];
   seg_t seg_list[$];
 
+  int     last_old_id;  // last old-bank packet, when it is sent
+  longint last_old_cycle;
+
   int next_id;
   int exp_mismatch;
-  int exp_bank_done[2];
-  int exp_sent_bank[2];
+  int exp_drops;
+  int exp_dp_err;
+  int exp_discards;  // buffer packets discarded at pairing
+  int exp_sent;
   int errors;
   real min_util;
   int max_latency;
@@ -96,6 +139,8 @@ module tb_rlgn;
   int   seen_buf_only;
   int   seen_rec_only;
   int   seen_stall;
+  int   seen_bank_err;
+  int   seen_bank_drop;
   bit   seen_change[129];
   bit   seen_out_len[130];
 
@@ -111,8 +156,10 @@ module tb_rlgn;
     while (i < recs.size() && j < bufs.size()) begin
       int diff = (recs[i].id - bufs[j].id) & 16'hFFFF;
       if (diff == 0) begin
-        if (recs[i].drop || recs[i].err != 0) begin
-          exp_bank_done[recs[i].bank]++;
+        if (recs[i].drop || recs[i].err != 0 || recs[i].bank != bufs[j].bank) begin
+          exp_discards++;
+          if (recs[i].drop) exp_drops++;
+          else exp_dp_err++;
         end else begin
           exp_c e = new();
           int body = bufs[j].len - recs[i].hold;
@@ -120,7 +167,7 @@ module tb_rlgn;
           e.id   = recs[i].id;
           e.port = recs[i].port;
           e.err  = bufs[j].err;
-          e.bank = recs[i].bank;
+          e.old  = bufs[j].old;
           e.hold = recs[i].hold;
           e.hnew = recs[i].hnew;
           e.len  = (raw < MIN_LEN) ? MIN_LEN : raw;
@@ -134,10 +181,10 @@ module tb_rlgn;
         j++;
       end else if (diff < 16'h8000) begin
         exp_mismatch++;
+        exp_discards++;
         j++;
       end else begin
         exp_mismatch++;
-        exp_bank_done[recs[i].bank]++;
         i++;
       end
     end
@@ -234,6 +281,7 @@ module tb_rlgn;
       add_pair(len, hold, hnew);
       if (kind < 10) rec_list[$].drop = 1'b1;
       else if (kind < 13) rec_list[$].err = rand_range(1, 2);
+      if (rand_range(0, 99) < (rec_list[$].drop ? 25 : 4)) rec_list[$].flip = 1'b1;
     end
   endfunction
 
@@ -250,6 +298,10 @@ module tb_rlgn;
       if (diff == 0) begin
         int change = rec_list[i].hnew - rec_list[i].hold;
         int out = rec_list[i].hnew + buf_list[j].len - rec_list[i].hold;
+        if (rec_list[i].bank != buf_list[j].bank) begin
+          if (rec_list[i].drop) seen_bank_drop++;
+          else seen_bank_err++;
+        end
         if (rec_list[i].drop) seen_drop++;
         else if (rec_list[i].err != 0) seen_dp_err++;
         else begin
@@ -268,6 +320,16 @@ module tb_rlgn;
         seen_rec_only++;
         i++;
       end
+    end
+  endfunction
+
+  // Records name the bank of their buffer packet, or the other one when flipped.
+  // A record without a buffer packet keeps the bank it was drawn with.
+  function automatic void assign_record_banks();
+    bit buf_bank[int];
+    foreach (buf_list[k]) buf_bank[buf_list[k].id] = buf_list[k].bank;
+    foreach (rec_list[k]) begin
+      if (buf_bank.exists(rec_list[k].id)) rec_list[k].bank = buf_bank[rec_list[k].id] ^ rec_list[k].flip;
     end
   endfunction
 
@@ -377,7 +439,9 @@ module tb_rlgn;
   byte unsigned got[$];
   int          got_port;
   int          got_mismatch;
-  int          got_bank_done[2];
+  int          got_drops;
+  int          got_dp_err;
+  int          got_finished;
   int          got_pkts;
   int          balance;
   longint      cycle;
@@ -408,7 +472,7 @@ module tb_rlgn;
         end
       end
     end
-    exp_sent_bank[e.bank]++;
+    exp_sent++;
     if (got_port != e.port) begin
       $error("id %0d: port %0d, expected %0d", e.id, got_port, e.port);
       errors++;
@@ -429,8 +493,10 @@ module tb_rlgn;
       automatic int debit = 0;
       cycle++;
       got_mismatch += int'(mismatch);
-      got_bank_done[0] += int'(hdr.bank_done[0]);
-      got_bank_done[1] += int'(hdr.bank_done[1]);
+      got_drops    += int'(drops);
+      got_dp_err   += int'(dp_err);
+      got_finished += int'(finished);
+      check_switch();
       if (tx.ready && pkts_out != 3'($countones(tx.valid & tx.sop))) begin
         $error("pkts_out %0d with %0d SOPs taken", pkts_out, $countones(tx.valid & tx.sop));
         errors++;
@@ -488,6 +554,14 @@ module tb_rlgn;
               $error("id %0d: err %0b, expected %0b", exp_list[exp_pos].id, tx.err[s], exp_list[exp_pos].err);
               errors++;
             end
+            // An old packet that has not finished holds the switch
+            if (exp_pos < exp_list.size() && exp_list[exp_pos].old) begin
+              if (!dcfg.pending) begin
+                $error("id %0d: switch ended before this old-bank packet left", exp_list[exp_pos].id);
+                errors++;
+              end
+              if (exp_list[exp_pos].id == last_old_id) last_old_cycle = cycle;
+            end
             check_packet();
             in_pkt = 1'b0;
             last_eop_cycle = cycle;
@@ -515,14 +589,131 @@ module tb_rlgn;
     end
   end
 
+  // BANK MODEL
+  // A window that enters the lanes in the second cycle after switch_req or
+  // later takes the new bank. The switch holds until every packet that
+  // entered before that has been sent or discarded.
+  bit     exp_active;
+  bit [1:0] exp_loaded;
+  int     exp_switches;
+  int     got_done;
+  bit     pending_prev;
+
+  task automatic reset_bank_model();
+    exp_active     = 1'b0;
+    exp_loaded     = 2'b00;
+    exp_switches   = 0;
+    got_done       = 0;
+    pending_prev   = 1'b0;
+    last_old_id    = -1;
+    last_old_cycle = -1;
+  endtask
+
+  function automatic void model_switch();
+    exp_loaded[!exp_active] = 1'b1;
+    exp_active = !exp_active;
+    exp_switches++;
+  endfunction
+
+  // Called once a cycle by the egress sink
+  function automatic void check_switch();
+    if (dcfg.switch_done) begin
+      got_done++;
+      if (dcfg.pending || !pending_prev) begin
+        $error("switch_done without the pending switch ending");
+        errors++;
+      end
+    end else if (pending_prev && !dcfg.pending) begin
+      $error("pending switch ended without switch_done");
+      errors++;
+    end
+    if (dcfg.pending && last_old_cycle >= 0 && cycle - last_old_cycle > SWITCH_END) begin
+      $error("switch still pending %0d cycles after its last packet (id %0d) left", SWITCH_END, last_old_id);
+      errors++;
+      last_old_cycle = -1;
+    end
+    if (!dcfg.pending) last_old_cycle = -1;
+    pending_prev = dcfg.pending;
+  endfunction
+
+  task automatic check_bank_state(string where);
+    #1;
+    if (dcfg.active !== exp_active || dcfg.loaded !== exp_loaded || dcfg.pending !== 1'b0) begin
+      $error("%s: active %b loaded %b pending %b, expected %b, %b and 0", where, dcfg.active,
+             dcfg.loaded, dcfg.pending, exp_active, exp_loaded);
+      errors++;
+    end
+    if (got_done != exp_switches) begin
+      $error("%s: %0d switch ends for %0d switches", where, got_done, exp_switches);
+      errors++;
+    end
+  endtask
+
+  // LANE ENTRIES
+  // One entry for every buffer packet, in order, up to two a cycle. With
+  // switch_at set, switch_req goes high before entry switch_at.
+  task automatic enter_lanes(int switch_at);
+    int k = 0;
+    int since = -1;
+    while (k < buf_list.size() || (switch_at >= k && since < 0)) begin
+      automatic int n = rand_range(0, 2);
+      @(posedge clk);
+      dcfg.switch_req <= 1'b0;
+      if (since >= 0) since++;
+      if (switch_at >= 0 && switch_at <= k && since < 0) begin
+        dcfg.switch_req <= 1'b1;
+        since = 0;
+        model_switch();
+      end
+      for (int i = 0; i < 2; i++) begin
+        automatic lane_in_t lane = '0;
+        if (i < n && k < buf_list.size()) begin
+          buf_list[k].old  = (switch_at >= 0 && since < 2);
+          buf_list[k].bank = (since >= 0 && since < 2) ? !exp_active : exp_active;
+          lane.pkt  = 1'b1;
+          lane.bank = buf_list[k].bank;
+          lane.meta.id = ID_W'(buf_list[k].id);
+          k++;
+        end
+        lanes.lane[i] <= lane;
+      end
+    end
+    @(posedge clk);
+    dcfg.switch_req <= 1'b0;
+    lanes.lane      <= '0;
+  endtask
+
   // PHASES
-  task automatic start_phase();
+  // Records wait for their banks, which the lane entries decide
+  task automatic start_phase(int switch_at = -1);
+    bit rec_was = rec_en;
+    rec_en = 1'b0;
     exp_list.delete();
+    enter_lanes(switch_at);
+    assign_record_banks();
     model_pair(rec_list, buf_list);
     note_cases();
     build_segments();
+    last_old_id = -1;
+    foreach (buf_list[k]) begin
+      if (buf_list[k].old) begin
+        last_old_id = -1;
+        foreach (exp_list[e]) if (exp_list[e].id == buf_list[k].id) last_old_id = buf_list[k].id;
+      end
+    end
     exp_pos = 0;
     sop_pos = 0;
+    rec_en  = rec_was;
+  endtask
+
+  task automatic wait_switch_end(int limit);
+    longint start = cycle;
+    while (dcfg.pending && cycle - start <= limit) @(posedge clk);
+    #1;
+    if (dcfg.pending) begin
+      $error("switch still pending %0d cycles on", limit);
+      errors++;
+    end
   endtask
 
   task automatic wait_drained();
@@ -530,6 +721,7 @@ module tb_rlgn;
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
+    wait_switch_end(SWITCH_END);
   endtask
 
   task automatic clear_lists();
@@ -592,27 +784,37 @@ module tb_rlgn;
   endtask
 
   // Event totals since the last check
+  task automatic clear_totals();
+    got_mismatch = 0;
+    got_drops    = 0;
+    got_dp_err   = 0;
+    got_finished = 0;
+    got_pkts     = 0;
+    exp_mismatch = 0;
+    exp_drops    = 0;
+    exp_dp_err   = 0;
+    exp_discards = 0;
+    exp_sent     = 0;
+  endtask
+
   task automatic check_totals();
     if (got_mismatch != exp_mismatch) begin
       $error("mismatch events %0d, expected %0d", got_mismatch, exp_mismatch);
       errors++;
     end
-    for (int b = 0; b < 2; b++) begin
-      if (got_bank_done[b] != exp_bank_done[b] + exp_sent_bank[b]) begin
-        $error("bank %0d: %0d packets left, expected %0d", b, got_bank_done[b], exp_bank_done[b] + exp_sent_bank[b]);
-        errors++;
-      end
-    end
-    if (got_pkts != exp_sent_bank[0] + exp_sent_bank[1]) begin
-      $error("pkts_out total %0d, expected %0d", got_pkts, exp_sent_bank[0] + exp_sent_bank[1]);
+    if (got_drops != exp_drops || got_dp_err != exp_dp_err) begin
+      $error("drops %0d and deparse errors %0d, expected %0d and %0d", got_drops, got_dp_err, exp_drops, exp_dp_err);
       errors++;
     end
-    got_mismatch     = 0;
-    exp_mismatch     = 0;
-    got_pkts         = 0;
-    got_bank_done    = '{0, 0};
-    exp_bank_done    = '{0, 0};
-    exp_sent_bank    = '{0, 0};
+    if (got_finished != exp_sent + exp_discards) begin
+      $error("%0d packets finished, expected %0d sent and %0d discarded", got_finished, exp_sent, exp_discards);
+      errors++;
+    end
+    if (got_pkts != exp_sent) begin
+      $error("pkts_out total %0d, expected %0d", got_pkts, exp_sent);
+      errors++;
+    end
+    clear_totals();
   endtask
 
   task automatic reset_run(int count);
@@ -633,20 +835,79 @@ module tb_rlgn;
 
     // The streams are flushed and IDs restart at 0
     clear_lists();
-    got_mismatch  = 0;
-    exp_mismatch  = 0;
-    got_pkts      = 0;
-    got_bank_done = '{0, 0};
-    exp_bank_done = '{0, 0};
-    exp_sent_bank = '{0, 0};
+    clear_totals();
+    reset_bank_model();
     next_id = 0;
     for (int i = 0; i < count; i++) add_random();
     add_pair(100, 20, 30);
-    start_phase();
+    rst_n <= 1'b1;
+    @(posedge clk);
+    check_bank_state("after reset");
+    start_phase(rand_range(0, count));
     rec_en = 1'b1;
     buf_en = 1'b1;
-    rst_n  <= 1'b1;
     wait_drained();
+  endtask
+
+  // A switch with nothing in flight ends on its own
+  task automatic idle_switch();
+    longint start;
+    @(posedge clk);
+    dcfg.switch_req <= 1'b1;
+    model_switch();
+    @(posedge clk);
+    dcfg.switch_req <= 1'b0;
+    start = cycle;
+    #1;
+    if (!dcfg.pending) begin
+      $error("switch not pending after its request");
+      errors++;
+    end
+    wait_switch_end(SWITCH_END);
+    $display("switch with no traffic ended after %0d cycles", cycle - start);
+    check_bank_state("idle switch");
+  endtask
+
+  // The last return of the old bank is lost, and the switch ends only when
+  // forced. The late return then meets a newer buffer packet.
+  task automatic force_run(int count);
+    rec_c lost;
+    clear_lists();
+    for (int i = 0; i < count; i++) add_pair(rand_range(60, 300), rand_range(14, 60), rand_range(14, 90));
+    lost = rec_list.pop_back();
+    paced     = 1'b0;
+    ready_pct = 100;
+    stall_pct = 0;
+    start_phase(buf_list.size());
+    lost.bank = buf_list[$].bank;
+    rec_en = 1'b1;
+    buf_en = 1'b1;
+    while (exp_pos < exp_list.size() || rec_pos < rec_list.size() || seg_pos < seg_list.size()) begin
+      @(posedge clk);
+    end
+    repeat (300) @(posedge clk);
+    #1;
+    if (!dcfg.pending) begin
+      $error("switch ended with the last old packet unpaired");
+      errors++;
+    end
+    $display("force-complete with id %0d unpaired", buf_list[$].id);
+    dcfg.force_req <= 1'b1;
+    @(posedge clk);
+    dcfg.force_req <= 1'b0;
+    exp_mismatch++;
+    exp_discards++;
+    wait_switch_end(2 * SWITCH_END);
+    repeat (4) @(posedge clk);
+    check_totals();
+    check_bank_state("forced switch end");
+
+    clear_lists();
+    rec_list.push_back(lost);
+    add_pair(100, 20, 30);
+    start_phase();
+    wait_drained();
+    check_totals();
   endtask
 
   initial begin
@@ -661,20 +922,35 @@ module tb_rlgn;
     buf_en    = 1'b0;
     errors    = 0;
     first_sop_cycle = -1;
+    lanes.lane      = '0;
+    dcfg.switch_req = 1'b0;
+    dcfg.force_req  = 1'b0;
+    clear_totals();
+    reset_bank_model();
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
+    check_bank_state("after reset");
 
-    // Random mix with stalls on every port
+    // A switch with nothing in flight
+    idle_switch();
+
+    // Random mix with stalls on every port, a switch among the lane entries
     for (int i = 0; i < pkts - 1; i++) add_random();
     add_pair(100, 20, 30);
     stall_pct = 20;
     ready_pct = 70;
-    start_phase();
+    start_phase(rand_range(pkts / 4, 3 * pkts / 4));
     rec_en = 1'b1;
     buf_en = 1'b1;
     wait_drained();
+    $display("random mix done at id %0d", next_id);
+    check_totals();
+    check_bank_state("random mix");
+
+    // A forced switch end after a lost return
+    force_run(20);
 
     // Line-rate shapes with the egress paced by the deficit meter
     paced_run("60 B +64", 1500, 60, 14, 78);
@@ -693,11 +969,14 @@ module tb_rlgn;
     check_totals();
     reset_run(pkts / 4);
     check_totals();
+    check_bank_state("end");
 
-    $display("coverage: four SOPs in a beat %0d, padded %0d, one-byte tails %0d, jumbo %0d, drops %0d, deparse errors %0d, buffer-only %0d, record-only %0d, egress stalls %0d",
-             seen_four_sop, seen_pad, seen_tail1, seen_jumbo, seen_drop, seen_dp_err, seen_buf_only, seen_rec_only, seen_stall);
+    $display("coverage: four SOPs in a beat %0d, padded %0d, one-byte tails %0d, jumbo %0d, drops %0d, deparse errors %0d, buffer-only %0d, record-only %0d, egress stalls %0d, bank mismatches %0d, with drop %0d",
+             seen_four_sop, seen_pad, seen_tail1, seen_jumbo, seen_drop, seen_dp_err, seen_buf_only, seen_rec_only, seen_stall,
+             seen_bank_err, seen_bank_drop);
     if (seen_four_sop == 0 || seen_pad == 0 || seen_tail1 == 0 || seen_jumbo == 0 || seen_drop == 0 ||
-        seen_dp_err == 0 || seen_buf_only == 0 || seen_rec_only == 0 || seen_stall == 0) begin
+        seen_dp_err == 0 || seen_buf_only == 0 || seen_rec_only == 0 || seen_stall == 0 ||
+        seen_bank_err == 0 || seen_bank_drop == 0) begin
       $error("a required case was not reached");
       errors++;
     end
