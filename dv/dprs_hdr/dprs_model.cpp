@@ -20,7 +20,7 @@ constexpr int kSlots = 32;
 constexpr int kSlotW = 56;
 constexpr int kCols = 17;
 constexpr int kHalf = 256;
-constexpr int kMetaW = 356;
+constexpr int kMetaW = 357;
 
 enum Kind { NONE = 0, V4_OUT, V4_IN, V6_OUT, V6_IN, UDP_OUT, TCP_OUT, UDP_IN, TCP_IN };
 

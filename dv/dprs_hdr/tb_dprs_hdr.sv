@@ -9,6 +9,7 @@ module tb_dprs_hdr;
   localparam int WATCHDOG  = 400000;
   localparam int STALL_LIMIT = 3000;  // cycles without a record while one is owed
   localparam int MAX_LAT   = 22;
+  localparam int SWITCH_END = 64;  // a switch with nothing in flight ends within this
 
   import "DPI-C" function void dprs_gen_program(
     input int seed, output bit [DP_BENES_CTL_W-1:0] benes, output bit [SLOTS_W-1:0] slots);
@@ -32,24 +33,42 @@ module tb_dprs_hdr;
   ppu_phv_if  rtn ();
   ppu_hdr_if  hdr ();
   ppu_dcfg_if dcfg ();
+  ppu_lane_if lanes ();
 
   logic [1:0][DP_BENES_CTL_W-1:0] benes;
   dp_slot_t [1:0][DP_SLOTS-1:0]   slots;
   logic                           active;
   logic [1:0]                     loaded;
-  logic [1:0]                     bank_busy;
   logic [1:0]                     dp_err;
   logic [1:0]                     drops;
+  logic [1:0]                     entered;
+  logic                           entered_bank;
+  logic                           force_on;
+
+  // No packet enters the lanes here, so a switch ends on its own
+  assign lanes.lane = '0;
+  assign active     = dcfg.active;
+  assign loaded     = dcfg.loaded;
+
+  ppu_dprs_bank u_bank (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .lanes        (lanes.mon),
+    .dcfg         (dcfg.dprs),
+    .finished     (3'd0),
+    .jobs_made    (8'd0),
+    .jobs_sent    (8'd0),
+    .old_waiting  (1'b0),
+    .entered      (entered),
+    .entered_bank (entered_bank),
+    .force_on     (force_on)
+  );
 
   ppu_dprs_prog u_prog (
     .clk       (clk),
-    .rst_n     (rst_n),
     .dcfg      (dcfg.dprs),
-    .bank_busy (bank_busy),
     .benes     (benes),
-    .slots     (slots),
-    .active    (active),
-    .loaded    (loaded)
+    .slots     (slots)
   );
 
   ppu_dprs_hdr u_hdr (
@@ -59,9 +78,7 @@ module tb_dprs_hdr;
     .hdr       (hdr.src),
     .benes     (benes),
     .slots     (slots),
-    .active    (active),
     .loaded    (loaded),
-    .bank_busy (bank_busy),
     .dp_err    (dp_err),
     .drops     (drops)
   );
@@ -84,8 +101,9 @@ module tb_dprs_hdr;
   bit [31:0]               write_data;
   bit                      exp_active;
   bit [1:0]                exp_loaded;
-  int                      outstanding [2];
+  int                      pending_cycles;
   int                      switches;
+  int                      served [2];  // records of each bank with both loaded
 
   // The upper slot word keeps only the bits that the slot has.
   function automatic logic [31:0] shadow_word(int bank, int addr);
@@ -130,12 +148,12 @@ module tb_dprs_hdr;
     bit [PHV_W-1:0] region;
     int            hlen;
     int            err;
-    dprs_model(data, meta, shadow_benes[exp_active], shadow_slots[exp_active],
-               int'(exp_loaded[exp_active]), region, hlen, err);
+    dprs_model(data, meta, shadow_benes[meta.bank], shadow_slots[meta.bank],
+               int'(exp_loaded[meta.bank]), region, hlen, err);
     rec.hdr      = region;
     rec.hlen_new = HLEN_W'(hlen);
     rec.hlen_old = meta.pay_off;
-    rec.bank     = exp_active;
+    rec.bank     = meta.bank;
     rec.err      = dp_err_e'(err);
     rec.drop     = meta.drop;
     rec.egr_port = meta.egr_port;
@@ -181,6 +199,17 @@ module tb_dprs_hdr;
     checked++;
   endtask
 
+  // BANK PROGRAMMING
+  typedef enum {LOAD_IDLE, LOAD_WRITE, LOAD_SWITCH} load_e;
+  load_e load_state;
+  int    load_addr;
+  bit [DP_BENES_CTL_W-1:0] new_benes;
+  bit [SLOTS_W-1:0]        new_slots;
+  int    next_switch;
+  int    read_addr;
+  int    read_bank;
+  bit    read_pending;
+
   // RETURN DRIVER
   int  next_id;
   int  busy_pct;
@@ -189,33 +218,29 @@ module tb_dprs_hdr;
   int  no_prog_left;
   int  backpressured;
 
+  // A return names the active bank, or the standby bank while no program
+  // write is near, because the engines read the program of the bank that
+  // the return names.
   task automatic make_return(int slot);
     bit [PHV_W-1:0]  data;
     bit [META_W-1:0] meta;
     int              mode;
+    bit              bank;
     mode = ($urandom_range(0, 9) == 0) ? 1 : 0;
-    dprs_gen_return($urandom, shadow_benes[exp_active], shadow_slots[exp_active], next_id, mode,
-                    data, meta);
+    bank = exp_active;
+    if (load_state == LOAD_IDLE && cycle + 40 < next_switch && !dcfg.pending
+        && $urandom_range(0, 2) == 0) begin
+      bank = !exp_active;
+    end
+    if (!exp_loaded[bank] && no_prog_left == 0) bank = exp_active;
+    if (!exp_loaded[bank]) no_prog_left--;
+    dprs_gen_return($urandom, shadow_benes[bank], shadow_slots[bank], next_id, mode, data, meta);
+    meta[META_W-1] = bank;
     rtn.data[slot] = data;
     rtn.meta[slot] = meta;
     if (mode == 1) zero_udp++;
     next_id++;
   endtask
-
-  // REALIGNER STAND-IN
-  int done_sched [2][64];
-
-  // BANK PROGRAMMING
-  typedef enum {LOAD_IDLE, LOAD_WRITE, LOAD_SWITCH} load_e;
-  load_e load_state;
-  int    load_addr;
-  bit [DP_BENES_CTL_W-1:0] new_benes;
-  bit [SLOTS_W-1:0]        new_slots;
-  int    next_switch;
-  int    quiet_cycles;
-  int    read_addr;
-  int    read_bank;
-  bit    read_pending;
 
   task automatic apply_write();
     if (write_pending) begin
@@ -230,18 +255,13 @@ module tb_dprs_hdr;
     pair_q.delete();
     exp_active     = 1'b0;
     exp_loaded     = '0;
-    outstanding[0] = 0;
-    outstanding[1] = 0;
+    pending_cycles = 0;
     load_state     = LOAD_IDLE;
     read_pending   = 1'b0;
     write_pending  = 1'b0;
     taken          = 1'b0;
-    quiet_cycles   = 0;
     next_switch    = cycle + 20;
     no_prog_left   = 8;
-    for (int b = 0; b < 2; b++) begin
-      for (int i = 0; i < 64; i++) done_sched[b][i] = 0;
-    end
     rtn.valid = '0;
     exp_drops  = 0;
     exp_errs   = 0;
@@ -272,8 +292,8 @@ module tb_dprs_hdr;
     rst_n        = 1'b0;
     rtn.valid    = '0;
     hdr.ready    = 1'b0;
-    hdr.bank_done = '0;
     dcfg.we      = 1'b0;
+    dcfg.force_req = 1'b0;
     dcfg.re      = 1'b0;
     dcfg.switch_req = 1'b0;
     dcfg.wbank   = 1'b0;
@@ -299,6 +319,7 @@ module tb_dprs_hdr;
     cap_errs     = 0;
     no_prog_errs = 0;
     switches     = 0;
+    served       = '{0, 0};
     busy_pct     = 60;
     backpressured = 0;
     reset_model();
@@ -349,9 +370,8 @@ module tb_dprs_hdr;
     end
 
     drive_idle();
-    if (exp_q.size() != 0 || outstanding[0] != 0 || outstanding[1] != 0 || dcfg.pending) begin
-      $error("after the drain: %0d records expected, %0d and %0d packets on the banks, pending %b",
-             exp_q.size(), outstanding[0], outstanding[1], dcfg.pending);
+    if (exp_q.size() != 0 || dcfg.pending) begin
+      $error("after the drain: %0d records expected, pending %b", exp_q.size(), dcfg.pending);
       failures++;
     end
     if (seen_drops != exp_drops || seen_errs != exp_errs) begin
@@ -370,13 +390,14 @@ module tb_dprs_hdr;
       $error("the reset in mid-traffic never came (at %0d of %0d packets)", reset_at, packets);
       failures++;
     end
-    if (cap_errs == 0 || no_prog_errs == 0 || switches < 2 || backpressured == 0) begin
-      $error("coverage: capacity errors %0d, no-program errors %0d, bank switches %0d, stalled returns %0d",
-             cap_errs, no_prog_errs, switches, backpressured);
+    if (cap_errs == 0 || no_prog_errs == 0 || switches < 2 || backpressured == 0
+        || served[0] == 0 || served[1] == 0) begin
+      $error("coverage: capacity errors %0d, no-program errors %0d, bank switches %0d, stalled returns %0d, records of banks 0 and 1 with both loaded %0d and %0d",
+             cap_errs, no_prog_errs, switches, backpressured, served[0], served[1]);
       failures++;
     end
-    $display("records %0d, min latency %0d, capacity errors %0d, no-program %0d, zero-UDP aims %0d, switches %0d, stalled returns %0d",
-             checked, min_latency, cap_errs, no_prog_errs, zero_udp, switches, backpressured);
+    $display("records %0d, min latency %0d, capacity errors %0d, no-program %0d, zero-UDP aims %0d, switches %0d, stalled returns %0d, records of banks 0 and 1 with both loaded %0d and %0d",
+             checked, min_latency, cap_errs, no_prog_errs, zero_udp, switches, backpressured, served[0], served[1]);
     if (failures == 0) $display("TEST PASSED");
     $finish;
   end
@@ -384,7 +405,6 @@ module tb_dprs_hdr;
   task automatic drive_idle();
     rtn.valid        = '0;
     hdr.ready        = 1'b0;
-    hdr.bank_done    = '0;
     dcfg.we          = 1'b0;
     dcfg.re          = 1'b0;
     dcfg.switch_req  = 1'b0;
@@ -400,14 +420,11 @@ module tb_dprs_hdr;
       $error("bank state active %0d loaded %b, expected %0d and %b", active, loaded, exp_active, exp_loaded);
       failures++;
     end
-    if (switches > 0 && outstanding[!exp_active] > 0 && !dcfg.pending) begin
-      $error("switch not pending with %0d packets on the old bank", outstanding[!exp_active]);
+    pending_cycles = dcfg.pending ? pending_cycles + 1 : 0;
+    if (pending_cycles > SWITCH_END) begin
+      $error("switch still pending %0d cycles after its request with nothing in flight", SWITCH_END);
       failures++;
-    end
-    quiet_cycles = (outstanding[!exp_active] == 0) ? quiet_cycles + 1 : 0;
-    if (quiet_cycles > 3 && dcfg.pending) begin
-      $error("switch still pending with the old bank empty (in use %0d and %0d)", u_hdr.in_use[0], u_hdr.in_use[1]);
-      failures++;
+      pending_cycles = 0;
     end
 
     // events counted at the last edge
@@ -443,7 +460,7 @@ module tb_dprs_hdr;
           e.meta     = rtn.meta[s];
           exp_q.push_back(e);
           pair_q.push_back(s == 1);
-          outstanding[exp_active]++;
+          if (exp_loaded == 2'b11) served[e.rec.bank]++;
           if (e.rec.drop) exp_drops++;
           else if (e.rec.err != DPE_NONE) exp_errs++;
           sent++;
@@ -456,7 +473,6 @@ module tb_dprs_hdr;
       for (int s = 0; s < 2; s++) begin
         if (hdr.valid[s]) begin
           exp_t want;
-          int   done_at;
           if (exp_q.size() == 0) begin
             $error("record id %0d with nothing expected", hdr.rec[s].id);
             failures++;
@@ -468,10 +484,6 @@ module tb_dprs_hdr;
             failures++;
           end
           compare(hdr.rec[s], want);
-          // Drawn once into a variable. Verilator evaluates the index of
-          // x[i]++ twice, so a call there moves a completion to another cycle.
-          done_at = (cycle + 1 + $urandom_range(0, 20)) % 64;
-          done_sched[want.rec.bank][done_at]++;
           got++;
         end
       end
@@ -481,15 +493,11 @@ module tb_dprs_hdr;
       end
     end
 
-    // completions
-    for (int b = 0; b < 2; b++) outstanding[b] -= int'(hdr.bank_done[b]);
-
     // bank switch
     if (dcfg.switch_req) begin
       rebuild_program(!exp_active);
       exp_loaded[!exp_active] = 1'b1;
       exp_active = !exp_active;
-      quiet_cycles = 0;
       switches++;
     end
   endtask
@@ -505,8 +513,7 @@ module tb_dprs_hdr;
       if ($urandom_range(0, 99) < busy_pct) begin
         make_return(0);
         rtn.valid = 2'b01;
-        if (!exp_loaded[exp_active]) no_prog_left--;
-        if ($urandom_range(0, 99) < 70) begin
+        if ((exp_loaded[exp_active] || no_prog_left > 0) && $urandom_range(0, 99) < 70) begin
           make_return(1);
           rtn.valid = 2'b11;
         end
@@ -518,16 +525,6 @@ module tb_dprs_hdr;
     // realigner: phases of back-pressure
     if ($urandom_range(0, 199) == 0) stall_phase = !stall_phase;
     hdr.ready = stall_phase ? ($urandom_range(0, 99) < 5) : ($urandom_range(0, 99) < 85);
-    for (int b = 0; b < 2; b++) begin
-      int now;
-      now = done_sched[b][cycle % 64];
-      done_sched[b][cycle % 64] = 0;
-      if (now > 7) begin
-        done_sched[b][(cycle + 1) % 64] += now - 7;
-        now = 7;
-      end
-      hdr.bank_done[b] = 3'(now);
-    end
 
     // program writes, then the switch
     dcfg.we         = 1'b0;

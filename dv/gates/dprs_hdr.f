@@ -1,4 +1,5 @@
 -f rtl/common.f
+rtl/ppu_dprs_bank.sv
 rtl/ppu_dprs_prog.sv
 dv/gates/gates_ppu_dprs_hdr.sv
 dv/dprs_hdr/tb_dprs_hdr.sv

@@ -10,9 +10,7 @@ module ppu_dprs_hdr
     // PROGRAM
     input  logic     [1:0][DP_BENES_CTL_W-1:0] benes,
     input  dp_slot_t [1:0][      DP_SLOTS-1:0] slots,
-    input  logic                               active,
     input  logic     [1:0]                     loaded,
-    output logic     [1:0]                     bank_busy,
 
     // EVENTS
     output logic [1:0] dp_err,
@@ -31,43 +29,15 @@ module ppu_dprs_hdr
       .\hdr.valid      (hdr.valid),
       .\hdr.rec        (hdr.rec),
       .\hdr.ready      (hdr.ready),
-      .\hdr.bank_done  (hdr.bank_done),
       .benes           (benes),
       .slots           (slots),
-      .active          (active),
       .loaded          (loaded),
-      .bank_busy       (bank_busy),
       .dp_err          (dp_err),
       .drops           (drops)
   );
 
-  // BANK USE
-  // The testbench prints the bank use counts, taken here from their flip-flops.
-  logic [1:0][9:0] in_use;
-
-  assign in_use[0][0] = ~u_netlist.\in_use[0]$_SDFF_PP0_ .QN;
-  assign in_use[0][1] = ~u_netlist.\in_use[1]$_SDFF_PP0_ .QN;
-  assign in_use[0][2] = ~u_netlist.\in_use[2]$_SDFF_PP0_ .QN;
-  assign in_use[0][3] = ~u_netlist.\in_use[3]$_SDFF_PP0_ .QN;
-  assign in_use[0][4] = ~u_netlist.\in_use[4]$_SDFF_PP0_ .QN;
-  assign in_use[0][5] = ~u_netlist.\in_use[5]$_SDFF_PP0_ .QN;
-  assign in_use[0][6] = ~u_netlist.\in_use[6]$_SDFF_PP0_ .QN;
-  assign in_use[0][7] = ~u_netlist.\in_use[7]$_SDFF_PP0_ .QN;
-  assign in_use[0][8] = ~u_netlist.\in_use[8]$_SDFF_PP0_ .QN;
-  assign in_use[0][9] = ~u_netlist.\in_use[9]$_SDFF_PP0_ .QN;
-  assign in_use[1][0] = ~u_netlist.\in_use[10]$_SDFF_PP0_ .QN;
-  assign in_use[1][1] = ~u_netlist.\in_use[11]$_SDFF_PP0_ .QN;
-  assign in_use[1][2] = ~u_netlist.\in_use[12]$_SDFF_PP0_ .QN;
-  assign in_use[1][3] = ~u_netlist.\in_use[13]$_SDFF_PP0_ .QN;
-  assign in_use[1][4] = ~u_netlist.\in_use[14]$_SDFF_PP0_ .QN;
-  assign in_use[1][5] = ~u_netlist.\in_use[15]$_SDFF_PP0_ .QN;
-  assign in_use[1][6] = ~u_netlist.\in_use[16]$_SDFF_PP0_ .QN;
-  assign in_use[1][7] = ~u_netlist.\in_use[17]$_SDFF_PP0_ .QN;
-  assign in_use[1][8] = ~u_netlist.\in_use[18]$_SDFF_PP0_ .QN;
-  assign in_use[1][9] = ~u_netlist.\in_use[19]$_SDFF_PP0_ .QN;
-
   // UNKNOWN VALUES
-  // Handshakes, bank state and events must be known on every cycle out of
+  // Handshakes and events must be known on every cycle out of
   // reset, and every field of a valid record, its whole header region included.
   localparam int REPORTS = 20;
 
@@ -75,10 +45,10 @@ module ppu_dprs_hdr
 
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
-      if ($isunknown({rtn.ready, hdr.valid, bank_busy, dp_err, drops})) begin
+      if ($isunknown({rtn.ready, hdr.valid, dp_err, drops})) begin
         if (reports < REPORTS) begin
-          $error("unknown header unit handshake or event: rtn.ready %b hdr.valid %b bank_busy %b dp_err %b drops %b",
-                 rtn.ready, hdr.valid, bank_busy, dp_err, drops);
+          $error("unknown header unit handshake or event: rtn.ready %b hdr.valid %b dp_err %b drops %b",
+                 rtn.ready, hdr.valid, dp_err, drops);
         end
         reports++;
       end

@@ -14,9 +14,10 @@ module ppu_dprs_rlgn_core
     parameter  int STORE          = 32,
     parameter  int JOBS           = 16,
     parameter  int SEQUENCE_W     = 16,
+    parameter  int COUNT_W        = 20,
     localparam int BYTE_COUNT_W   = $clog2(SEGMENT_BYTES + 1),
     localparam int EGRESS_COUNT_W = $clog2(EGRESS_SEGS + 1),
-    localparam int BANK_DONE_W    = $clog2(EGRESS_SEGS + PAIRS + 1)
+    localparam int FINISH_W       = $clog2(EGRESS_SEGS + PAIRS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,6 +31,12 @@ module ppu_dprs_rlgn_core
     input  logic [                READ_SEGS-1:0][        ID_W-1:0] pbr_id,
     input  logic [READ_SEGS*SEGMENT_BYTES*8-1:0]                   pbr_data,
     output logic                                                   pbr_ready,
+
+    // BANK OF THE BUFFER PACKETS
+    input  logic [1:0] entered,
+    input  logic       entered_bank,
+    input  logic       force_on,
+    output logic       old_waiting,
 
     // HEADER RECORDS
     input  logic [1:0]                     rec_valid,
@@ -56,7 +63,9 @@ module ppu_dprs_rlgn_core
     // EVENTS
     output logic [EGRESS_COUNT_W-1:0]                  pkts_out,
     output logic                                       mismatch,
-    output logic [               1:0][BANK_DONE_W-1:0] bank_done,
+    output logic [FINISH_W-1:0]                       finished,
+    output logic [7:0]                                jobs_made,
+    output logic [7:0]                                jobs_sent,
     output logic [$clog2(PAIRS + 1)-1:0]               drops,
     output logic [$clog2(PAIRS + 1)-1:0]               dp_err
 );
@@ -106,7 +115,13 @@ module ppu_dprs_rlgn_core
       .tx_ready    (tx_ready),
       .pkts_out    (pkts_out),
       .mismatch    (mismatch),
-      .bank_done   (bank_done),
+      .entered     (entered),
+      .entered_bank(entered_bank),
+      .force_on    (force_on),
+      .old_waiting (old_waiting),
+      .finished    (finished),
+      .jobs_made   (jobs_made),
+      .jobs_sent   (jobs_sent),
       .drops       (drops),
       .dp_err      (dp_err)
   );
@@ -120,10 +135,10 @@ module ppu_dprs_rlgn_core
 
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
-      if ($isunknown({pbr_ready, rec_ready, tx_valid, pkts_out, mismatch, bank_done, drops, dp_err})) begin
+      if ($isunknown({pbr_ready, rec_ready, tx_valid, pkts_out, mismatch, finished, jobs_made, jobs_sent, old_waiting, drops, dp_err})) begin
         if (reports < REPORTS) begin
-          $error("unknown realigner handshake or event: pbr_ready %b rec_ready %b tx_valid %b pkts_out %b mismatch %b bank_done %b drops %b dp_err %b",
-                 pbr_ready, rec_ready, tx_valid, pkts_out, mismatch, bank_done, drops, dp_err);
+          $error("unknown realigner handshake or event: pbr_ready %b rec_ready %b tx_valid %b pkts_out %b mismatch %b finished %b jobs %b %b old_waiting %b drops %b dp_err %b",
+                 pbr_ready, rec_ready, tx_valid, pkts_out, mismatch, finished, jobs_made, jobs_sent, old_waiting, drops, dp_err);
         end
         reports++;
       end

@@ -24,5 +24,8 @@ bind ppu_dprs_rlgn ppu_dprs_rlgn_chk #(
     .tx_tag    (tx.tag),
     .tx_discard(tx.discard),
     .tx_data   (tx.data),
-    .tx_ready  (tx.ready)
+    .tx_ready  (tx.ready),
+    .entered     (entered),
+    .entered_bank(entered_bank),
+    .force_on    (force_on)
 );

@@ -1,6 +1,7 @@
 -f rtl/common.f
 rtl/ppu_dprs_rlgn.sv
 rtl/ppu_dprs_rlgn_chk.sv
+rtl/ppu_dprs_bank.sv
 dv/gates/rlgn_bind.sv
 dv/gates/gates_ppu_dprs_rlgn_core.sv
 dv/rlgn/tb_rlgn.sv
