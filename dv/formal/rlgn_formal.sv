@@ -48,7 +48,7 @@ module rlgn_formal
 );
 
   localparam int EGRESS_COUNT_W = $clog2(EGRESS_SEGS + 1);
-  localparam int BANK_DONE_W = $clog2(EGRESS_SEGS + PAIRS + 1);
+  localparam int FINISH_W = $clog2(EGRESS_SEGS + PAIRS + 1);
   localparam int PACKET_BYTES = PACKET_SEGS * SEGMENT_BYTES;
   localparam int TAGS = 2 ** TAG_W;
   localparam int SEGMENT_W = SEGMENT_BYTES * 8;
@@ -73,7 +73,10 @@ module rlgn_formal
   logic [    EGRESS_SEGS*SEGMENT_W-1:0]                     tx_data;
   logic [           EGRESS_COUNT_W-1:0]                     pkts_out;
   logic                                                     mismatch;
-  logic [                          1:0][   BANK_DONE_W-1:0] bank_done;
+  logic [                     FINISH_W-1:0]                     finished;
+  logic [                          7:0]                     jobs_made;
+  logic [                          7:0]                     jobs_sent;
+  logic                                                     old_waiting;
   logic [             $clog2(PAIRS + 1)-1:0]                     drops;
   logic [             $clog2(PAIRS + 1)-1:0]                     dp_err;
 
@@ -89,7 +92,8 @@ module rlgn_formal
       .RECORDS      (RECORDS),
       .STORE        (STORE),
       .JOBS         (JOBS),
-      .SEQUENCE_W   (SEQUENCE_W)
+      .SEQUENCE_W   (SEQUENCE_W),
+      .COUNT_W      (5)
   ) u_core (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -101,6 +105,10 @@ module rlgn_formal
       .pbr_id      (pbr_id),
       .pbr_data    (pbr_data),
       .pbr_ready   (pbr_ready),
+      .entered     (2'd2),
+      .entered_bank(1'b0),
+      .force_on    (1'b0),
+      .old_waiting (old_waiting),
       .rec_valid   (rec_valid),
       .rec_id      (rec_id),
       .rec_port    (rec_port),
@@ -121,7 +129,9 @@ module rlgn_formal
       .tx_ready    (tx_ready),
       .pkts_out    (pkts_out),
       .mismatch    (mismatch),
-      .bank_done   (bank_done),
+      .finished    (finished),
+      .jobs_made   (jobs_made),
+      .jobs_sent   (jobs_sent),
       .drops       (drops),
       .dp_err      (dp_err)
   );
@@ -279,7 +289,8 @@ module rlgn_formal
   end
 
   // RECORD STREAM
-  // One record for every buffer packet, in the same order.
+  // One record for every buffer packet, in the same order. Every packet
+  // enters the lanes with bank 0, so a record of bank 1 is a mismatch.
   logic                           rec_fire;
   logic                           rec_held_q;
   logic [1:0]                     rec_valid_q;
@@ -375,7 +386,7 @@ module rlgn_formal
         for (int i = 0; i < 2; i++) begin
           if (rec_valid[i]) begin
             automatic logic [TAG_W-1:0] tag = rec_tag_q + TAG_W'(i);
-            automatic logic keep = !rec_drop[i] && !rec_err[i];
+            automatic logic keep = !rec_drop[i] && !rec_err[i] && !rec_bank[i];
             if (tag == watch_tag && !watch_rec_q) begin
               watch_rec_q      <= 1'b1;
               watch_keep_q     <= keep;
@@ -386,12 +397,12 @@ module rlgn_formal
             end
           end
         end
-        kept_q <= kept_q + (TAG_W + 1)'(rec_valid[0] && !rec_drop[0] && !rec_err[0])
-                         + (TAG_W + 1)'(rec_valid[1] && !rec_drop[1] && !rec_err[1]);
+        kept_q <= kept_q + (TAG_W + 1)'(rec_valid[0] && !rec_drop[0] && !rec_err[0] && !rec_bank[0])
+                         + (TAG_W + 1)'(rec_valid[1] && !rec_drop[1] && !rec_err[1] && !rec_bank[1]);
         kept_before_q <= kept_before_q
-            + (TAG_W + 1)'(rec_valid[0] && !rec_drop[0] && !rec_err[0]
+            + (TAG_W + 1)'(rec_valid[0] && !rec_drop[0] && !rec_err[0] && !rec_bank[0]
                            && rec_tag_q < watch_tag)
-            + (TAG_W + 1)'(rec_valid[1] && !rec_drop[1] && !rec_err[1]
+            + (TAG_W + 1)'(rec_valid[1] && !rec_drop[1] && !rec_err[1] && !rec_bank[1]
                            && rec_tag_q + TAG_W'(1) < watch_tag);
       end
       if (pbr_fire) begin
