@@ -28,7 +28,7 @@ Block diagram
      │                                                                                     │
    PHV return (2 slots) ──► ppu_dprs ◄── packet buffer read (6 segments)                  │
                               │  header engines ──► realigner ──► egress bus (4 segments)  │
-   AXI4-Lite ──► ppu_cfg ─────┴──► maintenance slots via ppu_hq, deparse banks, counters ◄─┘
+   AXI4-Lite ──► ppu_cfg ─────┴──► maintenance slots via ppu_hq, bank switch, counters ◄───┘
 
 Rates
 -----
@@ -58,7 +58,7 @@ ppu_len    Next offset, stack counters and bounds (c1 to c3)
 ppu_xtr    64-byte Benes extraction into one PHV slice (c4 to c6)
 ppu_csum   IPv4 verify and checksum state (parse), checksum rewrite (deparse)
 ppu_phv    Merge of the stage results, metadata, L4 body sums
-ppu_dprs   Program banks, header engines, realigner
+ppu_dprs   Bank state, deparse programs, header engines, realigner
 ppu_cfg    AXI4-Lite registers, commits, readback, counters, interrupt
 ppu_ram    RAM wrappers and macro mapping
 ========== ==============================================================
@@ -71,7 +71,8 @@ Most units are split into modules of their own:
   uses the byte Benes network ppu_benes, built from ppu_benes_col columns.
 - ppu_phv assembles each lane in ppu_phv_lane, with the L4 body sums in
   ppu_csum_l4.
-- ppu_dprs holds the program banks (ppu_dprs_prog), the return port and
+- ppu_dprs holds the bank state and switch end (ppu_dprs_bank), the deparse
+  programs of both banks (ppu_dprs_prog), the return port and
   header engines (ppu_dprs_hdr, with two ppu_dprs_eng engines that hold
   the Benes columns, the compaction ppu_dprs_cmp and the checksum rewrite
   ppu_csum_upd) and the realigner (ppu_dprs_rlgn around the datapath
@@ -171,15 +172,53 @@ cycle is never seen.
 
 The realigner counts ``PKTS_OUT`` on every SOP segment the egress takes.
 Its pairing stage counts ``MAU_MISMATCH``, and also ``DROPS`` and
-``DP_ERR`` when a record that carries ``drop`` or a deparse error meets its
-buffer packet, so a return that resynchronisation discards counts as a
-mismatch alone. The header engines still count the drops and errors of the
+``DP_ERR`` when a record that carries ``drop`` or a deparse error, or names
+another bank than its buffer packet, meets that buffer packet, so a return
+that resynchronisation discards counts as a mismatch alone. The header engines still count the drops and errors of the
 returns they take, for their unit testbench, and the block leaves those
 outputs unused.
 
-A return taken in the cycle of a bank switch request takes the new bank.
-ppu_dprs decides this from the request, which comes from ppu_cfg
-registers, one cycle ahead of the active bank flop in ppu_dprs_prog.
+Configuration banks
+-------------------
+
+The block holds two configuration banks, each a whole parse graph and a
+whole deparse program, so software can load a new graph under traffic and
+switch to it with one register write. We tag every packet with its bank
+once, at dispatch, and let the tag travel with the packet to the egress.
+No unit ever decides a packet's bank from its ID, because IDs in flight can
+span more than half the ID space when the egress is held off.
+
+- ppu_hq keeps its own copy of the active bank and toggles it on the switch
+  request from ppu_cfg. Both lanes of a dispatch cycle take the same bank,
+  which then rides in the lane cycle (``lane_in_t``) down every stage and
+  into the PHV metadata.
+- Each stage holds both banks of TCAM words, short actions and stack
+  limits in flops, and ppu_parser holds both start entries. The lane's bank
+  is registered at c1, so the TCAM word select at c2 starts at a flop. The
+  match vectors leave c2 split by bank, which keeps the bank out of the
+  short action read at c3. The wide action RAMs are 64 words deep with the
+  bank as the top address bit, which fits the existing macros.
+- Parity is computed for both banks every cycle. A packet's parity code
+  comes only from its own bank's bad vectors, so a fault in the standby bank
+  is reported and counted but reaches no packet.
+- The header engines take the bank from each return's metadata.
+- ppu_dprs_bank counts packets between lane entry and finish. At the switch
+  it takes the unfinished count as the old bank's packets and counts them
+  down. A discard at pairing can finish a new packet before an old kept one
+  has left, so the switch also waits until the realigner has sent every
+  kept packet paired up to the last old buffer packet. The pairing stage
+  keeps a second count, of old buffer packets not yet taken, which gives
+  each buffer packet its bank. The counts take their next values from
+  candidates worked out for every number of packets taken in a cycle, so
+  the pairing decision reaches them through a multiplexer alone.
+- Force-complete arms a discard of old buffer packets that find no record
+  waiting. It starts 64 cycles after the request, when no old packet is
+  left in the lanes.
+- ppu_cfg refuses a second request, commits to the old bank and program
+  writes while a switch is pending. A bound checker at the top level
+  (ppu_bank_chk) tracks the bank of every lane entry and asserts that every
+  PHV carries it and that no bank is written while a packet in flight
+  holds it, live commits to the active bank aside.
 
 Storage
 -------
@@ -187,8 +226,8 @@ Storage
 ================================ =============================== ================
 What                             Size                            Kind
 ================================ =============================== ================
-TCAM words and short actions     12 x 32 x 115 bits              flops, parity
-Wide actions                     12 x 2 lanes x 32 x 709 bits    single-port RAM
+TCAM words and short actions     2 banks x 12 x 32 x 115 bits    flops, parity
+Wide actions                     12 x 2 lanes x 64 x 709 bits    single-port RAM
 Window delay line                2 lanes x 52 x 2,048 bits       flops
 Lookahead and extraction pipes   2 lanes x 12 x about 4,700 bits flops
 Stage results                    158,400 bits                    flops
@@ -199,7 +238,7 @@ Header-record queue              18 x 8,503 bits                 1R1W RAM
 Realigner jobs, records, store   about 135,000 bits              flops
 ================================ =============================== ================
 
-The wide action arrays (22,688 bits each) and the header-record queue are
+The wide action arrays (45,376 bits each) and the header-record queue are
 over the 4,096-bit limit for flops, so ppu_ram maps them to the PDK's
 macros (72 fakeram7_64x256 and 134 fakeregfile_64x64). The realigner keeps
 its job table in flops, because every cycle reads eight store segments and
