@@ -1,0 +1,176 @@
+#include <algorithm>
+#include <cstdint>
+#include <cstdio>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "../../sw/ppu_regs.h"
+#include "ppu_graph.h"
+#include "ppu_loader.h"
+#include "ppu_model.h"
+#include "svdpi.h"
+#include "tb_bench.h"
+
+namespace {
+
+// GRAPH IMAGES
+// The tables and deparse bank image of a named graph, as the register port
+// holds them once the whole bank is loaded. Built on first use.
+struct BankImage {
+  bool ok = false;
+  ppu::Graph graph;
+  ppu::Tables tables;
+  ppu::Words program;
+};
+
+int stage_count = ppu::kStages;
+std::map<std::string, BankImage> images;
+
+const BankImage *image_of(const std::string &name) {
+  auto found = images.find(name);
+  if (found != images.end()) return found->second.ok ? &found->second : nullptr;
+  BankImage &image = images[name];
+  if (name == "fixed") image.graph = ppu::fixed_graph();
+  else if (name == "tunnel") image.graph = ppu::tunnel_graph();
+  else if (name == "tunnel_mark") image.graph = ppu::tunnel_mark_graph();
+  else {
+    printf("bank image: no graph named %s\n", name.c_str());
+    return nullptr;
+  }
+  std::string reason = ppu::build_tables(image.graph, image.tables, stage_count);
+  if (reason.empty()) image.program = ppu::bank_image(image.graph.deparse, reason);
+  if (!reason.empty() || image.program.size() != PPU_DP_BANK_WORDS) {
+    printf("bank image of graph %s: %s\n", name.c_str(), reason.c_str());
+    return nullptr;
+  }
+  image.ok = true;
+  return &image;
+}
+
+const ppu::Entry *entry_of(const char *graph, int stage, int index) {
+  const BankImage *image = image_of(graph);
+  if (!image || stage < 0 || stage >= ppu::kStages || index < 0 || index >= ppu::kEntries) return nullptr;
+  return &image->tables.entry[stage][index];
+}
+
+}  // namespace
+
+extern "C" {
+
+void tb_image_stages(int count) {
+  stage_count = count;
+  images.clear();
+}
+
+int tb_image_ok(const char *graph) { return image_of(graph) ? 1 : 0; }
+
+// Staging image word of an entry, as a readback of all three parts returns it
+int tb_image_entry_word(const char *graph, int stage, int index, int word) {
+  const ppu::Entry *entry = entry_of(graph, stage, index);
+  if (!entry) return 0;
+  ppu::Words image = ppu::staging_image(*entry);
+  return word >= 0 && word < static_cast<int>(image.size()) ? static_cast<int>(image[word]) : 0;
+}
+
+int tb_image_entry_valid(const char *graph, int stage, int index) {
+  const ppu::Entry *entry = entry_of(graph, stage, index);
+  return entry && entry->valid ? 1 : 0;
+}
+
+// Stored parity bits of an entry, bit 0 TCAM word, bit 1 short action, bit 2
+// wide action, as readback word 63 gives them
+int tb_image_entry_parity(const char *graph, int stage, int index) {
+  const ppu::Entry *entry = entry_of(graph, stage, index);
+  if (!entry) return 0;
+  ppu::Words image = ppu::staging_image(*entry);
+  image.resize(PPU_STAGE_WORDS, 0);
+  uint32_t tcam = ppu_parity(image.data(), 32 * PPU_STAGE_TCAM_WORD, PPU_TCAM_BITS) ^ (entry->bad_tcam ? 1 : 0);
+  uint32_t sact = ppu_parity(image.data(), 32 * PPU_STAGE_SACT_WORD, PPU_SACT_BITS) ^ (entry->bad_short ? 1 : 0);
+  uint32_t wact = ppu_parity(image.data(), 32 * PPU_STAGE_WACT_WORD, PPU_WACT_BITS) ^ (entry->bad_wide ? 1 : 0);
+  return static_cast<int>(tcam | (sact << 1) | (wact << 2));
+}
+
+int tb_image_start_word(const char *graph, int word) {
+  const BankImage *image = image_of(graph);
+  if (!image) return 0;
+  ppu::Words start = ppu::start_image(image->tables.start_state, image->tables.start_kctl);
+  return word >= 0 && word < static_cast<int>(start.size()) ? static_cast<int>(start[word]) : 0;
+}
+
+int tb_image_limits(const char *graph) {
+  const BankImage *image = image_of(graph);
+  if (!image) return 0;
+  return (image->tables.vlan_limit & 15) | ((image->tables.mpls_limit & 15) << 4);
+}
+
+// Deparse bank word 0 to 199
+int tb_image_program_word(const char *graph, int word) {
+  const BankImage *image = image_of(graph);
+  if (!image || word < 0 || word >= static_cast<int>(image->program.size())) return 0;
+  return static_cast<int>(image->program[word]);
+}
+
+// A valid entry of a graph at or after the given stage, as stage * 32 +
+// index, or -1
+int tb_image_valid_entry(const char *graph, int first_stage) {
+  const BankImage *image = image_of(graph);
+  if (!image) return -1;
+  for (int s = first_stage; s < stage_count; s++)
+    for (int i = 0; i < ppu::kEntries; i++)
+      if (image->tables.entry[s][i].valid) return s * ppu::kEntries + i;
+  return -1;
+}
+
+// Frames of 64 bytes as the line-rate tests build them (untagged UDP, one
+// tag, TCP), parsed by graph a and rebuilt by graph b's program. Returns the
+// number of the three kinds whose PHV differs between the graphs and whose
+// egress through the other program differs from their own, so a test can show
+// that a packet served by the wrong bank cannot pass unseen.
+int tb_image_distinct(const char *graph_a, const char *graph_b) {
+  const BankImage *a = image_of(graph_a);
+  const BankImage *b = image_of(graph_b);
+  if (!a || !b) return -1;
+  int distinct = 0;
+  for (int kind = 0; kind < 3; kind++) {
+    tb::Packet packet = tb::build_udp(60, static_cast<uint32_t>(kind), kind == 1 ? 1 : 0, kind == 2);
+    uint8_t window[ppu::kWindowBytes] = {0};
+    int wlen = static_cast<int>(std::min<size_t>(packet.bytes.size(), ppu::kWindowBytes));
+    std::copy(packet.bytes.begin(), packet.bytes.begin() + wlen, window);
+    ppu::ParseOut parsed_a;
+    ppu::ParseOut parsed_b;
+    ppu::model_parse(a->tables, window, wlen, false, parsed_a);
+    ppu::model_parse(b->tables, window, wlen, false, parsed_b);
+    ppu::DeparseOut own;
+    ppu::DeparseOut other;
+    ppu::model_deparse(a->graph.deparse, true, parsed_a.phv, parsed_a.meta, packet.bytes, own);
+    ppu::model_deparse(b->graph.deparse, true, parsed_a.phv, parsed_a.meta, packet.bytes, other);
+    bool phv_differs = !std::equal(parsed_a.phv, parsed_a.phv + ppu::kPhvBytes, parsed_b.phv) ||
+                       parsed_a.meta.hv != parsed_b.meta.hv || parsed_a.meta.stop_stage != parsed_b.meta.stop_stage;
+    bool egress_differs = own.status != other.status || own.bytes != other.bytes;
+    printf("graphs %s and %s, 64-byte frame kind %d: PHV %s, egress through the other program %s\n", graph_a,
+           graph_b, kind, phv_differs ? "differs" : "same", egress_differs ? "differs" : "same");
+    if (phv_differs && egress_differs) distinct++;
+  }
+  fflush(stdout);
+  return distinct;
+}
+
+
+// Staging image of a valid entry for a state no graph reaches, so committing
+// it changes no parse
+int tb_image_spare_word(int state, int word) {
+  ppu::Entry entry;
+  entry.valid = true;
+  entry.state = state;
+  entry.key_value = 0x5A5A;
+  entry.key_mask = 0xFFFF;
+  entry.action.len_const = 8;
+  entry.action.accept = true;
+  entry.action.slice = 15;
+  entry.action.moves = {{0, 28}, {1, 29}};
+  ppu::Words image = ppu::staging_image(entry);
+  return word >= 0 && word < static_cast<int>(image.size()) ? static_cast<int>(image[word]) : 0;
+}
+
+}  // extern "C"
