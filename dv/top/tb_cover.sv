@@ -18,6 +18,17 @@ module tb_cover
   input slot_t                          slot,
   input lane_in_t [1:0]                 lanes,
   input logic                           bank_pending,
+  input logic                           bank_active,
+  input logic                           bank_force,
+  input logic [1:0]                     rtn_valid,
+  input logic                           rtn_ready,
+  input logic [2*META_W-1:0]            rtn_meta,
+  input logic                           axi_aw_taken,
+  input logic [AXI_ADDR_W-1:0]          axi_awaddr,
+  input logic                           axi_w_taken,
+  input logic [AXI_DATA_W-1:0]          axi_wdata,
+  input logic                           axi_b_taken,
+  input logic [1:0]                     axi_bresp,
   input logic [2:0]                     ev_pkts_in,
   input logic [2:0]                     ev_bus_idle_data,
   input logic [2:0]                     ev_bus_sop_open,
@@ -143,6 +154,64 @@ module tb_cover
 
   assign lane_occupied = since_pkt < 7'(LANE_DEPTH);
 
+  // CONFIGURATION BANKS
+  // Bank of every PHV sent, by ID, to tell a return that names the other bank
+  localparam logic [AXI_ADDR_W-1:0] ADDR_CMD     = 16'h0020;
+  localparam logic [AXI_ADDR_W-1:0] ADDR_DP_LOW  = 16'h1000;
+  localparam logic [AXI_ADDR_W-1:0] ADDR_DP_HIGH = 16'h1B1C;
+  localparam int                    CMD_BANK_BIT = 12;
+
+  logic [2**ID_W-1:0]      sent_bank;
+  phv_meta_t [1:0]         rtn;
+  logic                    wrong_bank_rtn;
+  logic [AXI_ADDR_W-1:0]   write_addr;
+  logic [AXI_DATA_W-1:0]   write_data;
+  logic                    old_bank_write;
+  logic                    old_write_refused;
+  logic                    pending_q;
+  logic                    id_top_seen;
+  logic [1:0]              wrap_entry;
+  logic [1:0]              old_parity_phv;
+
+  assign rtn = rtn_meta;
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < 2; l++)
+      if (phv_valid[l]) sent_bank[meta[l].id] <= meta[l].bank;
+  end
+
+  always_comb begin
+    wrong_bank_rtn = 1'b0;
+    for (int l = 0; l < 2; l++)
+      if (rtn_valid[0] && rtn_ready && rtn_valid[l] && rtn[l].bank != sent_bank[rtn[l].id]) wrong_bank_rtn = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (axi_aw_taken) write_addr <= axi_awaddr;
+    if (axi_w_taken) write_data <= axi_wdata;
+  end
+
+  // A deparse word or a commit that names the bank that is not active
+  assign old_bank_write = (write_addr >= ADDR_DP_LOW && write_addr <= ADDR_DP_HIGH && write_addr[11] != bank_active) ||
+                          (write_addr == ADDR_CMD && write_data[1:0] == 2'd1 && write_data[CMD_BANK_BIT] != bank_active);
+  assign old_write_refused = axi_b_taken && axi_bresp == 2'd2 && bank_pending && old_bank_write;
+
+  always_ff @(posedge clk) begin
+    pending_q <= bank_pending;
+    if (!rst_n) begin
+      id_top_seen <= 1'b0;
+    end else if ((lanes[0].pkt && lanes[0].meta.id == '1) || (lanes[1].pkt && lanes[1].meta.id == '1)) begin
+      id_top_seen <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      wrap_entry[l]     = lanes[l].pkt && lanes[l].meta.id == '0 && id_top_seen;
+      old_parity_phv[l] = phv_valid[l] && meta[l].err_code == ERR_PARITY && meta[l].bank != bank_active;
+    end
+  end
+
   // RESET
   logic busy_q;
   logic rst_n_q;
@@ -185,6 +254,18 @@ module tb_cover
   c_udp_all_ones_checked: cover property (@(posedge clk) rst_n && all_ones > 0 && $changed(all_ones));
   c_rx_err_to_tx_err: cover property (@(posedge clk) rst_n && rx_err_seen && tx_err_frame);
   c_bank_switch_held: cover property (@(posedge clk) rst_n && bank_pending && !tx_ready);
+
+  // CONFIGURATION BANKS
+  c_bank_force_taken: cover property (@(posedge clk) rst_n && bank_pending && bank_force);
+  c_bank_mismatch_discard: cover property (@(posedge clk) rst_n && wrong_bank_rtn ##[1:64] ev_dp_err != '0);
+  c_bank_old_write_refused: cover property (@(posedge clk) rst_n && old_write_refused);
+  c_bank_live_commit_pending: cover property (@(posedge clk)
+      rst_n && bank_pending && commit_issue && slot.bank == bank_active);
+  c_bank_reset_pending: cover property (@(posedge clk) rst_n_q && !rst_n && pending_q);
+  c_bank_wrap_pending: cover property (@(posedge clk) rst_n && bank_pending && |wrap_entry);
+  c_bank_parity_standby_commit: cover property (@(posedge clk)
+      rst_n && commit_issue && slot.bad_parity && slot.bank != bank_active);
+  c_bank_parity_old_phv: cover property (@(posedge clk) rst_n && |old_parity_phv);
 
   // BUS FAULTS
   c_fault_data_idle: cover property (@(posedge clk) rst_n && ev_bus_idle_data != '0);
