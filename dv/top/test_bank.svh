@@ -8,7 +8,7 @@
   localparam int BANK_IRQ_MISMATCH = 1;
   localparam int BANK_IRQ_DP_ERR   = 2;
   localparam int BANK_PARINFO_BANK = 16;
-  localparam int BANK_POLLS        = 40000;
+  localparam int BANK_POLL_LIMIT        = 40000;
   localparam int BANK_DP_WORDS     = 200;
   localparam int BANK_CNT_PARITY   = 10;
   localparam int BANK_CNT_DP_ERR   = 12;
@@ -303,7 +303,7 @@
 
   // Polls until the latest switch has ended, then checks and clears its
   // interrupt status bit.
-  task automatic bank_wait_end(input string what);
+  task automatic bank_await_end(input string what);
     bit [31:0] status;
     bit [31:0] irq_status;
     longint    low_at;
@@ -311,7 +311,7 @@
     polls = 0;
     do begin
       bank_status(status, what);
-      if (++polls > BANK_POLLS) $fatal(1, "%s: the switch requested at cycle %0d never ended", what, bank_request);
+      if (++polls > BANK_POLL_LIMIT) $fatal(1, "%s: the switch requested at cycle %0d never ended", what, bank_request);
     end while (status[2]);
     low_at = u_axi.read_taken;
     while (cycle <= low_at + BANK_END_BOUND) @(posedge clk);
@@ -336,7 +336,7 @@
   endtask
 
   // REQUESTS
-  task automatic bank_ctrl(input bit [31:0] bits, input bit [1:0] expect_resp, input string what);
+  task automatic bank_ctrl_expect(input bit [31:0] bits, input bit [1:0] expect_resp, input string what);
     bit [1:0] resp;
     u_axi.write(16'(regs.reg_dp_ctrl), bits, resp);
     if (resp !== expect_resp)
@@ -344,9 +344,9 @@
                      u_axi.write_taken, resp, expect_resp));
   endtask
 
-  task automatic bank_switch(input string what);
+  task automatic bank_request_switch(input string what);
     reg_write(regs.reg_irq_status, 32'(1) << BANK_IRQ_END);
-    bank_ctrl(BANK_SWITCH, 2'd0, what);
+    bank_ctrl_expect(BANK_SWITCH, 2'd0, what);
     bank_model_switch();
   endtask
 
@@ -511,9 +511,9 @@
         fail($sformatf("traffic ended after %0d of %0d switches", i, switches));
         break;
       end
-      bank_switch($sformatf("switch %0d under line rate", i));
+      bank_request_switch($sformatf("switch %0d under line rate", i));
       bank_irq_quiet($sformatf("switch %0d under line rate", i));
-      bank_wait_end($sformatf("switch %0d under line rate", i));
+      bank_await_end($sformatf("switch %0d under line rate", i));
     end
     wait_done();
     bank_report();
@@ -542,8 +542,8 @@
     if (!u_rx.busy()) fail("traffic ended before the whole bank was loaded");
     bank_expect_contents(1'b0, "tunnel", "standby bank loaded under traffic");
     bank_expect_contents(1'b1, "fixed", "active bank beside the loaded one");
-    bank_switch("switch to the bank loaded under traffic");
-    bank_wait_end("switch to the bank loaded under traffic");
+    bank_request_switch("switch to the bank loaded under traffic");
+    bank_await_end("switch to the bank loaded under traffic");
     repeat (BANK_AFTER_LOAD) @(posedge clk);
     tb_send_limit(tb_sent_count());
     wait_done();
@@ -590,7 +590,7 @@
     while (cycle < start + BANK_C1_REQUEST) @(posedge clk);
     reg_read(regs.reg_status, status);
     old_bank = status[1];
-    bank_switch("switch behind the held egress");
+    bank_request_switch("switch behind the held egress");
     $display("C1: switch requested at cycle %0d of the hold, %0d old-bank packets unfinished, %0d sent",
              bank_request - start, bank_old_left, u_tx.packets);
     bank_irq_quiet("switch behind the held egress");
@@ -608,9 +608,9 @@
       bank_old_writes(old_bank, "fixed", stage, index, "draining the old bank");
       if (bank_old_seen > 200) repeat (BANK_C1_PROBE) @(posedge clk);
       bank_status(status, "draining the old bank");
-      if (++polls > BANK_POLLS) $fatal(1, "C1: the switch never ended");
+      if (++polls > BANK_POLL_LIMIT) $fatal(1, "C1: the switch never ended");
     end while (status[2]);
-    bank_wait_end("switch behind the held egress");
+    bank_await_end("switch behind the held egress");
     bank_old_writes(old_bank, "fixed", stage, index, "after the end");
     bank_expect_entry(old_bank, "fixed", stage, index, "old bank after the end");
     $display("C1: %0d old-bank writes refused while pending, %0d taken after the end", bank_refused,
@@ -662,7 +662,7 @@
     tb_send_limit(sent + BANK_C2_BURST);
     u_rx.enable = 1'b1;
     while (u_mau.phvs < sent + BANK_C2_BURST) @(posedge clk);
-    bank_switch("switch waiting for a lost return");
+    bank_request_switch("switch waiting for a lost return");
     bank_unseen(last & 16'hFFFF);
     u_mau.stall_percent = 0;
     repeat (BANK_C2_WAIT) @(posedge clk);
@@ -673,13 +673,13 @@
     bank_irq_quiet("lost return");
 
     // FORCE-COMPLETE
-    bank_ctrl(BANK_FORCE, 2'd0, "force-complete");
+    bank_ctrl_expect(BANK_FORCE, 2'd0, "force-complete");
     forced = u_axi.write_taken;
     bank_model_force();
     polls = 0;
     do begin
       reg_read(regs.reg_status, status);
-      if (++polls > BANK_POLLS) $fatal(1, "C2: force-complete did not end the switch");
+      if (++polls > BANK_POLL_LIMIT) $fatal(1, "C2: force-complete did not end the switch");
     end while (status[2]);
     $display("C2: force-complete at cycle %0d ended the switch by cycle %0d", forced, u_axi.read_taken);
     repeat (BANK_END_BOUND + 1) @(posedge clk);
@@ -708,12 +708,12 @@
     u_tx.stall_percent = 60;
     while (u_rx.busy() || u_mau.phvs < sent + BANK_C2_RESUME) @(posedge clk);
     if (tb_outstanding() == 0) fail("every packet left before the switch with no traffic after it");
-    bank_switch("switch with the last packets leaving");
+    bank_request_switch("switch with the last packets leaving");
     bank_irq_quiet("switch with the last packets leaving");
-    bank_wait_end("switch with the last packets leaving");
+    bank_await_end("switch with the last packets leaving");
     if (tb_outstanding() != 0) fail("the switch ended with packets outstanding");
-    bank_switch("switch into an empty block");
-    bank_wait_end("switch into an empty block");
+    bank_request_switch("switch into an empty block");
+    bank_await_end("switch into an empty block");
     u_tx.stall_percent = 30;
 
     tb_send_limit(-1);
@@ -741,8 +741,8 @@
     u_rx.enable = 1'b1;
     while (u_mau.phvs < BANK_C3_BEFORE) @(posedge clk);
     if (bank_parity_phvs[0] == 0) fail("no bank-0 PHV carried the parity code before the switch");
-    bank_switch("switch away from the bank with bad parity");
-    bank_wait_end("switch away from the bank with bad parity");
+    bank_request_switch("switch away from the bank with bad parity");
+    bank_await_end("switch away from the bank with bad parity");
     wait_done();
     bank_report();
     if (bank_parity_phvs[1] != 0) fail($sformatf("%0d bank-1 PHVs carry the parity code", bank_parity_phvs[1]));
@@ -777,12 +777,12 @@
     u_rx.enable = 1'b1;
     repeat (BANK_BURST) @(posedge clk);
     discards_before = u_pbuf.discards;
-    bank_switch("switch in an overflow burst");
+    bank_request_switch("switch in an overflow burst");
     discards_at = u_pbuf.discards;
     repeat (BANK_BURST) @(posedge clk);
     u_rx.pace_mode    = 0;
     u_pbuf.full_beats = 1'b1;
-    bank_wait_end("switch in an overflow burst");
+    bank_await_end("switch in an overflow burst");
     $display("overflow burst: %0d discards before the request, %0d after", discards_before,
              u_pbuf.discards - discards_at);
     if (discards_before == 0 || u_pbuf.discards == discards_at)
@@ -836,8 +836,8 @@
     u_rx.enable = 1'b1;
     for (int i = 1; i <= 2; i++) begin
       while (tb_sent_count() < total * i / 3) @(posedge clk);
-      bank_switch($sformatf("switch %0d among wrong-bank returns and drops", i));
-      bank_wait_end($sformatf("switch %0d among wrong-bank returns and drops", i));
+      bank_request_switch($sformatf("switch %0d among wrong-bank returns and drops", i));
+      bank_await_end($sformatf("switch %0d among wrong-bank returns and drops", i));
     end
     wait_done();
     bank_report();
@@ -870,7 +870,7 @@
     bit [31:0] earlier;
     bit [31:0] after;
     reg_read(regs.reg_status, earlier);
-    bank_ctrl(bits, 2'd2, what);
+    bank_ctrl_expect(bits, 2'd2, what);
     repeat (BANK_END_BOUND + 1) @(posedge clk);
     reg_read(regs.reg_status, after);
     if (after[4:1] !== earlier[4:1])
@@ -908,7 +908,7 @@
     reg_read(regs.reg_status, status);
     old_bank = status[1];
     active = !old_bank;
-    bank_switch("switch held pending");
+    bank_request_switch("switch held pending");
     bank_status(status, "switch held pending");
     if (!status[2]) fail("no switch pending with the egress held");
     bank_expect_refused_ctrl(BANK_SWITCH, "second switch request while pending");
@@ -944,7 +944,7 @@
 
     // END AND AFTER
     u_tx.ready_mode = 1;
-    bank_wait_end("switch held pending");
+    bank_await_end("switch held pending");
     bank_old_writes(old_bank, "fixed", 1, tb_image_valid_entry("fixed", 1) % 32, "after the end");
     bank_stage_entry("tunnel", stage, index);
     reg_write(regs.reg_cmd, bank_cmd(OP_COMMIT, TABLE_ENTRY, 7, stage, index, active));
@@ -974,7 +974,7 @@
     while (u_mau.returns < 8) @(posedge clk);
     u_tx.ready_mode = 3;
     repeat (200) @(posedge clk);
-    bank_switch("switch cut by reset");
+    bank_request_switch("switch cut by reset");
     bank_status(status, "switch cut by reset");
     if (!status[2]) fail("no switch pending before the reset");
     repeat (100) @(posedge clk);
@@ -1001,9 +1001,9 @@
     end
 
     bank_bring_up("fixed", "tunnel");
-    bank_switch("first switch after the reset");
+    bank_request_switch("first switch after the reset");
     u_rx.enable = 1'b1;
-    bank_wait_end("first switch after the reset");
+    bank_await_end("first switch after the reset");
     repeat (2000) @(posedge clk);
     tb_send_limit(tb_sent_count());
     wait_done();
@@ -1029,12 +1029,12 @@
     while (bank_lane_count < 65536 - BANK_WRAP_HOLD) @(posedge clk);
     u_tx.ready_mode = 3;
     while (bank_lane_count < 65536 - BANK_WRAP_REQUEST) @(posedge clk);
-    bank_switch("switch across the ID wrap");
+    bank_request_switch("switch across the ID wrap");
     entered_at_request = bank_lane_count;
     while (bank_lane_count < 65536 + BANK_WRAP_PAST) @(posedge clk);
     bank_status_expect_pending("switch across the ID wrap");
     u_tx.ready_mode = 0;
-    bank_wait_end("switch across the ID wrap");
+    bank_await_end("switch across the ID wrap");
     $display("ID wrap: switch requested after %0d windows, ended after %0d", entered_at_request, bank_lane_count);
     repeat (2000) @(posedge clk);
     tb_send_limit(tb_sent_count());
