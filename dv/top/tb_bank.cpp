@@ -31,12 +31,26 @@ const BankImage *image_of(const std::string &name) {
   auto found = images.find(name);
   if (found != images.end()) return found->second.ok ? &found->second : nullptr;
   BankImage &image = images[name];
-  if (name == "fixed") image.graph = ppu::fixed_graph();
-  else if (name == "tunnel") image.graph = ppu::tunnel_graph();
-  else if (name == "tunnel_mark") image.graph = ppu::tunnel_mark_graph();
+  size_t plus = name.find('+');
+  std::string base = name.substr(0, plus);
+  if (base == "fixed") image.graph = ppu::fixed_graph();
+  else if (base == "tunnel") image.graph = ppu::tunnel_graph();
+  else if (base == "tunnel_mark") image.graph = ppu::tunnel_mark_graph();
   else {
     printf("bank image: no graph named %s\n", name.c_str());
     return nullptr;
+  }
+
+  // "+swap" names the program variant whose Ethernet slot swaps the
+  // destination and source addresses
+  if (plus != std::string::npos) {
+    ppu::DeparseProgram &program = image.graph.deparse;
+    if (name.substr(plus) != "+swap" || program.slots.empty() || program.slots[0].cap < 12) {
+      printf("bank image: no variant %s\n", name.c_str());
+      return nullptr;
+    }
+    int pos = program.slots[0].pos;
+    for (int i = 0; i < 6; i++) std::swap(program.template_source[pos + i], program.template_source[pos + 6 + i]);
   }
   std::string reason = ppu::build_tables(image.graph, image.tables, stage_count);
   if (reason.empty()) image.program = ppu::bank_image(image.graph.deparse, reason);
@@ -123,10 +137,10 @@ int tb_image_valid_entry(const char *graph, int first_stage) {
 }
 
 // Frames of 64 bytes as the line-rate tests build them (untagged UDP, one
-// tag, TCP), parsed by graph a and rebuilt by graph b's program. Returns the
-// number of the three kinds whose PHV differs between the graphs and whose
-// egress through the other program differs from their own, so a test can show
-// that a packet served by the wrong bank cannot pass unseen.
+// tag, TCP), parsed by graph a and rebuilt by graph b's program. Bit k is set
+// when frame kind k leaves differently through graph b's program than
+// through its own, and bit 3 + k when its PHV differs between the graphs, so
+// a test can show which kinds a wrong bank cannot pass unseen on.
 int tb_image_distinct(const char *graph_a, const char *graph_b) {
   const BankImage *a = image_of(graph_a);
   const BankImage *b = image_of(graph_b);
@@ -150,7 +164,8 @@ int tb_image_distinct(const char *graph_a, const char *graph_b) {
     bool egress_differs = own.status != other.status || own.bytes != other.bytes;
     printf("graphs %s and %s, 64-byte frame kind %d: PHV %s, egress through the other program %s\n", graph_a,
            graph_b, kind, phv_differs ? "differs" : "same", egress_differs ? "differs" : "same");
-    if (phv_differs && egress_differs) distinct++;
+    if (egress_differs) distinct |= 1 << kind;
+    if (phv_differs) distinct |= 8 << kind;
   }
   fflush(stdout);
   return distinct;

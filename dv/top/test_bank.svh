@@ -422,13 +422,19 @@
   endtask
 
   // Two graphs are worth switching between only when a packet served by the
-  // wrong one shows in its PHV or on the egress.
+  // wrong one shows. Every frame kind must leave differently through the
+  // other graph's program, in both directions, and some kinds must parse to
+  // other PHVs.
   task automatic bank_require_distinct(input string graph_a, input string graph_b);
-    int kinds;
+    int forward;
+    int backward;
     if (tb_image_ok(graph_a) == 0 || tb_image_ok(graph_b) == 0) $fatal(1, "no image of graph %s or %s", graph_a, graph_b);
-    kinds = tb_image_distinct(graph_a, graph_b) + tb_image_distinct(graph_b, graph_a);
-    if (kinds == 0) fail($sformatf("graphs %s and %s serve the test's frames alike, a wrong bank would pass", graph_a,
-                                   graph_b));
+    forward  = tb_image_distinct(graph_a, graph_b);
+    backward = tb_image_distinct(graph_b, graph_a);
+    if (forward[2:0] != 3'b111 || backward[2:0] != 3'b111)
+      fail($sformatf("graphs %s and %s rebuild some frame kinds alike, a wrong deparse bank would pass", graph_a,
+                     graph_b));
+    if (forward[5:3] == 3'b000) fail($sformatf("graphs %s and %s parse every frame kind alike", graph_a, graph_b));
   endtask
 
   // WRITES TO THE OLD BANK
@@ -500,9 +506,9 @@
     int switches;
     int gap;
     switches = uniform ? BANK_SWITCHES_MIX : BANK_SWITCHES_LINE64;
-    bank_require_distinct("fixed", "tunnel");
+    bank_require_distinct("fixed", "tunnel+swap");
     bank_line_rate(uniform);
-    bank_bring_up("fixed", "tunnel");
+    bank_bring_up("fixed", "tunnel+swap");
     u_rx.enable = 1'b1;
     for (int i = 0; i < switches; i++) begin
       gap = uniform ? $urandom_range(4000, 2500) : $urandom_range(1400, 600);
@@ -531,16 +537,16 @@
 
   task automatic test_bank_load();
     int discards_before;
-    bank_require_distinct("fixed", "tunnel");
+    bank_require_distinct("fixed", "tunnel+swap");
     bank_line_rate(1'b0);
     bank_bring_up("fixed", "");
     tb_send_limit(-1);
     u_rx.enable = 1'b1;
     repeat (500) @(posedge clk);
     discards_before = u_pbuf.discards;
-    bank_load(1'b0, "tunnel", 1'b1);
+    bank_load(1'b0, "tunnel+swap", 1'b1);
     if (!u_rx.busy()) fail("traffic ended before the whole bank was loaded");
-    bank_expect_contents(1'b0, "tunnel", "standby bank loaded under traffic");
+    bank_expect_contents(1'b0, "tunnel+swap", "standby bank loaded under traffic");
     bank_expect_contents(1'b1, "fixed", "active bank beside the loaded one");
     bank_request_switch("switch to the bank loaded under traffic");
     bank_await_end("switch to the bank loaded under traffic");
@@ -575,9 +581,9 @@
     int        polls;
     bit        old_bank;
 
-    bank_require_distinct("fixed", "tunnel");
+    bank_require_distinct("fixed", "tunnel+swap");
     bank_line_rate(1'b0);
-    bank_bring_up("fixed", "tunnel");
+    bank_bring_up("fixed", "tunnel+swap");
     entry = tb_image_valid_entry("fixed", 2);
     if (entry < 0) $fatal(1, "graph fixed has no entry from stage 2 on");
     stage = entry / 32;
@@ -644,14 +650,14 @@
     int        polls;
     longint    forced;
 
-    bank_require_distinct("fixed", "tunnel");
+    bank_require_distinct("fixed", "tunnel+swap");
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 20;
     u_rx.start_percent = 50;
     u_mau.delay_min    = 4;
     u_mau.delay_max    = 30;
     u_tx.ready_mode    = 1;
-    bank_bring_up("fixed", "tunnel");
+    bank_bring_up("fixed", "tunnel+swap");
     reg_write(regs.reg_irq_enable, 32'h42);
 
     // LOST RETURN
@@ -764,12 +770,12 @@
   task automatic test_bank_hq();
     int discards_before;
     int discards_at;
-    bank_require_distinct("fixed", "tunnel");
+    bank_require_distinct("fixed", "tunnel+swap");
     u_mau.delay_min    = 2;
     u_mau.delay_max    = 12;
     u_mau.pair_percent = 100;
     u_tx.ready_mode    = 0;
-    bank_bring_up("fixed", "tunnel");
+    bank_bring_up("fixed", "tunnel+swap");
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 0;
     u_rx.start_percent = 100;
@@ -821,7 +827,7 @@
     int total;
     bit [31:0] dp_err;
     bit [31:0] drops;
-    bank_require_distinct("fixed", "tunnel");
+    bank_require_distinct("fixed", "tunnel+swap");
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 20;
     u_rx.start_percent = 50;
@@ -830,7 +836,7 @@
     u_mau.pair_percent = 50;
     u_tx.ready_mode    = 1;
     reg_write(regs.reg_irq_enable, 32'h4);
-    bank_bring_up("fixed", "tunnel");
+    bank_bring_up("fixed", "tunnel+swap");
     total = tb_rx_pending();
     for (int seq = 3; seq < total; seq += BANK_FLIP_EVERY) bank_flip_return(seq);
     u_rx.enable = 1'b1;
@@ -887,12 +893,12 @@
     bit        active;
     bit        old_bank;
 
-    bank_require_distinct("fixed", "tunnel");
+    bank_require_distinct("fixed", "tunnel+swap");
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 30;
     u_rx.start_percent = 50;
     u_tx.ready_mode    = 1;
-    bank_bring_up("fixed", "tunnel");
+    bank_bring_up("fixed", "tunnel+swap");
 
     // NO SWITCH PENDING
     bank_expect_refused_ctrl(BANK_FORCE, "force-complete with no switch pending");
@@ -923,7 +929,7 @@
     reg_write(addr, ~value, SLVERR);
     reg_expect(addr, value);
     bank_expect_contents(old_bank, "fixed", "old bank while pending");
-    bank_expect_contents(active, "tunnel", "active bank while pending");
+    bank_expect_contents(active, "tunnel+swap", "active bank while pending");
 
     // LIVE COMMIT TO THE ACTIVE BANK
     // A valid entry of a state no path reaches goes into a free index of the
@@ -963,12 +969,12 @@
   task automatic test_bank_reset();
     bit [31:0] status;
     int        entry;
-    bank_require_distinct("fixed", "tunnel");
+    bank_require_distinct("fixed", "tunnel+swap");
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 30;
     u_rx.start_percent = 50;
     u_tx.ready_mode    = 1;
-    bank_bring_up("fixed", "tunnel");
+    bank_bring_up("fixed", "tunnel+swap");
     tb_send_limit(-1);
     u_rx.enable = 1'b1;
     while (u_mau.returns < 8) @(posedge clk);
@@ -1000,7 +1006,7 @@
       for (int w = 0; w < START_WORDS; w++) reg_expect(regs.reg_rdbk_base + 16'(4 * w), 32'h0);
     end
 
-    bank_bring_up("fixed", "tunnel");
+    bank_bring_up("fixed", "tunnel+swap");
     bank_request_switch("first switch after the reset");
     u_rx.enable = 1'b1;
     bank_await_end("first switch after the reset");
@@ -1021,9 +1027,9 @@
 
   task automatic test_bank_wrap();
     int entered_at_request;
-    bank_require_distinct("fixed", "tunnel");
+    bank_require_distinct("fixed", "tunnel+swap");
     bank_line_rate(1'b0);
-    bank_bring_up("fixed", "tunnel");
+    bank_bring_up("fixed", "tunnel+swap");
     tb_send_limit(-1);
     u_rx.enable = 1'b1;
     while (bank_lane_count < 65536 - BANK_WRAP_HOLD) @(posedge clk);
