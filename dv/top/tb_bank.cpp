@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdlib>
 #include <cstdint>
 #include <cstdio>
 #include <map>
@@ -11,6 +12,7 @@
 #include "ppu_model.h"
 #include "svdpi.h"
 #include "tb_bench.h"
+#include "tb_glue.h"
 
 namespace {
 
@@ -69,6 +71,114 @@ const ppu::Entry *entry_of(const char *graph, int stage, int index) {
 }
 
 }  // namespace
+
+namespace tb {
+
+namespace {
+
+// SCENARIOS OF THE BANK TESTS
+// Graph 0, which the block is brought up with, is the fixed graph. The test
+// of parity in one bank gives it a TCAM word of bad parity and its own name,
+// so the fixed graph by name stays good.
+bool set_graph(Config &config, const ppu::Graph &graph, std::string &reason) {
+  config.graph[0] = graph;
+  config.named[0] = true;
+  config.swapped_built[0] = false;
+  config.graph_name = graph.name;
+  reason = ppu::build_tables(graph, config.tables[0], config.stages);
+  return reason.empty();
+}
+
+int parity_hits(const ppu::Tables &tables, const std::vector<Packet> &packets) {
+  int hits = 0;
+  for (const Packet &packet : packets) {
+    uint8_t window[ppu::kWindowBytes] = {0};
+    int wlen = static_cast<int>(std::min<size_t>(packet.bytes.size(), ppu::kWindowBytes));
+    std::copy(packet.bytes.begin(), packet.bytes.begin() + wlen, window);
+    ppu::ParseOut out;
+    ppu::model_parse(tables, window, wlen, packet.bytes.size() > ppu::kWindowBytes, out);
+    if (out.meta.err_code == ppu::kErrParity) hits++;
+  }
+  return hits;
+}
+
+// The stage 1 entry whose bad TCAM word gives the parity code to the share
+// of packets nearest one half, so packets match both above and below it
+bool bad_parity_entry(Config &config, const std::vector<Packet> &packets, std::string &reason) {
+  ppu::Tables &tables = config.tables[0];
+  int chosen = -1;
+  int chosen_hits = 0;
+  int half = static_cast<int>(packets.size() / 2);
+  for (int i = 0; i < ppu::kEntries; i++) {
+    if (!tables.entry[1][i].valid) continue;
+    tables.entry[1][i].bad_tcam = true;
+    int hits = parity_hits(tables, packets);
+    tables.entry[1][i].bad_tcam = false;
+    if (hits > 0 && (chosen < 0 || std::abs(hits - half) < std::abs(chosen_hits - half))) {
+      chosen = i;
+      chosen_hits = hits;
+    }
+  }
+  if (chosen < 0) {
+    reason = "no stage 1 entry of the fixed graph that packets meet";
+    return false;
+  }
+  tables.entry[1][chosen].bad_tcam = true;
+  config.parity_info = 0x80000000u | (static_cast<uint32_t>(chosen) << 8) | 1u;
+  config.parity_phvs = chosen_hits;
+  printf("stage 1 entry %d has a TCAM word of bad parity, %d of %zu packets meet it\n", chosen, chosen_hits,
+         packets.size());
+  return true;
+}
+
+void mixed_packets(std::vector<Packet> &packets, int count, Rng &rng, uint32_t longest) {
+  for (int i = 0; i < count; i++) {
+    packets.push_back(build_udp(60 + rng.below(longest - 59), static_cast<uint32_t>(i),
+                                static_cast<int>(rng.below(3)), rng.chance(30)));
+    packets.back().port = static_cast<uint8_t>(rng.below(256));
+  }
+}
+
+}  // namespace
+
+bool bank_scenario(const std::string &test, int seed, int count, Config &config, std::vector<Packet> &packets,
+                   std::string &reason) {
+  Rng rng(static_cast<uint64_t>(seed) * 1000003 + test.size() + 77);
+  ppu::Graph graph = ppu::fixed_graph();
+  if (test == "bank_c3") graph.name = "fixed_bad_parity";
+  if (!set_graph(config, graph, reason)) return false;
+  config.port_percent = 30;
+
+  if (test == "bank_switch_mix") {
+    // frames drawn evenly from 64 to 9,216 bytes
+    config.line_rate = true;
+    config.egress_rate_check = true;
+    for (int i = 0; i < (count > 0 ? count : 900); i++) {
+      uint32_t frame = 64 + rng.below(9216 - 64 + 1);
+      int kind = static_cast<int>(rng.below(4));
+      packets.push_back(build_udp(frame - 4, static_cast<uint32_t>(i), kind == 3 ? 2 : kind, kind == 2));
+      packets.back().port = static_cast<uint8_t>(rng.below(256));
+    }
+  } else if (test == "bank_switch_line64" || test == "bank_load_line64" || test == "bank_c1" ||
+             test == "bank_wrap" || test == "bank_hq") {
+    config.line_rate = true;
+    for (int i = 0; i < (count > 0 ? count : 20000); i++) {
+      int kind = static_cast<int>(rng.below(3));
+      packets.push_back(build_udp(60, static_cast<uint32_t>(i), kind == 1 ? 1 : 0, kind == 2));
+      packets.back().port = static_cast<uint8_t>(rng.below(256));
+    }
+  } else if (test == "bank_c3") {
+    mixed_packets(packets, count > 0 ? count : 400, rng, 300);
+    config.table_parity_expected = 2;   // committed bad into both banks at bring-up
+    return bad_parity_entry(config, packets, reason);
+  } else {
+    if (test == "bank_returns") config.drop_percent = 10;
+    mixed_packets(packets, count > 0 ? count : 1000, rng, 1460);
+  }
+  return true;
+}
+
+}  // namespace tb
 
 extern "C" {
 

@@ -1206,6 +1206,7 @@ module tb_top
 
   `include "test_collide.svh"
   `include "test_soak.svh"
+  `include "test_bank.svh"
 
   initial begin
     rst_n          = 1'b0;
@@ -1245,6 +1246,8 @@ module tb_top
       "collide_regs": test_collide_regs();
       "collide_bank": test_collide_bank();
       "soak": test_soak();
+      "bank_switch_line64", "bank_switch_mix", "bank_load_line64", "bank_c1", "bank_c2", "bank_c3", "bank_hq",
+          "bank_returns", "bank_regs", "bank_reset", "bank_wrap": test_bank();
       default:  $fatal(1, "no test named %s", test_name);
     endcase
   end

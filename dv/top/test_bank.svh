@@ -1,5 +1,4 @@
   // CONFIGURATION BANKS
-  localparam int BANK_CMD_BIT      = 12;
   localparam int BANK_SWITCH       = 32'h1;    // DP_CTRL bits
   localparam int BANK_FORCE        = 32'h2;
   localparam int BANK_ENTRY_DELAY  = 3;        // request cycle to the first window of the new bank
@@ -289,6 +288,8 @@
   task automatic bank_status(output bit [31:0] status, input string what);
     int phase;
     reg_read(regs.reg_status, status);
+    if (tb_bank_status(u_axi.read_taken, int'(status)) != 0)
+      fail($sformatf("%s: STATUS %h at cycle %0d against the model", what, status, u_axi.read_taken));
     phase = bank_phase(u_axi.read_taken);
     if (phase == BANK_PENDING && !status[2])
       fail($sformatf("%s: STATUS %h at cycle %0d shows no switch pending, %0d old-bank packets unfinished",
@@ -307,6 +308,7 @@
     bit [31:0] status;
     bit [31:0] irq_status;
     longint    low_at;
+    longint    model_last;
     int        polls;
     polls = 0;
     do begin
@@ -314,7 +316,9 @@
       if (++polls > BANK_POLL_LIMIT) $fatal(1, "%s: the switch requested at cycle %0d never ended", what, bank_request);
     end while (status[2]);
     low_at = u_axi.read_taken;
-    while (cycle <= low_at + BANK_END_BOUND) @(posedge clk);
+    model_last = tb_bank_end_last();
+    if (model_last == -1) fail($sformatf("%s: the switch ended before the model's old packets finished", what));
+    while (cycle <= low_at + BANK_END_BOUND || cycle <= model_last) @(posedge clk);
     reg_read(regs.reg_irq_status, irq_status);
     if (!irq_status[BANK_IRQ_END])
       fail($sformatf("%s: IRQ_STATUS %h more than %0d cycles after the switch ended", what, irq_status,
@@ -347,13 +351,12 @@
   task automatic bank_request_switch(input string what);
     reg_write(regs.reg_irq_status, 32'(1) << BANK_IRQ_END);
     bank_ctrl_expect(BANK_SWITCH, 2'd0, what);
-    bank_model_switch();
   endtask
 
   // BANK CONTENTS
   function automatic bit [31:0] bank_cmd(input int op, input int table_sel, input int parts, input int stage,
                                          input int index, input bit bank);
-    return cmd_word(op, table_sel, parts, stage, index) | (32'(bank) << BANK_CMD_BIT);
+    return cmd_word(op, table_sel, parts, stage, index, int'(bank));
   endfunction
 
   function automatic bit [15:0] bank_dp_addr(input bit bank, input int word);
@@ -425,7 +428,7 @@
   // wrong one shows. Every frame kind must leave differently through the
   // other graph's program, in both directions, and some kinds must parse to
   // other PHVs.
-  task automatic bank_require_distinct(input string graph_a, input string graph_b);
+  task automatic bank_require_distinct(input string graph_a, input string graph_b, input bit parse_apart = 1'b1);
     int forward;
     int backward;
     if (tb_image_ok(graph_a) == 0 || tb_image_ok(graph_b) == 0) $fatal(1, "no image of graph %s or %s", graph_a, graph_b);
@@ -434,7 +437,7 @@
     if (forward[2:0] != 3'b111 || backward[2:0] != 3'b111)
       fail($sformatf("graphs %s and %s rebuild some frame kinds alike, a wrong deparse bank would pass", graph_a,
                      graph_b));
-    if (forward[5:3] == 3'b000) fail($sformatf("graphs %s and %s parse every frame kind alike", graph_a, graph_b));
+    if (parse_apart && forward[5:3] == 3'b000) fail($sformatf("graphs %s and %s parse every frame kind alike", graph_a, graph_b));
   endtask
 
   // WRITES TO THE OLD BANK
@@ -681,7 +684,6 @@
     // FORCE-COMPLETE
     bank_ctrl_expect(BANK_FORCE, 2'd0, "force-complete");
     forced = u_axi.write_taken;
-    bank_model_force();
     polls = 0;
     do begin
       reg_read(regs.reg_status, status);
@@ -742,6 +744,7 @@
     u_rx.idle_percent  = 20;
     u_rx.start_percent = 50;
     u_tx.ready_mode    = 1;
+    bank_require_distinct("fixed", "fixed+swap", 1'b0);
     reg_write(regs.reg_irq_enable, 32'h1);
     bank_bring_up_parity();
     u_rx.enable = 1'b1;
@@ -1055,16 +1058,18 @@
     if (!status[2]) fail($sformatf("%s: no switch pending with old-bank packets held", what));
   endtask
 
-  // MODEL HOOKS
-  // Writes a whole bank from a named graph: every entry of every stage
-  // (unused ones cleared when whole is set), the start entry, the limits and
-  // the deparse program, then tells the model what the bank holds.
+  // BANK LOADING
+  // Writes a whole bank from a named graph ("" for the test's own, "+swap"
+  // for its program with swapped Ethernet addresses): every entry of every
+  // stage, unused ones cleared when whole is set, the start entry, the
+  // limits and the deparse program. The model takes the bank's contents from
+  // then on.
   task automatic bank_load(input bit bank, input string graph, input bit whole);
     int addr;
     int data;
     if (tb_bank_load(graph, 0, int'(bank), int'(whole)) != 0) $fatal(1, "no bank contents for graph %s", graph);
-    for (int i = 0; i < tb_cfg_count(0); i++) begin
-      tb_cfg_get(0, i, addr, data);
+    for (int i = 0; i < tb_cfg_count(LIST_BANK); i++) begin
+      tb_cfg_get(LIST_BANK, i, addr, data);
       if (addr == regs.reg_dp_ctrl) continue;
       if (addr >= regs.reg_stage_base && addr < regs.reg_stage_base + 256) begin
         if (staged.exists(addr) && staged[addr] == data) continue;
@@ -1074,17 +1079,22 @@
     end
   endtask
 
-  // The scenario's graph is brought up in bank 1 and made active, and
-  // graph_b, when named, is loaded whole into bank 0, which stays standby.
+  // The test's graph is brought up in bank 1 and made active, and graph_b,
+  // when named, is loaded whole into bank 0, which stays standby.
   task automatic bank_bring_up(input string graph_a, input string graph_b);
     configure();
+    if (tb_bank_active() != 1) fail($sformatf("bank %0d active after bring-up", tb_bank_active()));
     if (graph_b != "") bank_load(1'b0, graph_b, 1'b1);
   endtask
 
-  task automatic bank_model_switch();
-  endtask
-
-  task automatic bank_model_force();
+  // The test's graph, with its TCAM word of bad parity, goes into both banks,
+  // bank 0 is made active, and bank 1 is loaded whole with the good graph.
+  task automatic bank_bring_up_parity();
+    configure();
+    bank_load(1'b0, "", 1'b1);
+    bank_request_switch("bank 0 with bad parity");
+    bank_await_end("bank 0 with bad parity");
+    bank_load(1'b1, "fixed+swap", 1'b1);
   endtask
 
   task automatic bank_lose_return(input int seq);
@@ -1093,10 +1103,6 @@
 
   task automatic bank_flip_return(input int seq);
     tb_bank_fault_at(seq, 4);
-  endtask
-
-  task automatic bank_bring_up_parity();
-    configure();
   endtask
 
   task automatic bank_stage_spare();
