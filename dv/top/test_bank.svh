@@ -650,6 +650,7 @@
     bit [31:0] value;
     int        last;
     int        sent;
+    int        sent_before;
     int        polls;
     longint    forced;
 
@@ -664,6 +665,7 @@
     reg_write(regs.reg_irq_enable, 32'h42);
 
     // LOST RETURN
+    sent_before = u_tx.packets;
     sent = tb_sent_count();
     last = sent + BANK_C2_BURST - 1;
     bank_lose_return(last);
@@ -675,7 +677,9 @@
     bank_unseen(last & 16'hFFFF);
     u_mau.stall_percent = 0;
     repeat (BANK_C2_WAIT) @(posedge clk);
-    if (tb_outstanding() != 1) fail($sformatf("%0d packets outstanding with one return lost", tb_outstanding()));
+    if (u_tx.packets != sent_before + BANK_C2_BURST - 1)
+      fail($sformatf("%0d of the %0d packets with returns left before force-complete", u_tx.packets - sent_before,
+                     BANK_C2_BURST - 1));
     bank_status(status, "lost return");
     if (!status[2]) fail("the switch ended while an old-bank packet waits for its lost return");
     reg_expect(regs.reg_count_base + 16'(4 * BANK_CNT_MISMATCH), 32'h0);
