@@ -37,10 +37,10 @@
   // seen on the register port give it, and every PHV the bank of its lane
   // entry. Requests are known only at their write response, so lane entries,
   // PHVs and egress finishes wait in one queue while a DP_CTRL write is on
-  // the bus. Packets finish in lane entry order. A packet that leaves on the
-  // egress finishes at its last segment, one whose return carries drop or
-  // names the other bank finishes unseen at pairing, before the next packet
-  // that leaves.
+  // the bus. A packet that leaves on the egress finishes at its last segment,
+  // and kept packets leave in lane entry order. One whose return carries drop
+  // or names the other bank finishes unseen at pairing, which may come before
+  // an older packet leaves but always before a younger one does.
   localparam int BANK_EV_LANE   = 0;
   localparam int BANK_EV_PHV    = 1;
   localparam int BANK_EV_FINISH = 2;
