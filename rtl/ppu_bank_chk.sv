@@ -44,7 +44,6 @@ module ppu_bank_chk
   slot_t                  lane_slot;
   logic                   slot_commit;
   logic  [BANKS-1:0][1:0] entering;
-  logic  [      2:0]      ends_now;
 
   assign lane_slot   = slot_t'(lane[0].data[SLOT_W-1:0]);
   assign slot_commit = lane[0].slot & (lane_slot.op == SLOT_COMMIT);
@@ -63,36 +62,46 @@ module ppu_bank_chk
     end
   end
 
-  assign ends_now = pbr_ready ? 3'($countones(pbr_valid & pbr_eop)) : 3'd0;
-
   // PACKETS IN FLIGHT
-  // Every window that enters the lanes queues its bank twice, once for its
-  // PHV and once for its buffer packet. PHVs and buffer packets both come
-  // in lane entry order, so each pops the head of its own queue.
-  logic              phv_fifo                                       [    $];
-  logic              buf_fifo                                       [    $];
-  int unsigned       held_q                                         [BANKS];
-  int unsigned       buf_count_q;
-  logic        [1:0] phv_have_q;  // PHV queue entries 0 and 1 exist
-  logic        [1:0] phv_head_q;  // their banks
+  // Lane entries, PHVs and buffer packets all come in lane entry order, so
+  // the n-th of each belongs to one packet. A packet holds its bank until
+  // both its PHV has left and its buffer packet has been read. The buffer
+  // can be read ahead of lane entry, because the realigner stores segments
+  // before their record arrives, so buffer reads are counted, not queued.
+  logic                  phv_fifo                                       [    $];
+  logic                  hold_fifo                                      [    $];
+  int unsigned           held_q                                         [BANKS];
+  longint unsigned       entered_q;
+  longint unsigned       phv_seen_q;
+  longint unsigned       buf_seen_q;
+  logic            [1:0] phv_have_q;  // PHV queue entries 0 and 1 exist
+  logic            [1:0] phv_head_q;  // their banks
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       phv_fifo.delete();
-      buf_fifo.delete();
+      hold_fifo.delete();
       for (int b = 0; b < BANKS; b++) begin
         held_q[b] <= 0;
       end
-      buf_count_q <= 0;
-      phv_have_q  <= '0;
-      phv_head_q  <= '0;
+      entered_q  <= 0;
+      phv_seen_q <= 0;
+      buf_seen_q <= 0;
+      phv_have_q <= '0;
+      phv_head_q <= '0;
     end else begin
-      automatic int unsigned held[BANKS] = held_q;
+      automatic int unsigned     held                  [BANKS] = held_q;
+      automatic longint unsigned entered = entered_q;
+      automatic longint unsigned phv_seen = phv_seen_q;
+      automatic longint unsigned buf_seen = buf_seen_q;
+      automatic longint unsigned released;
+      automatic longint unsigned done;
 
       if (phv_ready) begin
         for (int k = 0; k < 2; k++) begin
           if (phv_valid[k] && phv_fifo.size() > 0) begin
             void'(phv_fifo.pop_front());
+            phv_seen++;
           end
         end
       end
@@ -100,23 +109,29 @@ module ppu_bank_chk
       for (int k = 0; k < 2; k++) begin
         if (lane[k].pkt) begin
           phv_fifo.push_back(lane[k].bank);
-          buf_fifo.push_back(lane[k].bank);
+          hold_fifo.push_back(lane[k].bank);
           held[lane[k].bank]++;
+          entered++;
         end
       end
 
       if (pbr_ready) begin
-        for (int s = 0; s < RD_SEGS; s++) begin
-          if (pbr_valid[s] && pbr_eop[s] && buf_fifo.size() > 0) begin
-            held[buf_fifo.pop_front()]--;
-          end
-        end
+        buf_seen += longint'($countones(pbr_valid & pbr_eop));
+      end
+
+      released = entered - longint'(hold_fifo.size());
+      done     = (phv_seen < buf_seen) ? phv_seen : buf_seen;
+      while (released < done && hold_fifo.size() > 0) begin
+        held[hold_fifo.pop_front()]--;
+        released++;
       end
 
       for (int b = 0; b < BANKS; b++) begin
         held_q[b] <= held[b];
       end
-      buf_count_q <= buf_fifo.size();
+      entered_q  <= entered;
+      phv_seen_q <= phv_seen;
+      buf_seen_q <= buf_seen;
       for (int k = 0; k < 2; k++) begin
         phv_have_q[k] <= phv_fifo.size() > k;
         phv_head_q[k] <= (phv_fifo.size() > k) ? phv_fifo[k] : 1'b0;
@@ -138,9 +153,6 @@ module ppu_bank_chk
   assert property (phv_valid[1] && phv_ready |-> phv_have_q[phv_valid[0]]);
   a_phv1_bank :
   assert property (phv_valid[1] && phv_ready |-> phv_meta[1].bank == phv_head_q[phv_valid[0]]);
-
-  a_buffer_has_window :
-  assert property (32'(ends_now) <= buf_count_q + 32'(entering[0]) + 32'(entering[1]));
 
   // NO WRITE TO A HELD BANK
   // A packet holds its bank from lane entry until its buffer packet has
