@@ -62,11 +62,12 @@ Findings
        The deparse program is double-buffered and writes during a pending
        switch end with SLVERR.
      - ``cfg`` and ``top_cfg`` (a commit to stage 11 followed at once by
-       staging writes, read back intact), ``dprs_hdr`` and ``top_cfg`` (bank
-       switch held pending under egress backpressure, bank write refused),
-       ``top_soak`` (bank switches under traffic and backpressure, a write
-       during the pending switch refused), ``top_collide_bank`` (returns
-       split between the banks at the request cycle),
+       staging writes, read back intact), ``rlgn`` and ``top_cfg`` (bank
+       switch held pending under egress backpressure, program write and
+       old-bank commit refused), ``top_soak`` (configuration bank switches
+       under traffic and backpressure), ``top_collide_bank`` (a switch with
+       returns of the old bank queued, each packet rebuilt by its own
+       bank's program), ``bank_c1`` (below),
        ``make formal`` (the register port takes and answers every request
        within the 16-cycle slot spacing, not counting the wait for a slot).
    * - R5
@@ -191,3 +192,72 @@ Findings
      - The deparser pads every packet shorter than 60 bytes with zeros.
      - ``rlgn`` (padding), ``top_edit`` (VLAN pop on minimum frames, padded
        to 60 bytes).
+
+Configuration banks
+-------------------
+
+The configuration-bank feature (two banks, each a parse graph and a deparse
+program, switched under traffic) was reviewed the same way against the
+requirements, the plan and the released specification. Besides the findings
+below, the review asked that the bank choice stay out of the c2 compare and
+the c3 short-action read, that the lane latency stay at 55 cycles, that no
+RAM macro be added, and that the release 1.0 rule for a return taken in the
+request cycle be replaced rather than kept beside the new one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A packet's bank was decided by comparing its ID with the switch
+       boundary. With the egress held off for 30,000 cycles at 64-byte line
+       rate, about 53,600 packets are dispatched, so the IDs in flight span
+       more than 2^15 and old-bank returns compared as new. After a switch
+       ended, ID B + 2^15 compared as older than B, so returns went back to
+       the old bank while software rewrote it.
+     - High
+     - No ID comparison. At the request the packets that entered the lanes
+       and have not finished are the old bank's, counted down as they
+       finish. Pairing gives the n-th buffer packet the bank of the n-th
+       lane entry and discards a return that names another bank as a
+       deparse error.
+     - ``bank_c1`` (egress ready low for 30,000 cycles at 64-byte line rate,
+       switch at cycle 29,000, then 40,000 packets, every PHV and egress
+       packet checked against its own bank, old-bank writes refused until
+       its last packet finished), ``bank_wrap`` (ID wrap during a switch),
+       ``bank_returns`` (a return naming the wrong bank), ``rlgn`` (the
+       pairing bank rule at unit level), the top-level bank checker.
+   * - C2
+     - The switch could stay pending for ever. The last old-bank return is
+       lost and traffic stops, so its buffer packet waits at the pairing head
+       and nothing later discards it. Keyed on a boundary ID, the end also
+       never came when no window followed the request.
+     - High
+     - The end is the old-bank count reaching zero. Force-complete discards
+       the old bank's waiting buffer packets as mismatches and ends the
+       switch, and a late old return is then discarded by
+       resynchronisation.
+     - ``bank_c2`` (last old return lost and traffic stopped, pending held,
+       force-complete ends it and counts the mismatch, new-bank traffic
+       correct after it, and a switch with no traffic after it), ``rlgn``
+       (forced end and end with no traffic at unit level), ``cfg`` (the
+       force-complete command and its refusals).
+   * - C3
+     - Old-bank packets lost the parity code during a pending switch,
+       because faults in the now-standby bank gave no code. A bad TCAM word
+       above the match in bank 0, then a switch to a corrected bank 1: up to
+       about 110 bank-0 packets in the lanes misparsed with no error, the
+       case R8 fixed.
+     - High
+     - Both banks are checked all the time, and each packet takes the
+       parity code from its own bank's entries. ``PARITY_INFO`` names the
+       bank.
+     - ``bank_c3`` (bad TCAM word in bank 0 above the match, switch under
+       64-byte traffic, every bank-0 PHV with the parity code, no bank-1 PHV
+       with it), ``lane`` (a parity fault in one bank reaches only that
+       bank's packets).
