@@ -11,6 +11,10 @@ passed over and the next drawn line of the same pool takes its place.
 With --add POOL the table is not rewritten: the next line of that pool after
 every draw already in the table (or listed as removed in it) is appended, which
 is how a row that does not build is replaced.
+
+With --changed-from BASE the candidates are only the lines that are new or
+changed in the tree against BASE, drawn by the same rules, and 5 control and
+5 data rows are appended to the table, their draw positions marked with c.
 """
 
 import argparse
@@ -67,7 +71,9 @@ UNIT_TESTS = {
     "ppu_ram_sp": "lane4 1",
     "ppu_top": "top_smoke 1",
     "ppu_dprs": "top_smoke 1",
+    "ppu_dprs_bank": "rlgn 1",
 }
+CHANGED_POOL_SIZE = {"control": 5, "data": 5}
 
 # POOL RULE
 # A line is control logic when it holds an if or case condition, or when one
@@ -452,6 +458,32 @@ def candidates(tree):
     return lines
 
 
+def rtl_tree(name):
+    """The rtl/ tree of a commit, or the tree itself."""
+    if git("cat-file", "-t", name).strip() == "commit":
+        name = f"{name}:rtl"
+    return git("rev-parse", name).strip()
+
+
+def changed(lines, base, tree):
+    """The candidate lines that are new or changed in tree against base."""
+    keep = set()
+    name = None
+    for text in git("diff", "-U0", "--no-renames", base, tree).splitlines():
+        if text.startswith("+++ "):
+            name = text[6:] if text.startswith("+++ b/") else None
+        hunk = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", text)
+        if hunk and name:
+            first, count = int(hunk.group(1)), int(hunk.group(2) or 1)
+            keep.update(f"rtl/{name}:{n}" for n in range(first, first + count))
+    return {key: text for key, text in lines.items() if key in keep}
+
+
+def position(value, mark):
+    """Draw position of a draw column value of this draw, or None."""
+    return int(value[len(mark):]) if re.fullmatch(mark + r"\d+", value) else None
+
+
 def shuffle(keys, seed):
     command = DRAW_CMD.format(seed=seed)
     result = subprocess.run(["bash", "-c", command], input="".join(k + "\n" for k in keys),
@@ -472,10 +504,10 @@ def walk(lines, order):
                "old": text.strip(), "fault": mutate(text, rank)}
 
 
-def row(entry, ident):
+def row(entry, ident, mark=""):
     operator, new = entry["fault"]
     unit = Path(entry["file"]).stem
-    return {"id": f"m{ident:02d}", "draw": str(entry["draw"]), "file": entry["file"],
+    return {"id": f"m{ident:02d}", "draw": mark + str(entry["draw"]), "file": entry["file"],
             "line": str(entry["line"]), "pool": entry["pool"], "operator": operator,
             "old": entry["old"], "new": new, "test": UNIT_TESTS[unit], "waiver": "-"}
 
@@ -520,6 +552,48 @@ def write_table(path, header, rows):
     path.write_text("\n".join(out) + "\n")
 
 
+def add_changed(table, drawn, base, base_commit, tree, commit, seed):
+    """Append the first lines of each pool of a changed-line draw to the table."""
+    header, rows = read_table(table)
+    if any(position(r["draw"], "c") is not None for r in rows):
+        raise SystemExit(f"{table} already holds a changed-line draw (use --add)")
+    kept = {"control": [], "data": []}
+    skipped = 0
+    for entry in drawn:
+        pool = kept[entry["pool"]]
+        if len(pool) >= CHANGED_POOL_SIZE[entry["pool"]]:
+            continue
+        if entry["fault"] is None:
+            skipped += 1
+            continue
+        pool.append(entry)
+        if all(len(kept[p]) >= CHANGED_POOL_SIZE[p] for p in kept):
+            break
+    else:
+        raise SystemExit("the draw ran out of lines")
+    chosen = sorted(kept["control"] + kept["data"], key=lambda e: e["draw"])
+    first = max(int(r["id"][1:]) for r in rows) + 1
+    added = [row(entry, first + n, "c") for n, entry in enumerate(chosen)]
+    names = f"{base_commit or base} and {commit or tree}"
+    note = [
+        f"# Rows {added[0]['id']} to {added[-1]['id']} were drawn by the same rules from only the",
+        f"# lines that are new or changed between {names}, seed {seed}:",
+        f"#   dv/mutants/draw.py --changed-from {base_commit or base} --tree {commit or tree} "
+        f"--candidates | {DRAW_CMD.format(seed=seed)}",
+        f"# changed draw: base {base}, tree {tree}",
+        f"# Their draw positions are in that draw and marked with c. Drawn lines passed",
+        f"# over because no operator fits: {skipped}. draw.py --add POOL --changed-from",
+        f"# {base_commit or base} appends the next line of a pool of that draw.",
+    ]
+    at = next(i for i, h in enumerate(header) if h.startswith("# Columns:"))
+    at -= 1 if header[at - 1] == "#" else 0
+    header[at:at] = note
+    write_table(table, header, rows + added)
+    print(f"added {added[0]['id']} to {added[-1]['id']} to {table} "
+          f"(draw positions c0 to c{chosen[-1]['draw']}, {skipped} passed over)")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
@@ -529,6 +603,9 @@ def main():
     parser.add_argument("--table", default=str(TABLE))
     parser.add_argument("--add", choices=["control", "data"],
                         help="append the next line of this pool to the table")
+    parser.add_argument("--changed-from", metavar="BASE",
+                        help="draw only from lines new or changed against this commit or "
+                        "rtl/ tree (--tree names the other one, or the table does with --add)")
     parser.add_argument("--candidates", action="store_true",
                         help="print the candidate lines in the order given to shuf")
     parser.add_argument("--list", action="store_true",
@@ -537,17 +614,28 @@ def main():
     table = Path(args.table)
 
     tree = args.tree
+    base = args.changed_from
+    mark = "c" if base else ""
     if args.add and not tree:
         header, _ = read_table(table)
-        found = [re.search(r"rtl/ tree ([0-9a-f]{40})", h) for h in header]
-        found = [f.group(1) for f in found if f]
+        pattern = r"changed draw: base ([0-9a-f]{40}), tree ([0-9a-f]{40})" if base else \
+            r"rtl/ tree ([0-9a-f]{40})"
+        found = [re.search(pattern, h) for h in header]
+        found = [f for f in found if f]
         if not found:
             raise SystemExit(f"{table} names no rtl/ tree")
-        tree = found[0]
+        base, tree = (found[0].group(1), found[0].group(2)) if base else (None, found[0].group(1))
     if not tree:
-        tree = git("rev-parse", "HEAD:rtl").strip()
+        tree = "HEAD:rtl"
+    commit = tree if git("cat-file", "-t", tree).strip() == "commit" else None
+    tree = rtl_tree(tree)
+    if base:
+        base_commit = base if git("cat-file", "-t", base).strip() == "commit" else None
+        base = rtl_tree(base)
 
     lines = candidates(tree)
+    if base:
+        lines = changed(lines, base, tree)
     if args.candidates:
         print("\n".join(sorted(lines)))
         return 0
@@ -564,20 +652,24 @@ def main():
 
     if args.add:
         header, rows = read_table(table)
-        removed = [int(m.group(1)) for h in header
-                   for m in [re.match(r"# removed: draw (\d+)", h)] if m]
-        taken = [int(r["draw"]) for r in rows if r["pool"] == args.add]
-        taken += [d for d in removed if drawn[d]["pool"] == args.add]
+        removed = [position(m.group(1), mark) for h in header
+                   for m in [re.match(r"# removed: draw (c?\d+)", h)] if m]
+        taken = [position(r["draw"], mark) for r in rows if r["pool"] == args.add]
+        taken = [d for d in taken if d is not None]
+        taken += [d for d in removed if d is not None and drawn[d]["pool"] == args.add]
         last = max(taken, default=-1)
         for entry in drawn[last + 1:]:
             if entry["pool"] == args.add and entry["fault"]:
                 number = max(int(r["id"][1:]) for r in rows) + 1
-                rows.append(row(entry, number))
+                rows.append(row(entry, number, mark))
                 write_table(table, header, rows)
                 print(f"added {rows[-1]['id']}: draw {entry['draw']} {entry['file']}:"
                       f"{entry['line']}")
                 return 0
         raise SystemExit(f"the {args.add} pool has no line left")
+
+    if base:
+        return add_changed(table, drawn, base, base_commit, tree, commit, args.seed)
 
     if table.exists():
         raise SystemExit(f"{table} exists: later draws only add rows (use --add)")
