@@ -574,16 +574,17 @@ def add_changed(table, drawn, base, base_commit, tree, commit, seed):
     chosen = sorted(kept["control"] + kept["data"], key=lambda e: e["draw"])
     first = max(int(r["id"][1:]) for r in rows) + 1
     added = [row(entry, first + n, "c") for n, entry in enumerate(chosen)]
-    names = f"{base_commit or base} and {commit or tree}"
+    since, until = base_commit or base, commit or tree
     note = [
-        f"# Rows {added[0]['id']} to {added[-1]['id']} were drawn by the same rules from only the",
-        f"# lines that are new or changed between {names}, seed {seed}:",
-        f"#   dv/mutants/draw.py --changed-from {base_commit or base} --tree {commit or tree} "
-        f"--candidates | {DRAW_CMD.format(seed=seed)}",
+        f"# Rows {added[0]['id']} to {added[-1]['id']} were drawn by the same rules from only the lines that",
+        "# are new or changed between the two commits below, seed " + seed + ":",
+        f"#   dv/mutants/draw.py --changed-from {since} \\",
+        f"#     --tree {until} \\",
+        f"#     --candidates | {DRAW_CMD.format(seed=seed)}",
         f"# changed draw: base {base}, tree {tree}",
-        f"# Their draw positions are in that draw and marked with c. Drawn lines passed",
-        f"# over because no operator fits: {skipped}. draw.py --add POOL --changed-from",
-        f"# {base_commit or base} appends the next line of a pool of that draw.",
+        "# Their draw positions are those of that draw, marked with c. Drawn lines",
+        f"# passed over because no operator fits: {skipped}. With --changed-from, draw.py",
+        "# --add POOL appends the next line of a pool of that draw.",
     ]
     at = next(i for i, h in enumerate(header) if h.startswith("# Columns:"))
     at -= 1 if header[at - 1] == "#" else 0
