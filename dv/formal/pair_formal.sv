@@ -12,6 +12,7 @@ module pair_formal
     parameter int STORE = 8,
     parameter int JOBS = 4,
     parameter int SEQUENCE_W = 8,
+    parameter int COUNT_W = 4,
     parameter int QUEUE = 8,  // records and buffer packets a run may carry
     parameter int ID_STEP = 3,  // largest gap between IDs of one stream
     localparam int BYTE_COUNT_W = $clog2(SEGMENT_BYTES + 1),
@@ -31,6 +32,9 @@ module pair_formal
     input logic [                READ_SEGS-1:0]                   pbr_err,
     input logic [                READ_SEGS-1:0][        ID_W-1:0] pbr_id,
     input logic [READ_SEGS*SEGMENT_BYTES*8-1:0]                   pbr_data_in,
+
+    input logic [1:0] entered,
+    input logic       entered_bank,
 
     input logic [1:0]                     rec_valid,
     input logic [1:0][          ID_W-1:0] rec_id,
@@ -63,7 +67,6 @@ module pair_formal
   logic [             PAIRS-1:0]                       fill_valid;
   logic [             PAIRS-1:0][           JOB_W-1:0] fill_job;
   logic [             PAIRS-1:0][          PORT_W-1:0] fill_port;
-  logic [             PAIRS-1:0]                       fill_bank;
   logic [             PAIRS-1:0][    HEADER_LEN_W-1:0] fill_hlen_new;
   logic [             PAIRS-1:0][         SHIFT_W-1:0] fill_shift;
   logic [             PAIRS-1:0][  HEADER_BYTES*8-1:0] fill_hdr;
@@ -79,7 +82,10 @@ module pair_formal
   logic [                JOB_W:0]                      step_job_tail;
   logic [                JOB_W:0]                      step_job_next;
   logic                                                ev_mismatch;
-  logic [                   1:0][         GROUP_W-1:0] ev_discard;
+  logic [                            GROUP_W-1:0] ev_finish;
+  logic [                            GROUP_W-1:0] ev_drops;
+  logic [                            GROUP_W-1:0] ev_dp_err;
+  logic                                           old_waiting;
 
   always_comb begin
     pbr_data = pbr_data_in;
@@ -101,7 +107,8 @@ module pair_formal
       .RECORDS      (RECORDS),
       .STORE        (STORE),
       .JOBS         (JOBS),
-      .SEQUENCE_W   (SEQUENCE_W)
+      .SEQUENCE_W   (SEQUENCE_W),
+      .COUNT_W      (COUNT_W)
   ) u_pair (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -113,6 +120,10 @@ module pair_formal
       .pbr_id        (pbr_id),
       .pbr_data      (pbr_data),
       .pbr_ready     (pbr_ready),
+      .entered       (entered),
+      .entered_bank  (entered_bank),
+      .force_on      (1'b0),
+      .old_waiting   (old_waiting),
       .rec_valid     (rec_valid),
       .rec_id        (rec_id),
       .rec_port      (rec_port),
@@ -131,7 +142,6 @@ module pair_formal
       .fill_valid    (fill_valid),
       .fill_job      (fill_job),
       .fill_port     (fill_port),
-      .fill_bank     (fill_bank),
       .fill_hlen_new (fill_hlen_new),
       .fill_shift    (fill_shift),
       .fill_hdr      (fill_hdr),
@@ -147,7 +157,9 @@ module pair_formal
       .step_job_tail (step_job_tail),
       .step_job_next (step_job_next),
       .ev_mismatch   (ev_mismatch),
-      .ev_discard    (ev_discard)
+      .ev_finish     (ev_finish),
+      .ev_drops      (ev_drops),
+      .ev_dp_err     (ev_dp_err)
   );
 
   // RESET
@@ -302,6 +314,7 @@ module pair_formal
   // the expected queue, which the fills and the kept SOPs must follow.
   logic [QUEUE-1:0][ID_W-1:0] rq_id_q;
   logic [QUEUE-1:0]           rq_keep_q;
+  logic [QUEUE-1:0]           rq_drop_q;
   logic [QUEUE-1:0]           rq_bank_q;
   logic [QUEUE_W-1:0]         rq_count_q;
   logic [QUEUE-1:0][ID_W-1:0] bq_id_q;
@@ -310,12 +323,14 @@ module pair_formal
   logic [QUEUE_W-1:0]         bq_count_next;
   logic [QUEUE-1:0][ID_W-1:0] rq_id_next;
   logic [QUEUE-1:0]           rq_keep_next;
+  logic [QUEUE-1:0]           rq_drop_next;
   logic [QUEUE-1:0]           rq_bank_next;
   logic [QUEUE-1:0][ID_W-1:0] bq_id_next;
 
   always_comb begin
     rq_id_next    = rq_id_q;
     rq_keep_next  = rq_keep_q;
+    rq_drop_next  = rq_drop_q;
     rq_bank_next  = rq_bank_q;
     rq_count_next = rq_count_q;
     bq_id_next    = bq_id_q;
@@ -325,6 +340,7 @@ module pair_formal
         if (rec_valid[k] && rq_count_next < QUEUE_W'(QUEUE)) begin
           rq_id_next[rq_count_next]   = rec_id[k];
           rq_keep_next[rq_count_next] = !rec_drop[k] && !rec_err[k];
+          rq_drop_next[rq_count_next] = rec_drop[k];
           rq_bank_next[rq_count_next] = rec_bank[k];
           rq_count_next               = rq_count_next + QUEUE_W'(1);
         end
@@ -337,6 +353,46 @@ module pair_formal
           bq_count_next             = bq_count_next + QUEUE_W'(1);
         end
       end
+    end
+  end
+
+  // LANE ENTRIES
+  // The n-th buffer packet has the bank of the n-th entry. A buffer packet
+  // comes only after its entry, and the entry bank turns at most once, as
+  // a second switch waits for every packet of the first.
+  // With one turn, entry n has the first bank below turn_at_q and the other
+  // one from there on.
+  logic [QUEUE_W-1:0] eq_count_q;
+  logic [QUEUE_W-1:0] turn_at_q;
+  logic               first_bank_q;
+  logic               turned_q;
+  logic               bank_last_q;
+
+  function automatic logic entry_bank(logic [QUEUE_W-1:0] n);
+    return (turned_q && n >= turn_at_q) ? !first_bank_q : first_bank_q;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eq_count_q   <= '0;
+      turned_q     <= 1'b0;
+      first_bank_q <= 1'b0;
+    end else begin
+      eq_count_q <= eq_count_q + QUEUE_W'(entered);
+      if (entered_bank != bank_last_q && !turned_q) begin
+        turned_q  <= 1'b1;
+        turn_at_q <= eq_count_q;
+      end
+    end
+    bank_last_q <= rst_n ? entered_bank : 1'b0;
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assume (entered != 2'd3);
+      assume (eq_count_q + QUEUE_W'(entered) <= QUEUE_W'(QUEUE));
+      if (turned_q) assume (entered_bank == bank_last_q);
+      if (pbr_fire) assume (bq_count_q + QUEUE_W'($countones(pbr_valid & pbr_sop)) <= eq_count_q);
     end
   end
 
@@ -360,14 +416,15 @@ module pair_formal
     end
     rq_id_q   <= rq_id_next;
     rq_keep_q <= rq_keep_next;
+    rq_drop_q <= rq_drop_next;
     rq_bank_q <= rq_bank_next;
     bq_id_q   <= bq_id_next;
   end
 
   // The rule takes up to RESOLVE pairing steps a cycle from the queue heads,
   // more than the unit can, so the expected outcome is never behind it. A
-  // record leaves as a kept pair or is discarded in its own bank, matched
-  // with drop or error, or by resynchronisation.
+  // pair is kept when the record has no drop or error and names the bank of
+  // its buffer packet.
   localparam int RESOLVE = PAIRS + 2;
 
   logic [QUEUE_W-1:0]              r_q;  // next record to pair
@@ -375,13 +432,17 @@ module pair_formal
   logic [QUEUE-1:0][ID_W-1:0]      kept_id_q;
   logic [QUEUE_W-1:0]              kept_count_q;
   logic [MISMATCH_W-1:0]           mismatch_count_q;
-  logic [1:0][QUEUE_W-1:0]         discard_count_q;
+  logic [QUEUE_W-1:0]              finish_count_q;
+  logic [QUEUE_W-1:0]              drop_count_q;
+  logic [QUEUE_W-1:0]              dp_err_count_q;
   logic [QUEUE_W-1:0]              r_next;
   logic [QUEUE_W-1:0]              b_next;
   logic [QUEUE-1:0][ID_W-1:0]      kept_id;
   logic [QUEUE_W-1:0]              kept_count;
   logic [MISMATCH_W-1:0]           mismatch_count;
-  logic [1:0][QUEUE_W-1:0]         discard_count;  // records discarded, by bank
+  logic [QUEUE_W-1:0]              finish_count;  // buffer packets discarded
+  logic [QUEUE_W-1:0]              drop_count;
+  logic [QUEUE_W-1:0]              dp_err_count;
 
   always_comb begin
     r_next         = r_q;
@@ -389,26 +450,30 @@ module pair_formal
     kept_id        = kept_id_q;
     kept_count     = kept_count_q;
     mismatch_count = mismatch_count_q;
-    discard_count  = discard_count_q;
+    finish_count   = finish_count_q;
+    drop_count     = drop_count_q;
+    dp_err_count   = dp_err_count_q;
     for (int step = 0; step < RESOLVE; step++) begin
       if (r_next < rq_count_q && b_next < bq_count_q) begin
         automatic logic [ID_W-1:0] d = rq_id_q[r_next] - bq_id_q[b_next];
-        automatic logic bank = rq_bank_q[r_next];
+        automatic logic bank_ok = (rq_bank_q[r_next] == entry_bank(b_next));
         if (d == '0) begin
-          if (rq_keep_q[r_next]) begin
+          if (rq_keep_q[r_next] && bank_ok) begin
             kept_id[kept_count] = rq_id_q[r_next];
             kept_count = kept_count + QUEUE_W'(1);
           end else begin
-            discard_count[bank] = discard_count[bank] + QUEUE_W'(1);
+            finish_count = finish_count + QUEUE_W'(1);
+            if (rq_drop_q[r_next]) drop_count = drop_count + QUEUE_W'(1);
+            else dp_err_count = dp_err_count + QUEUE_W'(1);
           end
           r_next = r_next + QUEUE_W'(1);
           b_next = b_next + QUEUE_W'(1);
         end else if (d < HALF) begin
           mismatch_count = mismatch_count + MISMATCH_W'(1);
+          finish_count = finish_count + QUEUE_W'(1);
           b_next = b_next + QUEUE_W'(1);
         end else begin
           mismatch_count = mismatch_count + MISMATCH_W'(1);
-          discard_count[bank] = discard_count[bank] + QUEUE_W'(1);
           r_next = r_next + QUEUE_W'(1);
         end
       end
@@ -421,13 +486,17 @@ module pair_formal
       b_q              <= '0;
       kept_count_q     <= '0;
       mismatch_count_q <= '0;
-      discard_count_q  <= '0;
+      finish_count_q   <= '0;
+      drop_count_q     <= '0;
+      dp_err_count_q   <= '0;
     end else begin
       r_q              <= r_next;
       b_q              <= b_next;
       kept_count_q     <= kept_count;
       mismatch_count_q <= mismatch_count;
-      discard_count_q  <= discard_count;
+      finish_count_q   <= finish_count;
+      drop_count_q     <= drop_count;
+      dp_err_count_q   <= dp_err_count;
     end
     kept_id_q <= kept_id;
   end
@@ -436,7 +505,9 @@ module pair_formal
   logic [QUEUE_W-1:0]    fills_q;  // fills seen so far
   logic [QUEUE_W-1:0]    sops_q;  // kept SOPs seen so far
   logic [MISMATCH_W-1:0] mismatches_q;
-  logic [1:0][QUEUE_W-1:0] discards_q;
+  logic [QUEUE_W-1:0]    finishes_q;
+  logic [QUEUE_W-1:0]    drops_q;
+  logic [QUEUE_W-1:0]    dp_errs_q;
   logic [QUEUE_W-1:0]    fills_next;
   logic [QUEUE_W-1:0]    sops_next;
   logic                  fill_ok;
@@ -468,13 +539,16 @@ module pair_formal
       fills_q      <= '0;
       sops_q       <= '0;
       mismatches_q <= '0;
-      discards_q   <= '0;
+      finishes_q   <= '0;
+      drops_q      <= '0;
+      dp_errs_q    <= '0;
     end else begin
       fills_q      <= fills_next;
       sops_q       <= sops_next;
       mismatches_q <= mismatches_q + MISMATCH_W'(ev_mismatch);
-      discards_q[0] <= discards_q[0] + QUEUE_W'(ev_discard[0]);
-      discards_q[1] <= discards_q[1] + QUEUE_W'(ev_discard[1]);
+      finishes_q   <= finishes_q + QUEUE_W'(ev_finish);
+      drops_q      <= drops_q + QUEUE_W'(ev_drops);
+      dp_errs_q    <= dp_errs_q + QUEUE_W'(ev_dp_err);
     end
   end
 
@@ -484,13 +558,14 @@ module pair_formal
 `ifdef PAIR_COVER
       c_kept_three : cover (fills_q == QUEUE_W'(3) && sops_q == QUEUE_W'(3));
       c_resync_kept : cover (mismatches_q >= MISMATCH_W'(2) && fills_q >= QUEUE_W'(2));
-      c_discard_both_banks : cover (discards_q[0] != '0 && discards_q[1] != '0 && fills_q != '0);
+      c_bank_mismatch : cover (turned_q && dp_errs_q != '0 && fills_q != '0);
 `else
       a_fill_order : assert (fill_ok);
       a_sop_order : assert (sop_ok);
       a_mismatch_bound : assert (mismatches_q <= mismatch_count);
-      a_discard_bound_0 : assert (discards_q[0] <= discard_count[0]);
-      a_discard_bound_1 : assert (discards_q[1] <= discard_count[1]);
+      a_finish_bound : assert (finishes_q <= finish_count);
+      a_drops_bound : assert (drops_q <= drop_count);
+      a_dp_err_bound : assert (dp_errs_q <= dp_err_count);
 `endif
     end
   end
