@@ -3,8 +3,10 @@
 # passes only when sby reports PASS, a script only when Yosys exits cleanly.
 FORMAL_DIR   := dv/formal
 # The long realigner and pairing checks go first, so that they start together.
-FORMAL_TASKS := $(FORMAL_DIR)/pair.sby:order $(FORMAL_DIR)/rlgn.sby:bytes \
-    $(FORMAL_DIR)/rlgn.sby:packets $(FORMAL_DIR)/pair.sby:reach \
+FORMAL_TASKS := $(FORMAL_DIR)/pair.sby:order $(FORMAL_DIR)/pair.sby:sops \
+    $(FORMAL_DIR)/pair.sby:events $(FORMAL_DIR)/pair.sby:bank \
+    $(FORMAL_DIR)/rlgn.sby:bytes $(FORMAL_DIR)/rlgn.sby:packets \
+    $(FORMAL_DIR)/pair.sby:reach \
     $(FORMAL_DIR)/hq.sby:order $(FORMAL_DIR)/hq.sby:slot_data \
     $(FORMAL_DIR)/hq.sby:reach $(FORMAL_DIR)/rlgn.sby:reach \
     $(FORMAL_DIR)/cfg.sby:handshake $(FORMAL_DIR)/cfg.sby:progress \

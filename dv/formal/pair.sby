@@ -1,20 +1,35 @@
 [tasks]
 order
+sops
+events
+bank
 reach
 
 [options]
 order: mode bmc
 order: depth 8
+sops: mode bmc
+sops: depth 8
+events: mode bmc
+events: depth 8
+bank: mode bmc
+bank: depth 8
 reach: mode cover
 reach: depth 8
 timeout 600
 
 [engines]
 order: smtbmc bitwuzla
+sops: smtbmc bitwuzla
+events: smtbmc bitwuzla
+bank: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
-order: read_slang --top pair_formal ppu_pkg.sv ppu_dprs_pair.sv pair_formal.sv
+order: read_slang --top pair_formal -DPAIR_ONE_BANK ppu_pkg.sv ppu_dprs_pair.sv pair_formal.sv
+sops: read_slang --top pair_formal -DPAIR_ONE_BANK -DPAIR_SOPS ppu_pkg.sv ppu_dprs_pair.sv pair_formal.sv
+events: read_slang --top pair_formal -DPAIR_ONE_BANK -DPAIR_EVENTS ppu_pkg.sv ppu_dprs_pair.sv pair_formal.sv
+bank: read_slang --top pair_formal -DPAIR_BANK ppu_pkg.sv ppu_dprs_pair.sv pair_formal.sv
 reach: read_slang --top pair_formal -DPAIR_COVER ppu_pkg.sv ppu_dprs_pair.sv pair_formal.sv
 prep -top pair_formal
 flatten

@@ -35,6 +35,7 @@ module pair_formal
 
     input logic [1:0] entered,
     input logic       entered_bank,
+    input logic       force_on,
 
     input logic [1:0]                     rec_valid,
     input logic [1:0][          ID_W-1:0] rec_id,
@@ -87,6 +88,23 @@ module pair_formal
   logic [                            GROUP_W-1:0] ev_dp_err;
   logic                                           old_waiting;
 
+  // The pairing order and event proofs hold the bank logic still (one bank
+  // for entries and records, no forced end) to stay within their time. The
+  // bank proof varies it.
+  logic       bank_in;
+  logic       force_in;
+  logic [1:0] rec_bank_in;
+
+`ifdef PAIR_ONE_BANK
+  assign bank_in     = 1'b0;
+  assign force_in    = 1'b0;
+  assign rec_bank_in = 2'b00;
+`else
+  assign bank_in     = entered_bank;
+  assign force_in    = force_on;
+  assign rec_bank_in = rec_bank;
+`endif
+
   always_comb begin
     pbr_data = pbr_data_in;
     for (int s = 0; s < READ_SEGS; s++) begin
@@ -121,15 +139,15 @@ module pair_formal
       .pbr_data      (pbr_data),
       .pbr_ready     (pbr_ready),
       .entered       (entered),
-      .entered_bank  (entered_bank),
-      .force_on      (1'b0),
+      .entered_bank  (bank_in),
+      .force_on      (force_in),
       .old_waiting   (old_waiting),
       .rec_valid     (rec_valid),
       .rec_id        (rec_id),
       .rec_port      (rec_port),
       .rec_drop      (rec_drop),
       .rec_err       (rec_err),
-      .rec_bank      (rec_bank),
+      .rec_bank      (rec_bank_in),
       .rec_hlen_old  (rec_hlen_old),
       .rec_hlen_new  (rec_hlen_new),
       .rec_hdr       (rec_hdr),
@@ -341,7 +359,7 @@ module pair_formal
           rq_id_next[rq_count_next]   = rec_id[k];
           rq_keep_next[rq_count_next] = !rec_drop[k] && !rec_err[k];
           rq_drop_next[rq_count_next] = rec_drop[k];
-          rq_bank_next[rq_count_next] = rec_bank[k];
+          rq_bank_next[rq_count_next] = rec_bank_in[k];
           rq_count_next               = rq_count_next + QUEUE_W'(1);
         end
       end
@@ -379,20 +397,22 @@ module pair_formal
       first_bank_q <= 1'b0;
     end else begin
       eq_count_q <= eq_count_q + QUEUE_W'(entered);
-      if (entered_bank != bank_last_q && !turned_q) begin
+      if (bank_in != bank_last_q && !turned_q) begin
         turned_q  <= 1'b1;
         turn_at_q <= eq_count_q;
       end
     end
-    bank_last_q <= rst_n ? entered_bank : 1'b0;
+    bank_last_q <= rst_n ? bank_in : 1'b0;
   end
 
   always_comb begin
     if (rst_n) begin
       assume (entered != 2'd3);
       assume (eq_count_q + QUEUE_W'(entered) <= QUEUE_W'(QUEUE));
-      if (turned_q) assume (entered_bank == bank_last_q);
+      if (turned_q) assume (bank_in == bank_last_q);
+`ifndef PAIR_ONE_BANK
       if (pbr_fire) assume (bq_count_q + QUEUE_W'($countones(pbr_valid & pbr_sop)) <= eq_count_q);
+`endif
     end
   end
 
@@ -422,10 +442,10 @@ module pair_formal
   end
 
   // The rule takes up to RESOLVE pairing steps a cycle from the queue heads,
-  // more than the unit can, so the expected outcome is never behind it. A
+  // as many as the unit can, so the expected outcome is never behind it. A
   // pair is kept when the record has no drop or error and names the bank of
   // its buffer packet.
-  localparam int RESOLVE = PAIRS + 2;
+  localparam int RESOLVE = PAIRS;
 
   logic [QUEUE_W-1:0]              r_q;  // next record to pair
   logic [QUEUE_W-1:0]              b_q;  // next buffer packet to pair
@@ -552,6 +572,67 @@ module pair_formal
     end
   end
 
+  // BANK CHECKS
+  // Buffer packets taken and records popped are counted from the unit's own
+  // pairing decision, which lines each pair up with its lane entry and its
+  // record. The expected banks, keep flags and counts come from the harness
+  // queues.
+  logic [QUEUE_W-1:0]        taken_q;
+  logic [QUEUE_W-1:0]        popped_q;
+  logic [GROUP_W-1:0]        taken_n;
+  logic [GROUP_W-1:0]        popped_n;
+  logic [QUEUE_W-1:0]        old_expect;
+  logic [PAIRS:1]            paired;
+  logic [PAIRS:1]            bank_match;
+  logic [PAIRS:1]            keep_expect;
+  logic [PAIRS:1]            bank_ok;
+  logic [PAIRS:1]            keep_ok;
+  logic                      forced;
+  logic [GROUP_W-1:0]        kept_n;
+  logic [GROUP_W-1:0]        dp_err_n;
+  logic [GROUP_W-1:0]        drop_n;
+  logic [GROUP_W-1:0]        dp_err_expect_q;
+  logic [GROUP_W-1:0]        drop_expect_q;
+
+  assign taken_n  = u_pair.taken_n;
+  assign popped_n = u_pair.record_pop_n;
+  assign forced   = u_pair.room_ok && u_pair.force_buf;
+
+  always_comb begin
+    old_expect = (turned_q && taken_q < turn_at_q) ? turn_at_q - taken_q : '0;
+    kept_n     = '0;
+    dp_err_n   = '0;
+    drop_n     = '0;
+    for (int g = 1; g <= PAIRS; g++) begin
+      automatic logic [QUEUE_W-1:0] r = popped_q + QUEUE_W'(g - 1);
+      automatic logic [QUEUE_W-1:0] b = taken_q + QUEUE_W'(g - 1);
+      paired[g]      = (GROUP_W'(g) <= taken_n) && (GROUP_W'(g) <= popped_n);
+      bank_ok[g]     = (GROUP_W'(g) > taken_n) || (u_pair.buf_bank[g] == entry_bank(b));
+      bank_match[g]  = (r < QUEUE_W'(QUEUE)) && (rq_bank_q[r] == entry_bank(b));
+      keep_expect[g] = bank_match[g] && rq_keep_q[r];
+      keep_ok[g]     = !paired[g] || (u_pair.group_keep[g] == keep_expect[g]);
+      if (paired[g]) begin
+        if (keep_expect[g]) kept_n += GROUP_W'(1);
+        else if (rq_drop_q[r]) drop_n += GROUP_W'(1);
+        else dp_err_n += GROUP_W'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_q         <= '0;
+      popped_q        <= '0;
+      dp_err_expect_q <= '0;
+      drop_expect_q   <= '0;
+    end else begin
+      taken_q         <= taken_q + QUEUE_W'(taken_n);
+      popped_q        <= popped_q + QUEUE_W'(popped_n);
+      dp_err_expect_q <= dp_err_n;
+      drop_expect_q   <= drop_n;
+    end
+  end
+
   // PROPERTIES
   always_comb begin
     if (check) begin
@@ -559,13 +640,40 @@ module pair_formal
       c_kept_three : cover (fills_q == QUEUE_W'(3) && sops_q == QUEUE_W'(3));
       c_resync_kept : cover (mismatches_q >= MISMATCH_W'(2) && fills_q >= QUEUE_W'(2));
       c_bank_mismatch : cover (turned_q && dp_errs_q != '0 && fills_q != '0);
-`else
-      a_fill_order : assert (fill_ok);
-      a_sop_order : assert (sop_ok);
+      c_forced_discard : cover (forced && fills_q != '0);
+`elsif PAIR_BANK
+      // Counts of lane entries not yet paired, never below zero
+      a_entry_first : assert (taken_q <= eq_count_q);
+      a_wait_floor :
+      assert ((COUNT_W + 1)'(taken_n) <= (COUNT_W + 1)'(u_pair.wait_q) + (COUNT_W + 1)'(entered));
+      a_wait_count : assert (u_pair.wait_q == COUNT_W'(eq_count_q - taken_q));
+      a_old_count : assert (u_pair.old_q == COUNT_W'(old_expect));
+      a_old_waiting : assert (old_waiting == (old_expect != '0));
+
+      // Bank of each buffer packet by lane-entry order
+      a_buffer_bank : assert (&bank_ok);
+
+      // A pair whose banks differ is discarded as a deparse error, never kept
+      a_pair_keep : assert (&keep_ok);
+      a_pair_jobs : assert ($countones(alloc_valid) == int'(kept_n));
+      a_pair_dp_err : assert (ev_dp_err == dp_err_expect_q);
+      a_pair_drops : assert (ev_drops == drop_expect_q);
+
+      // A forced discard takes only an old-bank packet with no record queued
+      if (forced) begin
+        a_force_on : assert (force_on);
+        a_force_old : assert (turned_q && taken_q < turn_at_q);
+        a_force_no_record : assert (popped_q == rq_count_q);
+      end
+`elsif PAIR_EVENTS
       a_mismatch_bound : assert (mismatches_q <= mismatch_count);
       a_finish_bound : assert (finishes_q <= finish_count);
       a_drops_bound : assert (drops_q <= drop_count);
       a_dp_err_bound : assert (dp_errs_q <= dp_err_count);
+`elsif PAIR_SOPS
+      a_sop_order : assert (sop_ok);
+`else
+      a_fill_order : assert (fill_ok);
 `endif
     end
   end
