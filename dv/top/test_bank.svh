@@ -492,6 +492,19 @@
     u_tx.ready_mode    = uniform ? 2 : 0;
   endtask
 
+  // The receive side counts packets past the send limit as its own, so a
+  // run that stops early waits for what is owed instead.
+  task automatic bank_drain();
+    do @(posedge clk);
+    while (tb_outstanding() != 0 || u_mau.pending() != 0 || u_rx.open_index >= 0 || u_rx.have_next);
+    repeat (50) @(posedge clk);
+  endtask
+
+  task automatic bank_stop_traffic();
+    tb_send_limit(tb_sent_count());
+    bank_drain();
+  endtask
+
   task automatic bank_report();
     $display("bank monitor: %0d windows entered, PHVs %0d on bank 0 and %0d on bank 1, %0d switches taken",
              bank_lane_count, bank_phvs[0], bank_phvs[1], bank_switches);
@@ -554,8 +567,7 @@
     bank_request_switch("switch to the bank loaded under traffic");
     bank_await_end("switch to the bank loaded under traffic");
     repeat (BANK_AFTER_LOAD) @(posedge clk);
-    tb_send_limit(tb_sent_count());
-    wait_done();
+    bank_stop_traffic();
     if (u_pbuf.discards != discards_before)
       fail($sformatf("%0d header queue discards while the standby bank was loaded", u_pbuf.discards - discards_before));
     bank_report();
@@ -628,8 +640,7 @@
 
     entered_at_end = bank_lane_count;
     while (bank_lane_count < entered_at_end + BANK_C1_AFTER) @(posedge clk);
-    tb_send_limit(tb_sent_count());
-    wait_done();
+    bank_stop_traffic();
     bank_report();
     finish_test(1'b1);
   endtask
@@ -706,8 +717,7 @@
 
     // TRAFFIC ON THE NEW BANK
     tb_send_limit(tb_sent_count() + BANK_C2_RESUME);
-    do @(posedge clk);
-    while (tb_outstanding() != 0 || u_rx.busy());
+    bank_drain();
     repeat (100) @(posedge clk);
     if (bank_phvs[bank_last] == 0) fail("no PHV on the new bank after force-complete");
 
@@ -718,7 +728,7 @@
     tb_send_limit(sent + BANK_C2_RESUME);
     u_tx.ready_mode    = 1;
     u_tx.stall_percent = 60;
-    while (u_rx.busy() || u_mau.phvs < sent + BANK_C2_RESUME) @(posedge clk);
+    while (u_rx.open_index >= 0 || u_rx.have_next || u_mau.phvs < sent + BANK_C2_RESUME) @(posedge clk);
     if (tb_outstanding() == 0) fail("every packet left before the switch with no traffic after it");
     bank_request_switch("switch with the last packets leaving");
     bank_irq_quiet("switch with the last packets leaving");
@@ -801,8 +811,7 @@
     if (discards_before == 0 || u_pbuf.discards == discards_at)
       fail("the overflow burst did not discard windows on both sides of the request");
     repeat (1000) @(posedge clk);
-    tb_send_limit(tb_sent_count());
-    wait_done();
+    bank_stop_traffic();
     bank_report();
     finish_test(1'b0);
   endtask
@@ -963,8 +972,7 @@
     reg_write(regs.reg_cmd, bank_cmd(OP_COMMIT, TABLE_ENTRY, 7, stage, index, active));
     bank_expect_entry(active, "tunnel", stage, index, "live entry put back");
     bank_expect_refused_ctrl(BANK_FORCE, "force-complete after the end");
-    tb_send_limit(tb_sent_count());
-    wait_done();
+    bank_stop_traffic();
     bank_report();
     finish_test(1'b0);
   endtask
@@ -1018,8 +1026,7 @@
     u_rx.enable = 1'b1;
     bank_await_end("first switch after the reset");
     repeat (2000) @(posedge clk);
-    tb_send_limit(tb_sent_count());
-    wait_done();
+    bank_stop_traffic();
     bank_report();
     finish_test(1'b0);
   endtask
@@ -1050,8 +1057,7 @@
     bank_await_end("switch across the ID wrap");
     $display("ID wrap: switch requested after %0d windows, ended after %0d", entered_at_request, bank_lane_count);
     repeat (2000) @(posedge clk);
-    tb_send_limit(tb_sent_count());
-    wait_done();
+    bank_stop_traffic();
     bank_report();
     finish_test(1'b1);
   endtask
