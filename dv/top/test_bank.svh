@@ -949,12 +949,15 @@
 
     // LIVE COMMIT TO THE ACTIVE BANK
     // A valid entry of a state no path reaches goes into a free index of the
-    // active bank, so no parse changes, and reads back there alone.
+    // active bank, so no parse changes, and reads back there alone. The old
+    // bank holds a used entry of its graph at that index. An index unused
+    // there would hold its reset value, with a wide action that reset leaves
+    // undefined.
     stage = 1;
     index = -1;
-    for (int i = 31; i >= 0 && index < 0; i--)
-      if (tb_image_entry_valid("tunnel", stage, i) == 0 && tb_image_entry_valid("fixed", stage, i) == 0) index = i;
-    if (index < 0) $fatal(1, "stage %0d has no index free in both graphs", stage);
+    for (int i = 0; i < 32 && index < 0; i++)
+      if (tb_image_entry_valid("tunnel", stage, i) == 0 && tb_image_entry_valid("fixed", stage, i) != 0) index = i;
+    if (index < 0) $fatal(1, "stage %0d has no index free in graph tunnel and used in graph fixed", stage);
     bank_stage_spare();
     reg_write(regs.reg_cmd, bank_cmd(OP_COMMIT, TABLE_ENTRY, 7, stage, index, active));
     readback(bank_cmd(OP_READBACK, TABLE_ENTRY, 7, stage, index, active), "the live commit");
