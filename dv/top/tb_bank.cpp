@@ -102,33 +102,44 @@ int parity_hits(const ppu::Tables &tables, const std::vector<Packet> &packets) {
   return hits;
 }
 
-// The stage 1 entry whose bad TCAM word gives the parity code to the share
-// of packets nearest one half, so packets match both above and below it
+// The first entry, in stage and index order, whose bad TCAM word gives the
+// parity code to every packet, because each one matches at or below it
 bool bad_parity_entry(Config &config, const std::vector<Packet> &packets, std::string &reason) {
   ppu::Tables &tables = config.tables[0];
+  int chosen_stage = -1;
   int chosen = -1;
-  int chosen_hits = 0;
-  int half = static_cast<int>(packets.size() / 2);
-  for (int i = 0; i < ppu::kEntries; i++) {
-    if (!tables.entry[1][i].valid) continue;
-    tables.entry[1][i].bad_tcam = true;
-    int hits = parity_hits(tables, packets);
-    tables.entry[1][i].bad_tcam = false;
-    if (hits > 0 && (chosen < 0 || std::abs(hits - half) < std::abs(chosen_hits - half))) {
-      chosen = i;
-      chosen_hits = hits;
+  int hits = 0;
+  for (int stage = 0; stage < config.stages && chosen < 0; stage++) {
+    for (int i = 0; i < ppu::kEntries && chosen < 0; i++) {
+      if (!tables.entry[stage][i].valid) continue;
+      tables.entry[stage][i].bad_tcam = true;
+      hits = parity_hits(tables, packets);
+      tables.entry[stage][i].bad_tcam = false;
+      if (hits == static_cast<int>(packets.size())) {
+        chosen_stage = stage;
+        chosen = i;
+      }
     }
   }
   if (chosen < 0) {
-    reason = "no stage 1 entry of the fixed graph that packets meet";
+    reason = "no entry of the fixed graph that every packet meets";
     return false;
   }
-  tables.entry[1][chosen].bad_tcam = true;
-  config.parity_info = 0x80000000u | (static_cast<uint32_t>(chosen) << 8) | 1u;
-  config.parity_phvs = chosen_hits;
-  printf("stage 1 entry %d has a TCAM word of bad parity, %d of %zu packets meet it\n", chosen, chosen_hits,
+  tables.entry[chosen_stage][chosen].bad_tcam = true;
+  config.parity_info = 0x80000000u | (static_cast<uint32_t>(chosen) << 8) | static_cast<uint32_t>(chosen_stage);
+  config.parity_phvs = hits;
+  printf("stage %d entry %d has a TCAM word of bad parity, every one of %zu packets meets it\n", chosen_stage, chosen,
          packets.size());
   return true;
+}
+
+// 64-byte frames: untagged UDP, one tag, TCP
+void line64_frames(std::vector<Packet> &packets, int count, Rng &rng) {
+  for (int i = 0; i < count; i++) {
+    int kind = static_cast<int>(rng.below(3));
+    packets.push_back(build_udp(60, static_cast<uint32_t>(i), kind == 1 ? 1 : 0, kind == 2));
+    packets.back().port = static_cast<uint8_t>(rng.below(256));
+  }
 }
 
 void mixed_packets(std::vector<Packet> &packets, int count, Rng &rng, uint32_t longest) {
@@ -162,13 +173,10 @@ bool bank_scenario(const std::string &test, int seed, int count, Config &config,
   } else if (test == "bank_switch_line64" || test == "bank_load_line64" || test == "bank_c1" ||
              test == "bank_wrap" || test == "bank_hq") {
     config.line_rate = true;
-    for (int i = 0; i < (count > 0 ? count : 20000); i++) {
-      int kind = static_cast<int>(rng.below(3));
-      packets.push_back(build_udp(60, static_cast<uint32_t>(i), kind == 1 ? 1 : 0, kind == 2));
-      packets.back().port = static_cast<uint8_t>(rng.below(256));
-    }
+    line64_frames(packets, count > 0 ? count : 20000, rng);
   } else if (test == "bank_c3") {
-    mixed_packets(packets, count > 0 ? count : 400, rng, 300);
+    config.line_rate = true;
+    line64_frames(packets, count > 0 ? count : 4000, rng);
     config.table_parity_expected = 2;   // committed bad into both banks at bring-up
     return bad_parity_entry(config, packets, reason);
   } else {

@@ -745,31 +745,32 @@
   endtask
 
   // C3: PARITY IN ONE BANK
-  // Bank 0 holds the graph with a TCAM word of bad parity above the match of
-  // about half the packets, bank 1 the graph without it. Traffic runs on
-  // bank 0, then the banks switch under traffic. Every bank-0 PHV that the
-  // model gives the parity code carries it, and no bank-1 PHV does.
+  // Bank 0 holds the graph with a TCAM word of bad parity at or above the
+  // match of every packet, bank 1 the graph without it. 64-byte frames at
+  // line rate run on bank 0, and the banks switch under that traffic. Every
+  // bank-0 PHV carries the parity code and no bank-1 PHV does.
   localparam int BANK_C3_BEFORE = 150;    // PHVs on bank 0 before the switch
 
   task automatic test_bank_c3();
     bit [31:0] value;
     bit [31:0] info;
-    u_rx.pace_mode     = 2;
-    u_rx.idle_percent  = 20;
-    u_rx.start_percent = 50;
-    u_tx.ready_mode    = 1;
     bank_require_distinct("fixed", "fixed+swap", 1'b0);
+    bank_line_rate(1'b0);
     reg_write(regs.reg_irq_enable, 32'h1);
     bank_bring_up_parity();
     u_rx.enable = 1'b1;
     while (u_mau.phvs < BANK_C3_BEFORE) @(posedge clk);
-    if (bank_parity_phvs[0] == 0) fail("no bank-0 PHV carried the parity code before the switch");
     bank_request_switch("switch away from the bank with bad parity");
+    if (!u_rx.busy()) fail("traffic ended before the switch away from the bank with bad parity");
     bank_await_end("switch away from the bank with bad parity");
     wait_done();
     bank_report();
+    if (bank_phvs[0] < BANK_C3_BEFORE || bank_phvs[1] == 0)
+      fail($sformatf("%0d PHVs on bank 0 and %0d on bank 1, the switch did not fall inside the traffic", bank_phvs[0],
+                     bank_phvs[1]));
+    if (bank_parity_phvs[0] != bank_phvs[0])
+      fail($sformatf("%0d of %0d bank-0 PHVs carry the parity code", bank_parity_phvs[0], bank_phvs[0]));
     if (bank_parity_phvs[1] != 0) fail($sformatf("%0d bank-1 PHVs carry the parity code", bank_parity_phvs[1]));
-    if (bank_phvs[1] == 0) fail("no PHV on bank 1 after the switch");
     info = 32'(tb_parity_info());
     reg_read(regs.reg_parity_info, value);
     if (value !== info || value[BANK_PARINFO_BANK] !== 1'b0)
