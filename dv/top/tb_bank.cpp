@@ -29,6 +29,32 @@ struct BankImage {
 int stage_count = ppu::kStages;
 std::map<std::string, BankImage> images;
 
+// MOVED GRAPH
+// The tunnel graph with every extraction slice moved up by one slice, and
+// its deparse program and header map moved with it. Each frame kind then
+// parses to a PHV of other bytes than under the fixed graph, so a packet
+// parsed by the wrong bank shows in its PHV, not only on VLAN frames.
+constexpr int kSlices = ppu::kPhvBytes / ppu::kSliceBytes;
+constexpr int kSliceMove = 1;
+
+int moved_byte(int byte) {
+  return byte < 0 ? byte : (byte + kSliceMove * ppu::kSliceBytes) % ppu::kPhvBytes;
+}
+
+ppu::Graph moved_graph() {
+  ppu::Graph graph = ppu::tunnel_graph();
+  graph.name = "tunnel_moved";
+  for (ppu::State &state : graph.states)
+    for (ppu::Transition &transition : state.transitions)
+      transition.action.slice = (transition.action.slice + kSliceMove) % kSlices;
+  for (int &source : graph.deparse.template_source) source = moved_byte(source);
+  for (ppu::DeparseSlot &slot : graph.deparse.slots)
+    if (slot.len_mode != 0) slot.len_byte = moved_byte(slot.len_byte);
+  for (ppu::HeaderInfo &header : graph.headers)
+    for (int &byte : header.phv_byte) byte = moved_byte(byte);
+  return graph;
+}
+
 const BankImage *image_of(const std::string &name) {
   auto found = images.find(name);
   if (found != images.end()) return found->second.ok ? &found->second : nullptr;
@@ -38,6 +64,7 @@ const BankImage *image_of(const std::string &name) {
   if (base == "fixed") image.graph = ppu::fixed_graph();
   else if (base == "tunnel") image.graph = ppu::tunnel_graph();
   else if (base == "tunnel_mark") image.graph = ppu::tunnel_mark_graph();
+  else if (base == "tunnel_moved") image.graph = moved_graph();
   else {
     printf("bank image: no graph named %s\n", name.c_str());
     return nullptr;
@@ -133,6 +160,57 @@ bool bad_parity_entry(Config &config, const std::vector<Packet> &packets, std::s
   return true;
 }
 
+// Frames must leave the moved graph's bank as they leave the tunnel
+// graph's, or the move broke the program.
+bool moved_graph_rebuilds(const ppu::Graph &moved, const ppu::Tables &moved_tables, int stages,
+                          std::string &reason) {
+  ppu::Graph tunnel = ppu::tunnel_graph();
+  ppu::Tables tunnel_tables;
+  reason = ppu::build_tables(tunnel, tunnel_tables, stages);
+  if (!reason.empty()) return false;
+  Rng rng(91);
+  for (int i = 0; i < 64; i++) {
+    tb::Packet packet = i < 3 ? tb::build_udp(60, static_cast<uint32_t>(i), i == 1 ? 1 : 0, i == 2)
+                              : tb::build_udp(60 + rng.below(1400), static_cast<uint32_t>(i),
+                                              static_cast<int>(rng.below(3)), rng.chance(30));
+    uint8_t window[ppu::kWindowBytes] = {0};
+    int wlen = static_cast<int>(std::min<size_t>(packet.bytes.size(), ppu::kWindowBytes));
+    bool trunc = packet.bytes.size() > ppu::kWindowBytes;
+    std::copy(packet.bytes.begin(), packet.bytes.begin() + wlen, window);
+    ppu::ParseOut parsed;
+    ppu::ParseOut parsed_moved;
+    ppu::model_parse(tunnel_tables, window, wlen, trunc, parsed);
+    ppu::model_parse(moved_tables, window, wlen, trunc, parsed_moved);
+    ppu::DeparseOut out;
+    ppu::DeparseOut out_moved;
+    ppu::model_deparse(tunnel.deparse, true, parsed.phv, parsed.meta, packet.bytes, out);
+    ppu::model_deparse(moved.deparse, true, parsed_moved.phv, parsed_moved.meta, packet.bytes, out_moved);
+    if (out.status != out_moved.status || out.bytes != out_moved.bytes) {
+      reason = "frame " + std::to_string(i) + " leaves the moved graph otherwise than the tunnel graph";
+      return false;
+    }
+  }
+  return true;
+}
+
+// The moved graph joins the graphs a bank can be loaded from by name, at
+// the first index past the test's two.
+bool add_moved_graph(Config &config, std::string &reason) {
+  size_t which = std::max<size_t>(config.graph.size(), 2);
+  config.graph.resize(which + 1);
+  config.tables.resize(which + 1);
+  config.named.resize(which + 1, false);
+  config.swapped.resize(which + 1);
+  config.swapped_built.resize(which + 1, false);
+  config.graph[which] = moved_graph();
+  config.named[which] = true;
+  reason = ppu::build_tables(config.graph[which], config.tables[which], config.stages);
+  if (reason.empty()) ppu::bank_image(config.graph[which].deparse, reason);
+  if (reason.empty()) moved_graph_rebuilds(config.graph[which], config.tables[which], config.stages, reason);
+  if (!reason.empty()) reason = "graph tunnel_moved: " + reason;
+  return reason.empty();
+}
+
 // 64-byte frames: untagged UDP, one tag, TCP
 void line64_frames(std::vector<Packet> &packets, int count, Rng &rng) {
   for (int i = 0; i < count; i++) {
@@ -157,7 +235,7 @@ bool bank_scenario(const std::string &test, int seed, int count, Config &config,
   Rng rng(static_cast<uint64_t>(seed) * 1000003 + test.size() + 77);
   ppu::Graph graph = ppu::fixed_graph();
   if (test == "bank_c3") graph.name = "fixed_bad_parity";
-  if (!set_graph(config, graph, reason)) return false;
+  if (!set_graph(config, graph, reason) || !add_moved_graph(config, reason)) return false;
   config.port_percent = 30;
 
   if (test == "bank_switch_mix") {

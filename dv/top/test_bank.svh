@@ -426,8 +426,7 @@
 
   // Two graphs are worth switching between only when a packet served by the
   // wrong one shows. Every frame kind must leave differently through the
-  // other graph's program, in both directions, and some kinds must parse to
-  // other PHVs.
+  // other graph's program, in both directions, and parse to other PHVs.
   task automatic bank_require_distinct(input string graph_a, input string graph_b, input bit parse_apart = 1'b1);
     int forward;
     int backward;
@@ -437,7 +436,8 @@
     if (forward[2:0] != 3'b111 || backward[2:0] != 3'b111)
       fail($sformatf("graphs %s and %s rebuild some frame kinds alike, a wrong deparse bank would pass", graph_a,
                      graph_b));
-    if (parse_apart && forward[5:3] == 3'b000) fail($sformatf("graphs %s and %s parse every frame kind alike", graph_a, graph_b));
+    if (parse_apart && forward[5:3] != 3'b111)
+      fail($sformatf("graphs %s and %s parse some frame kinds alike, a wrong parse bank would pass", graph_a, graph_b));
   endtask
 
   // WRITES TO THE OLD BANK
@@ -522,9 +522,9 @@
     int switches;
     int gap;
     switches = uniform ? BANK_SWITCHES_MIX : BANK_SWITCHES_LINE64;
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     bank_line_rate(uniform);
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
     u_rx.enable = 1'b1;
     for (int i = 0; i < switches; i++) begin
       gap = uniform ? $urandom_range(4000, 2500) : $urandom_range(1400, 600);
@@ -553,16 +553,16 @@
 
   task automatic test_bank_load();
     int discards_before;
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     bank_line_rate(1'b0);
     bank_bring_up("fixed", "");
     tb_send_limit(-1);
     u_rx.enable = 1'b1;
     repeat (500) @(posedge clk);
     discards_before = u_pbuf.discards;
-    bank_load(1'b0, "tunnel+swap", 1'b1);
+    bank_load(1'b0, "tunnel_moved+swap", 1'b1);
     if (!u_rx.busy()) fail("traffic ended before the whole bank was loaded");
-    bank_expect_contents(1'b0, "tunnel+swap", "standby bank loaded under traffic");
+    bank_expect_contents(1'b0, "tunnel_moved+swap", "standby bank loaded under traffic");
     bank_expect_contents(1'b1, "fixed", "active bank beside the loaded one");
     bank_request_switch("switch to the bank loaded under traffic");
     bank_await_end("switch to the bank loaded under traffic");
@@ -596,9 +596,9 @@
     int        polls;
     bit        old_bank;
 
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     bank_line_rate(1'b0);
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
     entry = tb_image_valid_entry("fixed", 2);
     if (entry < 0) $fatal(1, "graph fixed has no entry from stage 2 on");
     stage = entry / 32;
@@ -665,14 +665,14 @@
     int        polls;
     longint    forced;
 
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 20;
     u_rx.start_percent = 50;
     u_mau.delay_min    = 4;
     u_mau.delay_max    = 30;
     u_tx.ready_mode    = 1;
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
     reg_write(regs.reg_irq_enable, 32'h42);
 
     // LOST RETURN
@@ -788,12 +788,12 @@
   task automatic test_bank_hq();
     int discards_before;
     int discards_at;
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     u_mau.delay_min    = 2;
     u_mau.delay_max    = 12;
     u_mau.pair_percent = 100;
     u_tx.ready_mode    = 0;
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 0;
     u_rx.start_percent = 100;
@@ -844,7 +844,7 @@
     int total;
     bit [31:0] dp_err;
     bit [31:0] drops;
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 20;
     u_rx.start_percent = 50;
@@ -853,7 +853,7 @@
     u_mau.pair_percent = 50;
     u_tx.ready_mode    = 1;
     reg_write(regs.reg_irq_enable, 32'h4);
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
     total = tb_rx_pending();
     for (int seq = 3; seq < total; seq += BANK_FLIP_EVERY) bank_flip_return(seq);
     u_rx.enable = 1'b1;
@@ -910,12 +910,12 @@
     bit        active;
     bit        old_bank;
 
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 30;
     u_rx.start_percent = 50;
     u_tx.ready_mode    = 1;
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
 
     // NO SWITCH PENDING
     bank_expect_refused_ctrl(BANK_FORCE, "force-complete with no switch pending");
@@ -946,7 +946,7 @@
     reg_write(addr, ~value, SLVERR);
     reg_expect(addr, value);
     bank_expect_contents(old_bank, "fixed", "old bank while pending");
-    bank_expect_contents(active, "tunnel+swap", "active bank while pending");
+    bank_expect_contents(active, "tunnel_moved+swap", "active bank while pending");
 
     // LIVE COMMIT TO THE ACTIVE BANK
     // A valid entry of a state no path reaches goes into a free index of the
@@ -957,8 +957,8 @@
     stage = 1;
     index = -1;
     for (int i = 0; i < 32 && index < 0; i++)
-      if (tb_image_entry_valid("tunnel", stage, i) == 0 && tb_image_entry_valid("fixed", stage, i) != 0) index = i;
-    if (index < 0) $fatal(1, "stage %0d has no index free in graph tunnel and used in graph fixed", stage);
+      if (tb_image_entry_valid("tunnel_moved", stage, i) == 0 && tb_image_entry_valid("fixed", stage, i) != 0) index = i;
+    if (index < 0) $fatal(1, "stage %0d has no index free in graph tunnel_moved and used in graph fixed", stage);
     bank_stage_spare();
     reg_write(regs.reg_cmd, bank_cmd(OP_COMMIT, TABLE_ENTRY, 7, stage, index, active));
     readback(bank_cmd(OP_READBACK, TABLE_ENTRY, 7, stage, index, active), "the live commit");
@@ -972,9 +972,9 @@
     u_tx.ready_mode = 1;
     bank_await_end("switch held pending");
     bank_old_writes(old_bank, "fixed", 1, tb_image_valid_entry("fixed", 1) % 32, "after the end");
-    bank_stage_entry("tunnel", stage, index);
+    bank_stage_entry("tunnel_moved", stage, index);
     reg_write(regs.reg_cmd, bank_cmd(OP_COMMIT, TABLE_ENTRY, 7, stage, index, active));
-    bank_expect_entry(active, "tunnel", stage, index, "live entry put back");
+    bank_expect_entry(active, "tunnel_moved", stage, index, "live entry put back");
     bank_expect_refused_ctrl(BANK_FORCE, "force-complete after the end");
     bank_stop_traffic();
     bank_report();
@@ -988,12 +988,12 @@
   task automatic test_bank_reset();
     bit [31:0] status;
     int        entry;
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 30;
     u_rx.start_percent = 50;
     u_tx.ready_mode    = 1;
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
     tb_send_limit(-1);
     u_rx.enable = 1'b1;
     while (u_mau.returns < 8) @(posedge clk);
@@ -1025,7 +1025,7 @@
       for (int w = 0; w < START_WORDS; w++) reg_expect(regs.reg_rdbk_base + 16'(4 * w), 32'h0);
     end
 
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
     bank_request_switch("first switch after the reset");
     u_rx.enable = 1'b1;
     bank_await_end("first switch after the reset");
@@ -1045,9 +1045,9 @@
 
   task automatic test_bank_wrap();
     int entered_at_request;
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     bank_line_rate(1'b0);
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
     tb_send_limit(-1);
     u_rx.enable = 1'b1;
     while (bank_lane_count < 65536 - BANK_WRAP_HOLD) @(posedge clk);
