@@ -612,6 +612,9 @@
     reg_read(regs.reg_status, status);
     old_bank = status[1];
     bank_request_switch("switch behind the held egress");
+    // The monitor records the request at the edge that ends the write, so
+    // its figures are read one cycle later.
+    @(posedge clk);
     $display("C1: switch requested at cycle %0d of the hold, %0d old-bank packets unfinished, %0d sent",
              bank_request - start, bank_old_left, u_tx.packets);
     bank_irq_quiet("switch behind the held egress");
