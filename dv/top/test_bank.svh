@@ -426,8 +426,7 @@
 
   // Two graphs are worth switching between only when a packet served by the
   // wrong one shows. Every frame kind must leave differently through the
-  // other graph's program, in both directions, and some kinds must parse to
-  // other PHVs.
+  // other graph's program, in both directions, and parse to other PHVs.
   task automatic bank_require_distinct(input string graph_a, input string graph_b, input bit parse_apart = 1'b1);
     int forward;
     int backward;
@@ -437,7 +436,8 @@
     if (forward[2:0] != 3'b111 || backward[2:0] != 3'b111)
       fail($sformatf("graphs %s and %s rebuild some frame kinds alike, a wrong deparse bank would pass", graph_a,
                      graph_b));
-    if (parse_apart && forward[5:3] == 3'b000) fail($sformatf("graphs %s and %s parse every frame kind alike", graph_a, graph_b));
+    if (parse_apart && forward[5:3] != 3'b111)
+      fail($sformatf("graphs %s and %s parse some frame kinds alike, a wrong parse bank would pass", graph_a, graph_b));
   endtask
 
   // WRITES TO THE OLD BANK
@@ -492,6 +492,19 @@
     u_tx.ready_mode    = uniform ? 2 : 0;
   endtask
 
+  // The receive side counts packets past the send limit as its own, so a
+  // run that stops early waits for what is owed instead.
+  task automatic bank_drain();
+    do @(posedge clk);
+    while (tb_outstanding() != 0 || u_mau.pending() != 0 || u_rx.open_index >= 0 || u_rx.have_next);
+    repeat (50) @(posedge clk);
+  endtask
+
+  task automatic bank_stop_traffic();
+    tb_send_limit(tb_sent_count());
+    bank_drain();
+  endtask
+
   task automatic bank_report();
     $display("bank monitor: %0d windows entered, PHVs %0d on bank 0 and %0d on bank 1, %0d switches taken",
              bank_lane_count, bank_phvs[0], bank_phvs[1], bank_switches);
@@ -509,9 +522,9 @@
     int switches;
     int gap;
     switches = uniform ? BANK_SWITCHES_MIX : BANK_SWITCHES_LINE64;
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     bank_line_rate(uniform);
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
     u_rx.enable = 1'b1;
     for (int i = 0; i < switches; i++) begin
       gap = uniform ? $urandom_range(4000, 2500) : $urandom_range(1400, 600);
@@ -540,22 +553,21 @@
 
   task automatic test_bank_load();
     int discards_before;
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     bank_line_rate(1'b0);
     bank_bring_up("fixed", "");
     tb_send_limit(-1);
     u_rx.enable = 1'b1;
     repeat (500) @(posedge clk);
     discards_before = u_pbuf.discards;
-    bank_load(1'b0, "tunnel+swap", 1'b1);
+    bank_load(1'b0, "tunnel_moved+swap", 1'b1);
     if (!u_rx.busy()) fail("traffic ended before the whole bank was loaded");
-    bank_expect_contents(1'b0, "tunnel+swap", "standby bank loaded under traffic");
+    bank_expect_contents(1'b0, "tunnel_moved+swap", "standby bank loaded under traffic");
     bank_expect_contents(1'b1, "fixed", "active bank beside the loaded one");
     bank_request_switch("switch to the bank loaded under traffic");
     bank_await_end("switch to the bank loaded under traffic");
     repeat (BANK_AFTER_LOAD) @(posedge clk);
-    tb_send_limit(tb_sent_count());
-    wait_done();
+    bank_stop_traffic();
     if (u_pbuf.discards != discards_before)
       fail($sformatf("%0d header queue discards while the standby bank was loaded", u_pbuf.discards - discards_before));
     bank_report();
@@ -584,9 +596,9 @@
     int        polls;
     bit        old_bank;
 
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     bank_line_rate(1'b0);
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
     entry = tb_image_valid_entry("fixed", 2);
     if (entry < 0) $fatal(1, "graph fixed has no entry from stage 2 on");
     stage = entry / 32;
@@ -600,6 +612,9 @@
     reg_read(regs.reg_status, status);
     old_bank = status[1];
     bank_request_switch("switch behind the held egress");
+    // The monitor records the request at the edge that ends the write, so
+    // its figures are read one cycle later.
+    @(posedge clk);
     $display("C1: switch requested at cycle %0d of the hold, %0d old-bank packets unfinished, %0d sent",
              bank_request - start, bank_old_left, u_tx.packets);
     bank_irq_quiet("switch behind the held egress");
@@ -628,8 +643,7 @@
 
     entered_at_end = bank_lane_count;
     while (bank_lane_count < entered_at_end + BANK_C1_AFTER) @(posedge clk);
-    tb_send_limit(tb_sent_count());
-    wait_done();
+    bank_stop_traffic();
     bank_report();
     finish_test(1'b1);
   endtask
@@ -654,14 +668,14 @@
     int        polls;
     longint    forced;
 
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 20;
     u_rx.start_percent = 50;
     u_mau.delay_min    = 4;
     u_mau.delay_max    = 30;
     u_tx.ready_mode    = 1;
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
     reg_write(regs.reg_irq_enable, 32'h42);
 
     // LOST RETURN
@@ -706,8 +720,7 @@
 
     // TRAFFIC ON THE NEW BANK
     tb_send_limit(tb_sent_count() + BANK_C2_RESUME);
-    do @(posedge clk);
-    while (tb_outstanding() != 0 || u_rx.busy());
+    bank_drain();
     repeat (100) @(posedge clk);
     if (bank_phvs[bank_last] == 0) fail("no PHV on the new bank after force-complete");
 
@@ -718,7 +731,7 @@
     tb_send_limit(sent + BANK_C2_RESUME);
     u_tx.ready_mode    = 1;
     u_tx.stall_percent = 60;
-    while (u_rx.busy() || u_mau.phvs < sent + BANK_C2_RESUME) @(posedge clk);
+    while (u_rx.open_index >= 0 || u_rx.have_next || u_mau.phvs < sent + BANK_C2_RESUME) @(posedge clk);
     if (tb_outstanding() == 0) fail("every packet left before the switch with no traffic after it");
     bank_request_switch("switch with the last packets leaving");
     bank_irq_quiet("switch with the last packets leaving");
@@ -735,31 +748,32 @@
   endtask
 
   // C3: PARITY IN ONE BANK
-  // Bank 0 holds the graph with a TCAM word of bad parity above the match of
-  // about half the packets, bank 1 the graph without it. Traffic runs on
-  // bank 0, then the banks switch under traffic. Every bank-0 PHV that the
-  // model gives the parity code carries it, and no bank-1 PHV does.
+  // Bank 0 holds the graph with a TCAM word of bad parity at or above the
+  // match of every packet, bank 1 the graph without it. 64-byte frames at
+  // line rate run on bank 0, and the banks switch under that traffic. Every
+  // bank-0 PHV carries the parity code and no bank-1 PHV does.
   localparam int BANK_C3_BEFORE = 150;    // PHVs on bank 0 before the switch
 
   task automatic test_bank_c3();
     bit [31:0] value;
     bit [31:0] info;
-    u_rx.pace_mode     = 2;
-    u_rx.idle_percent  = 20;
-    u_rx.start_percent = 50;
-    u_tx.ready_mode    = 1;
     bank_require_distinct("fixed", "fixed+swap", 1'b0);
+    bank_line_rate(1'b0);
     reg_write(regs.reg_irq_enable, 32'h1);
     bank_bring_up_parity();
     u_rx.enable = 1'b1;
     while (u_mau.phvs < BANK_C3_BEFORE) @(posedge clk);
-    if (bank_parity_phvs[0] == 0) fail("no bank-0 PHV carried the parity code before the switch");
     bank_request_switch("switch away from the bank with bad parity");
+    if (!u_rx.busy()) fail("traffic ended before the switch away from the bank with bad parity");
     bank_await_end("switch away from the bank with bad parity");
     wait_done();
     bank_report();
+    if (bank_phvs[0] < BANK_C3_BEFORE || bank_phvs[1] == 0)
+      fail($sformatf("%0d PHVs on bank 0 and %0d on bank 1, the switch did not fall inside the traffic", bank_phvs[0],
+                     bank_phvs[1]));
+    if (bank_parity_phvs[0] != bank_phvs[0])
+      fail($sformatf("%0d of %0d bank-0 PHVs carry the parity code", bank_parity_phvs[0], bank_phvs[0]));
     if (bank_parity_phvs[1] != 0) fail($sformatf("%0d bank-1 PHVs carry the parity code", bank_parity_phvs[1]));
-    if (bank_phvs[1] == 0) fail("no PHV on bank 1 after the switch");
     info = 32'(tb_parity_info());
     reg_read(regs.reg_parity_info, value);
     if (value !== info || value[BANK_PARINFO_BANK] !== 1'b0)
@@ -777,12 +791,12 @@
   task automatic test_bank_hq();
     int discards_before;
     int discards_at;
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     u_mau.delay_min    = 2;
     u_mau.delay_max    = 12;
     u_mau.pair_percent = 100;
     u_tx.ready_mode    = 0;
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 0;
     u_rx.start_percent = 100;
@@ -801,8 +815,7 @@
     if (discards_before == 0 || u_pbuf.discards == discards_at)
       fail("the overflow burst did not discard windows on both sides of the request");
     repeat (1000) @(posedge clk);
-    tb_send_limit(tb_sent_count());
-    wait_done();
+    bank_stop_traffic();
     bank_report();
     finish_test(1'b0);
   endtask
@@ -834,7 +847,7 @@
     int total;
     bit [31:0] dp_err;
     bit [31:0] drops;
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 20;
     u_rx.start_percent = 50;
@@ -843,7 +856,7 @@
     u_mau.pair_percent = 50;
     u_tx.ready_mode    = 1;
     reg_write(regs.reg_irq_enable, 32'h4);
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
     total = tb_rx_pending();
     for (int seq = 3; seq < total; seq += BANK_FLIP_EVERY) bank_flip_return(seq);
     u_rx.enable = 1'b1;
@@ -900,12 +913,12 @@
     bit        active;
     bit        old_bank;
 
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 30;
     u_rx.start_percent = 50;
     u_tx.ready_mode    = 1;
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
 
     // NO SWITCH PENDING
     bank_expect_refused_ctrl(BANK_FORCE, "force-complete with no switch pending");
@@ -936,16 +949,19 @@
     reg_write(addr, ~value, SLVERR);
     reg_expect(addr, value);
     bank_expect_contents(old_bank, "fixed", "old bank while pending");
-    bank_expect_contents(active, "tunnel+swap", "active bank while pending");
+    bank_expect_contents(active, "tunnel_moved+swap", "active bank while pending");
 
     // LIVE COMMIT TO THE ACTIVE BANK
     // A valid entry of a state no path reaches goes into a free index of the
-    // active bank, so no parse changes, and reads back there alone.
+    // active bank, so no parse changes, and reads back there alone. The old
+    // bank holds a used entry of its graph at that index. An index unused
+    // there would hold its reset value, with a wide action that reset leaves
+    // undefined.
     stage = 1;
     index = -1;
-    for (int i = 31; i >= 0 && index < 0; i--)
-      if (tb_image_entry_valid("tunnel", stage, i) == 0 && tb_image_entry_valid("fixed", stage, i) == 0) index = i;
-    if (index < 0) $fatal(1, "stage %0d has no index free in both graphs", stage);
+    for (int i = 0; i < 32 && index < 0; i++)
+      if (tb_image_entry_valid("tunnel_moved", stage, i) == 0 && tb_image_entry_valid("fixed", stage, i) != 0) index = i;
+    if (index < 0) $fatal(1, "stage %0d has no index free in graph tunnel_moved and used in graph fixed", stage);
     bank_stage_spare();
     reg_write(regs.reg_cmd, bank_cmd(OP_COMMIT, TABLE_ENTRY, 7, stage, index, active));
     readback(bank_cmd(OP_READBACK, TABLE_ENTRY, 7, stage, index, active), "the live commit");
@@ -959,12 +975,11 @@
     u_tx.ready_mode = 1;
     bank_await_end("switch held pending");
     bank_old_writes(old_bank, "fixed", 1, tb_image_valid_entry("fixed", 1) % 32, "after the end");
-    bank_stage_entry("tunnel", stage, index);
+    bank_stage_entry("tunnel_moved", stage, index);
     reg_write(regs.reg_cmd, bank_cmd(OP_COMMIT, TABLE_ENTRY, 7, stage, index, active));
-    bank_expect_entry(active, "tunnel", stage, index, "live entry put back");
+    bank_expect_entry(active, "tunnel_moved", stage, index, "live entry put back");
     bank_expect_refused_ctrl(BANK_FORCE, "force-complete after the end");
-    tb_send_limit(tb_sent_count());
-    wait_done();
+    bank_stop_traffic();
     bank_report();
     finish_test(1'b0);
   endtask
@@ -976,12 +991,12 @@
   task automatic test_bank_reset();
     bit [31:0] status;
     int        entry;
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 30;
     u_rx.start_percent = 50;
     u_tx.ready_mode    = 1;
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
     tb_send_limit(-1);
     u_rx.enable = 1'b1;
     while (u_mau.returns < 8) @(posedge clk);
@@ -1013,13 +1028,12 @@
       for (int w = 0; w < START_WORDS; w++) reg_expect(regs.reg_rdbk_base + 16'(4 * w), 32'h0);
     end
 
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
     bank_request_switch("first switch after the reset");
     u_rx.enable = 1'b1;
     bank_await_end("first switch after the reset");
     repeat (2000) @(posedge clk);
-    tb_send_limit(tb_sent_count());
-    wait_done();
+    bank_stop_traffic();
     bank_report();
     finish_test(1'b0);
   endtask
@@ -1034,9 +1048,9 @@
 
   task automatic test_bank_wrap();
     int entered_at_request;
-    bank_require_distinct("fixed", "tunnel+swap");
+    bank_require_distinct("fixed", "tunnel_moved+swap");
     bank_line_rate(1'b0);
-    bank_bring_up("fixed", "tunnel+swap");
+    bank_bring_up("fixed", "tunnel_moved+swap");
     tb_send_limit(-1);
     u_rx.enable = 1'b1;
     while (bank_lane_count < 65536 - BANK_WRAP_HOLD) @(posedge clk);
@@ -1050,8 +1064,7 @@
     bank_await_end("switch across the ID wrap");
     $display("ID wrap: switch requested after %0d windows, ended after %0d", entered_at_request, bank_lane_count);
     repeat (2000) @(posedge clk);
-    tb_send_limit(tb_sent_count());
-    wait_done();
+    bank_stop_traffic();
     bank_report();
     finish_test(1'b1);
   endtask
