@@ -580,11 +580,16 @@
   // switch is requested BANK_C1_REQUEST cycles in, so tens of thousands of
   // old-bank packets wait, and their IDs wrap. Writes and commits to the old
   // bank are refused until the last of them leaves and taken after. Traffic
-  // goes on until BANK_C1_AFTER packets entered after the end.
-  localparam int BANK_C1_HOLD    = 30000;
-  localparam int BANK_C1_REQUEST = 29000;
-  localparam int BANK_C1_AFTER   = 40000;
-  localparam int BANK_C1_PROBE   = 400;    // cycles between old-bank writes while pending
+  // goes on until BANK_C1_AFTER packets entered after the end. The design
+  // review's figures are the defaults, and +c1_hold, +c1_request and
+  // +c1_after give a shorter form, which must still leave more than 2^15
+  // old-bank packets in flight at the request.
+  localparam int BANK_C1_PROBE = 400;  // cycles between old-bank writes while pending
+  localparam int BANK_C1_HALF_IDS = 32768;
+
+  int BANK_C1_HOLD = 30000;
+  int BANK_C1_REQUEST = 29000;
+  int BANK_C1_AFTER = 40000;
 
   task automatic test_bank_c1();
     bit [31:0] status;
@@ -596,6 +601,9 @@
     int        polls;
     bit        old_bank;
 
+    void'($value$plusargs("c1_hold=%d", BANK_C1_HOLD));
+    void'($value$plusargs("c1_request=%d", BANK_C1_REQUEST));
+    void'($value$plusargs("c1_after=%d", BANK_C1_AFTER));
     bank_require_distinct("fixed", "tunnel_moved+swap");
     bank_line_rate(1'b0);
     bank_bring_up("fixed", "tunnel_moved+swap");
@@ -617,6 +625,7 @@
     @(posedge clk);
     $display("C1: switch requested at cycle %0d of the hold, %0d old-bank packets unfinished, %0d sent",
              bank_request - start, bank_old_left, u_tx.packets);
+    if (bank_old_left <= BANK_C1_HALF_IDS) fail("C1: no more than 2^15 old-bank packets in flight at the request");
     bank_irq_quiet("switch behind the held egress");
     while (cycle < start + BANK_C1_HOLD) begin
       bank_old_writes(old_bank, "fixed", stage, index, "held egress");
