@@ -7,6 +7,7 @@
 #include <utility>
 #include <vector>
 
+#include "../../sw/ppu_regs.h"
 #include "ppu_loader.h"
 #include "ppu_model.h"
 #include "ppu_util.h"
@@ -27,7 +28,7 @@ enum ListKind {
   kLists = 3
 };
 
-constexpr uint32_t kCmdBank = 1u << 12;   // CMD bit naming the configuration bank
+constexpr uint32_t kCmdBank = PPU_CMD_BANK_MASK;   // CMD bit naming the configuration bank
 
 struct Config {
   std::string graph_name;
