@@ -969,7 +969,7 @@ module tb_top
     last_response = -1;
     for (int i = 0; i < 30; i++) begin
       if (i == 29)
-        data = cmd_word(OP_READBACK, TABLE_ENTRY, 7, 11, 31);
+        data = cmd_word(OP_READBACK, TABLE_ENTRY, 7, 11, 31, old_bank);
       else if (i % 3 == 2 || i == 28)
         data = cmd_word(OP_READBACK, TABLE_ENTRY, 7, real_stage, real_index);
       else
@@ -987,8 +987,10 @@ module tb_top
 
     // The last two commands are readbacks one slot apart. The status bit
     // waits for the data of the later one, with the earlier still in flight.
+    // Stage 11 entry 31 holds the spare images only in the bank that was
+    // active before the switch.
     wait_readback("the last of two readbacks in flight");
-    expect_entry("stage 11 entry 31 after two readbacks in flight", 7, source);
+    expect_entry("stage 11 entry 31 of the old bank after two readbacks in flight", 7, source);
 
     // COUNTER CLEAR UNDER TRAFFIC
     reg_write(regs.reg_cnt_clear, 32'h7);
