@@ -760,6 +760,7 @@ module tb_top
     longint    spacing_min;
     int        discards_before;
     int        old_bank;
+    int        waited;
 
     // FIRST CYCLE AFTER RESET
     // The block must take a write and a read issued in the first cycle, and
@@ -899,9 +900,15 @@ module tb_top
     u_tx.ready_mode    = 3;
     tb_send_limit(tb_phase_end(0));
     u_rx.enable = 1'b1;
-    while (u_mau.returns < 4) @(posedge clk);
+    waited = 0;
+    while (u_mau.phvs < 4 && waited < STALL_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_mau.phvs < 4) fail("no packet reached the match-action pipeline before the bank switch");
     repeat (200) @(posedge clk);
     if (u_tx.packets != 0) fail("egress moved while tx_ready was held low");
+    $display("egress held: %0d PHVs sent, %0d returns taken", u_mau.phvs, u_mau.returns);
 
     old_bank = tb_bank_active();
     load_bank("");
