@@ -345,8 +345,11 @@
         tb_send_limit(epoch < resets ? bounds[epoch + 1] + SOAK_MARGIN : -1);
         continue;
       end
+      // Bank loads take most of the traffic time, so a kind of read not yet
+      // made goes first to avoid a soak with only one kind.
       pick = $urandom_range(99);
-      if (pick < 65) soak_counter_read();
+      if (soak_status_reads == 0 && soak_counter_reads > 0) soak_status_read();
+      else if (pick < 65) soak_counter_read();
       else soak_status_read();
     end
 
