@@ -760,6 +760,7 @@ module tb_top
     longint    spacing_min;
     int        discards_before;
     int        old_bank;
+    int        waited;
 
     // FIRST CYCLE AFTER RESET
     // The block must take a write and a read issued in the first cycle, and
@@ -899,9 +900,15 @@ module tb_top
     u_tx.ready_mode    = 3;
     tb_send_limit(tb_phase_end(0));
     u_rx.enable = 1'b1;
-    while (u_mau.returns < 4) @(posedge clk);
+    waited = 0;
+    while (u_mau.phvs < 4 && waited < STALL_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_mau.phvs < 4) fail("no packet reached the match-action pipeline before the bank switch");
     repeat (200) @(posedge clk);
     if (u_tx.packets != 0) fail("egress moved while tx_ready was held low");
+    $display("egress held: %0d PHVs sent, %0d returns taken", u_mau.phvs, u_mau.returns);
 
     old_bank = tb_bank_active();
     load_bank("");
@@ -969,7 +976,7 @@ module tb_top
     last_response = -1;
     for (int i = 0; i < 30; i++) begin
       if (i == 29)
-        data = cmd_word(OP_READBACK, TABLE_ENTRY, 7, 11, 31);
+        data = cmd_word(OP_READBACK, TABLE_ENTRY, 7, 11, 31, old_bank);
       else if (i % 3 == 2 || i == 28)
         data = cmd_word(OP_READBACK, TABLE_ENTRY, 7, real_stage, real_index);
       else
@@ -987,8 +994,10 @@ module tb_top
 
     // The last two commands are readbacks one slot apart. The status bit
     // waits for the data of the later one, with the earlier still in flight.
+    // Stage 11 entry 31 holds the spare images only in the bank that was
+    // active before the switch.
     wait_readback("the last of two readbacks in flight");
-    expect_entry("stage 11 entry 31 after two readbacks in flight", 7, source);
+    expect_entry("stage 11 entry 31 of the old bank after two readbacks in flight", 7, source);
 
     // COUNTER CLEAR UNDER TRAFFIC
     reg_write(regs.reg_cnt_clear, 32'h7);
