@@ -19,6 +19,9 @@ CELLS_LINE = re.compile(r"cells logic (?P<logic>\d+) macros (?P<macros>\d+) phys
 AREA_LINE = re.compile(r"area cells (?P<cells>[\d.]+) die (?P<die>[\d.]+)$")
 NETS_LINE = re.compile(r"nets routed (?P<routed>\d+) unrouted (?P<unrouted>\d+)$")
 UNIT_LINE = re.compile(r"unit (?P<unit>\w+)$")
+LATENCY_LINE = re.compile(
+    r"latency (?P<scene>\w+) (?P<clock>\w+) early (?P<early>-?[\d.]+) late (?P<late>-?[\d.]+)$"
+)
 DRC_COUNT = re.compile(r"\[INFO DRT-0199\]\s+Number of violations = (?P<count>\d+)")
 
 
@@ -33,13 +36,13 @@ def read_text(path):
 
 
 def read_signoff(path, unit):
-    found = {"slack": {}}
+    found = {"slack": {}, "latency": []}
     for number, line in enumerate(read_text(path).splitlines(), 1):
         line = line.strip()
         if not line:
             continue
         for name, pattern in (("unit", UNIT_LINE), ("slack", SLACK_LINE), ("cells", CELLS_LINE),
-                              ("area", AREA_LINE), ("nets", NETS_LINE)):
+                              ("area", AREA_LINE), ("nets", NETS_LINE), ("latency", LATENCY_LINE)):
             match = pattern.match(line)
             if match:
                 break
@@ -48,11 +51,15 @@ def read_signoff(path, unit):
         if name == "slack":
             key = (match["corner"], match["check"])
             found["slack"][key] = (float(match["worst"]), float(match["total"]))
+        elif name == "latency":
+            found["latency"].append(match.groupdict())
         else:
             found[name] = match.groupdict()
     for name in ("unit", "cells", "area", "nets"):
         if name not in found:
             raise ReportError(f"{path}: no '{name}' section")
+    if not found["latency"]:
+        raise ReportError(f"{path}: no port clock latency")
     if found["unit"]["unit"] != unit:
         raise ReportError(f"{path}: report of {found['unit']['unit']}, not {unit}")
     for corner in CORNERS:
@@ -141,6 +148,14 @@ def check_unit(build, unit):
                         f"layout {seconds / 60:.1f} min")
 
     run("figures", figures)
+
+    def latency():
+        if not signoff:
+            raise ReportError("no layout report")
+        return "INFO", ", ".join(f"{entry['scene']} {entry['clock']} {entry['early']} to {entry['late']} ps"
+                                 for entry in signoff["latency"])
+
+    run("latency", latency)
     return rows
 
 

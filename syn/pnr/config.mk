@@ -9,8 +9,11 @@ export VERILOG_FILES   = $(SYNTH_NETLIST_FILES)
 export SDC_FILE        = $(PNR_DIR)/../ppu.sdc
 
 # CORNERS
+# The flow reads the first corner alone. The hooks behind the clock tree time
+# every corner of PORT_CORNERS in a mode of its own (port_latency.tcl).
 export CORNER       = WC
-export CORNERS      = WC BC
+export CORNERS      =
+export PORT_CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
@@ -49,7 +52,12 @@ export HOLD_SLACK_MARGIN  = $(or $(PNR_HOLD_MARGIN_$(PNR_UNIT)),10)
 PNR_HOLD_MARGIN_ppu_stage = 30
 
 # HOOKS
-export PRE_FLOORPLAN_TCL   = $(PNR_DIR)/reset_untimed.tcl
-export POST_FLOORPLAN_TCL  = $(PNR_DIR)/reset_timed.tcl
-export POST_CTS_TCL        = $(PNR_DIR)/hold_repair.tcl
+# The repair after the clock tree runs in the hook, behind the latency of the
+# port clock (cts_repair.tcl).
+export SKIP_CTS_REPAIR_TIMING = 1
+export PRE_FLOORPLAN_TCL     = $(PNR_DIR)/reset_untimed.tcl
+export POST_FLOORPLAN_TCL    = $(PNR_DIR)/reset_timed.tcl
+export POST_CTS_TCL          = $(PNR_DIR)/cts_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(PNR_DIR)/grt_modes.tcl
+export PRE_FINAL_REPORT_TCL  = $(PNR_DIR)/final_modes.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/signoff.tcl

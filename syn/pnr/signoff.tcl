@@ -5,8 +5,14 @@ set out [open $report_path w]
 
 puts $out "unit $::env(DESIGN_NAME)"
 
+# PORT CLOCK
+# The latency of the port clock is taken again from the routed tree.
+foreach line [port_latency_align] {
+  puts $out $line
+}
+
 # SLACKS
-foreach corner $::env(CORNERS) {
+foreach corner $::env(PORT_CORNERS) {
   set scene [sta::find_scene $corner]
   foreach {check side} {setup max hold min} {
     set wns [expr {1e12 * [sta::worst_slack_scene $scene $side]}]
