@@ -16,6 +16,7 @@ module ppu_dprs_cmp
   localparam int GROUP_LEVELS = $clog2(GROUPS);
   localparam int SPLIT = 3;  // group prefix levels in the first cycle
   localparam int EARLY = 5;  // shift bits resolved in the first network cycle
+  localparam int SCAN_EARLY = 6;  // keep mask scan steps ahead of the first register
 
   typedef logic [SHIFT_W-1:0] count_t;
 
@@ -46,19 +47,29 @@ module ppu_dprs_cmp
 
   // KEEP MASK
   // A byte is kept between a slot start and its end marker. Markers of
-  // adjacent slots cancel, so the run carries on through them.
-  logic [BYTES-1:0] keep_comb;
-  logic [BYTES-1:0] keep_q;
+  // adjacent slots cancel, so the run carries on through them. The scan is
+  // split at the first register to keep the path from the mark input short,
+  // because the cycle after the register has time to spare.
+  logic [BYTES-1:0] scan_comb;
+  logic [BYTES-1:0] scan_q;
+  logic [BYTES-1:0] keep;
 
   always_comb begin
-    keep_comb = mark;
-    for (int l = 0; l < SHIFT_W; l++) begin
-      keep_comb = keep_comb ^ (keep_comb << (1 << l));
+    scan_comb = mark;
+    for (int l = 0; l < SCAN_EARLY; l++) begin
+      scan_comb = scan_comb ^ (scan_comb << (1 << l));
     end
   end
 
   always_ff @(posedge clk) begin
-    keep_q <= keep_comb;
+    scan_q <= scan_comb;
+  end
+
+  always_comb begin
+    keep = scan_q;
+    for (int l = SCAN_EARLY; l < SHIFT_W; l++) begin
+      keep = keep ^ (keep << (1 << l));
+    end
   end
 
   // LOCAL COUNTS AND GROUP PREFIX
@@ -73,7 +84,7 @@ module ppu_dprs_cmp
       skipped[g] = '0;
       for (int i = 0; i < GROUP; i++) begin
         local_q[g*GROUP+i] <= LOCAL_W'(skipped[g]);
-        skipped[g] = skipped[g] + count_t'(!keep_q[g*GROUP+i]);
+        skipped[g] = skipped[g] + count_t'(!keep[g*GROUP+i]);
       end
     end
     for (int g = 0; g < GROUPS; g++) begin
@@ -85,7 +96,7 @@ module ppu_dprs_cmp
       end
     end
     prefix_q <= acc;
-    keep_q2  <= keep_q;
+    keep_q2  <= keep;
   end
 
   // GROUP SHIFTS AND PACKED GROUPS
