@@ -57,6 +57,8 @@ class BankModel {
   bool end_window(int64_t &first, int64_t &last) const;
   // Force-complete discards may be made in this cycle.
   bool forcing(int64_t cycle) const;
+  // First cycle of force discards for the latest switch, -1 without force-complete
+  int64_t force_start() const { return switches_.empty() ? -1 : switches_.back().force; }
 
  private:
   struct Entry {

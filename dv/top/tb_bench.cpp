@@ -188,6 +188,9 @@ struct Bench {
   } content[ppu::kBanks];
   int parity_bank = 0;                 // bank that holds the test's bad parity entry
   int64_t buffer_count = 0;            // packets kept by the buffer since reset
+  std::vector<int> unpaired;           // packets without a return, until a later return reaches pairing
+  int64_t offered_seq = -1;            // latest sequence whose return was offered
+  int force_swept = 0;                 // switch whose force-complete has taken effect, counted from 1
   bool ctrl_open = false;              // a DP_CTRL write taken, its response not yet
   int64_t ctrl_cycle = -1;
   uint32_t ctrl_bits = 0;
@@ -308,22 +311,91 @@ int packet_bank(Packet &packet) {
   return packet.bank;
 }
 
+bool no_return(const Packet &packet) { return packet.fault == kFaultWithhold || packet.fault == kFaultWrongId; }
+
 // A packet discarded at pairing finishes between the first offer of its
 // buffer SOP and the take of its buffer EOP, and with a paired return no
 // earlier than the return is taken.
+// Pairing waits without a time limit, so a packet left without a return
+// stays at pairing, even when read whole, until a later return is there
+// (between that return's first offer and its take) or a forced end
+// discards it (once the force takes effect).
 void settle(Packet &packet) {
   if (packet.finished || packet.lane_index < 0 || !packet.phv_seen || packet.expect_egress || packet.cut) return;
   if (packet.pbr_eop_cycle < 0) return;
-  bool paired = packet.fault != kFaultWithhold && packet.fault != kFaultWrongId && !packet.force_discarded;
+  bool lost = no_return(packet) && !packet.force_discarded;
+  bool paired = !no_return(packet) && !packet.force_discarded;
   if (paired && packet.rtn_cycle < 0) return;
+  if (lost && packet.resync_cycle < 0) return;
   int64_t first = packet.pbr_offer_cycle >= 0 ? packet.pbr_offer_cycle : packet.pbr_eop_cycle;
   int64_t last = packet.pbr_eop_cycle;
-  if (paired) {
-    first = std::max(first, packet.rtn_cycle);
-    last = std::max(last, packet.rtn_cycle);
-  }
+  int64_t after = paired ? packet.rtn_cycle : lost ? packet.resync_offer : packet.force_cycle;
+  int64_t until = paired ? packet.rtn_cycle : lost ? packet.resync_cycle : packet.force_cycle;
+  first = std::max(first, after);
+  last = std::max(last, until);
   bench.banks.finish(static_cast<size_t>(packet.lane_index), first, last);
   packet.finished = true;
+}
+
+// RESYNCHRONISATION
+// A return of a later packet reaching pairing has every packet before it
+// that was left without a return discarded.
+void resync(const Packet &later, int64_t cycle) {
+  if (later.force_discarded) return;
+  for (auto it = bench.unpaired.begin(); it != bench.unpaired.end();) {
+    Packet &packet = bench.packets[*it];
+    if (packet.seq >= later.seq) {
+      ++it;
+      continue;
+    }
+    packet.resync_offer = later.offer_cycle >= 0 ? std::min<int64_t>(later.offer_cycle, cycle) : cycle;
+    packet.resync_cycle = cycle;
+    it = bench.unpaired.erase(it);
+    settle(packet);
+  }
+}
+
+// FORCED SWITCH END
+void force_discard(Packet &packet, int64_t cycle) {
+  if (no_return(packet)) {
+    bench.unpaired.erase(std::remove(bench.unpaired.begin(), bench.unpaired.end(), bench.order[packet.seq]),
+                         bench.unpaired.end());
+  } else {
+    packet.expect_egress = false;
+    bench.mismatches++;
+    for (auto it = bench.egress_queue.begin(); it != bench.egress_queue.end(); ++it) {
+      if (&bench.packets[*it] == &packet) {
+        bench.egress_queue.erase(it);
+        break;
+      }
+    }
+  }
+  packet.force_discarded = true;
+  packet.force_cycle = bench.banks.force_start();
+  bench.force_discards++;
+  printf("buffer packet of ID %u discarded by the forced switch end at cycle %lld\n", packet.seq & 0xFFFF,
+         static_cast<long long>(cycle));
+  settle(packet);
+}
+
+// No return is waiting at pairing for an old-bank packet of this switch.
+bool force_candidate(const Packet &packet) {
+  if (packet.finished || packet.cut || packet.lane_index < 0 || !packet.phv_seen || packet.force_discarded) return false;
+  if (!bench.banks.old_packet(static_cast<size_t>(packet.lane_index))) return false;
+  if (no_return(packet)) return packet.resync_cycle < 0 && bench.offered_seq <= static_cast<int64_t>(packet.seq);
+  return packet.expect_egress && packet.offer_cycle < 0;
+}
+
+// Once force-complete takes effect, the old-bank packets already read whole
+// and still waiting for a return are discarded. Those read later are
+// discarded as their buffer EOP is taken.
+void force_sweep(int64_t cycle) {
+  if (bench.force_swept == bench.banks.switches() || !bench.banks.forcing(cycle)) return;
+  bench.force_swept = bench.banks.switches();
+  for (int index : bench.order) {
+    Packet &packet = bench.packets[index];
+    if (packet.pbr_eop_cycle >= 0 && force_candidate(packet)) force_discard(packet, bench.banks.force_start());
+  }
 }
 
 const ppu::DeparseProgram &content_program(int bank) {
@@ -677,6 +749,7 @@ int tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
   if (packet->dp_error && returned) bench.dp_errors++;
   bench.egress_next = seq + 1;
   if (kept) bench.egress_queue.push_back(bench.order[seq]);
+  if (!returned) bench.unpaired.push_back(bench.order[seq]);
   settle(*packet);
   return fault;
 }
@@ -688,6 +761,7 @@ void tb_rtn_accept(unsigned int id, long long cycle, svBit isolated) {
       packet.returned = true;
       packet.rtn_cycle = cycle;
       packet.rtn_isolated = isolated && packet.buffered && bench.tx_current < 0 && bench.egress_queue.front() == index;
+      resync(packet, cycle);
       return;
     }
   }
@@ -704,6 +778,7 @@ void tb_rtn_accept(unsigned int id, long long cycle, svBit isolated) {
     bench.mismatches++;
     printf("late return of ID %u after its buffer packet was discarded\n", id);
   }
+  resync(*packet, cycle);
   settle(*packet);
 }
 
@@ -711,6 +786,8 @@ void tb_rtn_accept(unsigned int id, long long cycle, svBit isolated) {
 void tb_rtn_offer(unsigned int id, long long cycle) {
   Packet *packet = packet_by_sequence(recent_sequence(id));
   if (packet && packet->offer_cycle < 0) packet->offer_cycle = cycle;
+  if (packet && packet->phv_seen && !no_return(*packet))
+    bench.offered_seq = std::max(bench.offered_seq, static_cast<int64_t>(packet->seq));
 }
 
 // BUFFER READ PORT
@@ -720,24 +797,15 @@ void tb_pbr_offer(unsigned int id, long long cycle) {
 }
 
 // A packet of the old bank read whole while force-complete is on and no
-// return was offered for it is taken as discarded by the forced end.
+// return was waiting for it is taken as discarded by the forced end.
 void tb_pbr_eop(unsigned int id, long long cycle) {
+  force_sweep(cycle);
   Packet *packet = packet_by_sequence(recent_sequence(id));
   if (!packet || packet->pbr_eop_cycle >= 0) return;
   packet->pbr_eop_cycle = cycle;
-  if (packet->expect_egress && packet->offer_cycle < 0 && packet->lane_index >= 0 && bench.banks.forcing(cycle) &&
-      bench.banks.old_packet(static_cast<size_t>(packet->lane_index))) {
-    packet->expect_egress = false;
-    packet->force_discarded = true;
-    bench.force_discards++;
-    bench.mismatches++;
-    for (auto it = bench.egress_queue.begin(); it != bench.egress_queue.end(); ++it) {
-      if (&bench.packets[*it] == packet) {
-        bench.egress_queue.erase(it);
-        break;
-      }
-    }
-    printf("buffer packet of ID %u discarded by the forced switch end at cycle %lld\n", id, cycle);
+  if (bench.banks.forcing(cycle) && force_candidate(*packet)) {
+    force_discard(*packet, cycle);
+    return;
   }
   settle(*packet);
 }
@@ -750,6 +818,7 @@ void tb_pbr_eop(unsigned int id, long long cycle) {
 // buffer, give the utilisation figure.
 int tb_egress_state(long long cycle) {
   bench.now = cycle;
+  force_sweep(cycle);
   int head = bench.tx_current >= 0 ? bench.tx_current : bench.egress_queue.empty() ? -1 : bench.egress_queue.front();
   if (head < 0) return 0;
   const Packet &packet = bench.packets[head];
@@ -936,6 +1005,8 @@ void tb_reset_epoch() {
   }
   bench.epoch++;
   bench.order.clear();
+  bench.unpaired.clear();
+  bench.offered_seq = -1;
   bench.phv_next = 0;
   bench.egress_next = 0;
   bench.egress_queue.clear();
@@ -1284,6 +1355,7 @@ void tb_bank_reset() {
   bench.banks.reset();
   for (auto &content : bench.content) content = Bench::Content();
   bench.buffer_count = 0;
+  bench.force_swept = 0;
   bench.ctrl_open = false;
   bench.next_fault = kFaultNone;
   bench.faults_at.clear();
@@ -1369,6 +1441,7 @@ int tb_bank_faults(int kind) {
 // switch.
 void tb_axi_write(int addr, int data, int strobe, long long cycle) {
   if ((static_cast<uint32_t>(addr) & 0xFFFC) != PPU_REG_DP_CTRL) return;
+  force_sweep(cycle);
   uint32_t mask = 0;
   for (int b = 0; b < 4; b++)
     if ((strobe >> b) & 1) mask |= 0xFFu << (8 * b);

@@ -90,6 +90,9 @@ struct Packet {
   int fault = 0;                // fault put on its return (MauFault)
   int64_t pbr_offer_cycle = -1; // first cycle its buffer SOP was offered
   int64_t pbr_eop_cycle = -1;   // cycle its buffer EOP was taken
+  int64_t resync_offer = -1;    // first offer of the next later return, for a packet left without one
+  int64_t resync_cycle = -1;    // take of that return
+  int64_t force_cycle = -1;     // cycle its forced discard took effect
   bool finished = false;        // its finish is known to the bank model
   bool force_discarded = false;
   Phv phv{};                    // as delivered
