@@ -7,11 +7,14 @@ packet header vector (PHV), and rebuilds each packet from the PHV returned
 by the match-action pipeline and the packet held in an external buffer. One
 333 MHz clock drives the whole block, with ASAP7 as the reference PDK.
 
-This is release 1.0. Every feature of the requirements is built and runs
-at the top level, and no data corruption or hang is known. The layout
-does not meet every figure: three units miss timing after two attempts
-each, the header engine does not route, and the realigner core is laid
-out only in part (see the known issues).
+This is release 1.1. It adds configuration banks to release 1.0: the block
+holds two whole parse graphs, each with its deparse program, and software
+loads the standby one under traffic and switches with one register write.
+Every feature of the requirements is built and runs at the top level, and
+no data corruption or hang is known. The layout does not meet every figure:
+three units miss timing after two attempts each, the header engine does
+not route, the realigner core is laid out only in part, and the units that
+the banks changed were not laid out again (see the known issues).
 
 ```
  rx bus ──► ppu_seg ──► ppu_hq ──► lane 0: stage 0 … stage 11 ──► ppu_phv ──► PHV out (2 slots)
@@ -20,7 +23,7 @@ out only in part (see the known issues).
    │
  PHV return (2 slots) ──► ppu_dprs ◄── packet buffer read (6 segments)
                              └──► egress bus (4 segments)
- AXI4-Lite ──► ppu_cfg ──► maintenance slots, deparse banks, counters, irq
+ AXI4-Lite ──► ppu_cfg ──► maintenance slots, bank switch, counters, irq
 ```
 
 ## Features
@@ -37,12 +40,19 @@ out only in part (see the known issues).
   roles.
 - PHV of 64 8-bit, 96 16-bit and 64 32-bit containers with metadata
   (ID, port, timestamp, window length, error code, flags and stop stage,
-  header-valid bits, payload offset, checksum state, egress port, drop).
+  header-valid bits, payload offset, checksum state, egress port, drop,
+  configuration bank).
 - Deparser with two header engines (512-port Benes into a template image,
   emit mask, compaction, checksum rewrite), a realigner that builds four
   egress segments a beat from six buffer segments a beat, padding to 60
-  bytes, pairing by ID with resynchronisation, and a double-buffered
-  deparse program.
+  bytes, and pairing by ID with resynchronisation.
+- Two configuration banks, each a whole parse graph (TCAM words, short and
+  wide actions, start entry, stack limits) and a deparse program. A packet
+  is parsed and deparsed wholly by the bank that was active when it entered
+  the lanes. A switch costs no slot, stall or window, ends when the old
+  bank's last packet has finished, counted without packet IDs, and can be
+  forced to end when a return was lost. Parity of both banks is checked
+  all the time, and a packet takes the code only from its own bank.
 - AXI4-Lite register port with staged, atomic commits and readback through
   maintenance slots, 16 counters, parity status and a level interrupt. The
   C register header is `sw/ppu_regs.h`.
@@ -68,9 +78,9 @@ Test command: `make lint test elab coverage formal mutants`
 | `make test` | Every test of `dv/tests.list` on its seeds, closing with `N passed, M failed`. A test can set a top parameter (`param=STAGES=11`), and each parameter set gets a model build of its own |
 | `make elab` | Synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover points, from 28 runs under Verilator (`dv/coverage.mk`, exclusions in `dv/coverage_exclude.txt`) |
-| `make formal` | SymbiYosys proofs of the header queue, the register port's AXI4-Lite side, the realigner core and the deparser pairing at small sizes, and a structural check of the register port (`dv/formal`) |
-| `make mutants` | The 30 RTL mutants of `dv/mutants/mutants.tsv`, each in a copy of the tree against its named test |
-| `make load` | The 20,000-packet throughput runs of `dv/top/load.list` (not part of CI) |
+| `make formal` | SymbiYosys proofs of the header queue, the register port's AXI4-Lite side, the realigner core and the deparser pairing with the bank of each buffer packet at small sizes, and a structural check of the register port (`dv/formal`) |
+| `make mutants` | The 38 RTL mutants of `dv/mutants/mutants.tsv`, each in a copy of the tree against its named test |
+| `make load` | The 20,000-packet throughput runs and the long bank runs of `dv/top/load.list` (not part of CI) |
 | `make synth` | Synthesis of the whole block at the slow corner (not part of CI) |
 | `make synth-unit UNIT=name` | Synthesis of one unit at the slow corner (not part of CI) |
 | `make pnr`, `make pnr-unit UNIT=name` | Synthesis, layout at the WC and BC corners and equivalence of each unit of `syn/pnr/units.mk`, read by `syn/pnr/check_reports.py` (not part of CI) |
@@ -86,13 +96,16 @@ Tools and versions are listed in `tools/README.rst`.
 The simulation figures are printed by the tests named. The synthesis
 figures are from the synthesis tool's own timing before placement, with the
 constraints in `syn/ppu.sdc`. `make load`, `make synth`, `make gates`,
-`make eq-unit` and `make pnr-unit` were run by hand on 2026-12-20 and are
-not part of CI. `make synth`, `make gates` and `make load` ran on the RTL
-of this release. The layout runs are older (see Layout below).
+`make eq-unit` and `make pnr-unit` run by hand and are not part of CI. For
+this release `make synth` ran on 2026-12-21 on the bank RTL before the
+compaction network split (see Layout below), and the bank runs of `make
+load` ran on 2026-12-21. The throughput runs of `make load`, `make gates`
+and most `make eq-unit` figures are from release 1.0's RTL of 2026-12-20
+and were not run again. The layout runs are older (see Layout below).
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Lane entry to PHV valid | one constant, at most 56 cycles | 55 cycles on every packet and error path | `make test` (`top_smoke`, `top_errors`, `lane`) |
+| Lane entry to PHV valid | one constant, at most 56 cycles | 55 cycles on every packet and error path, unchanged by the banks | `make test` (`top_smoke`, `top_errors`, `lane`, `bank_*`) |
 | Receive SOP beat to PHV valid at line rate | at most 72 cycles | 60 to 61 cycles (64-byte frames), at most 62 in the uniform mix, at most 67 in the other tests | `make test` (`top_line64`, `top_mix`), `make load` (`top_uniform`) |
 | Header queue overflow, 20,000 64-byte frames at 595.2 Mpps | 0, every PHV delivered | 0, 20,000 PHVs | `make test` (`top_line64`) |
 | Header queue overflow, 20,000-packet mix at 400 Gb/s, 90% 64-byte frames | 0, every PHV delivered | 0, 20,000 PHVs on two seeds | `make test` (`top_mix`) |
@@ -104,7 +117,14 @@ of this release. The layout runs are older (see Layout below).
 | Line coverage of `rtl/` | 90% | 99.4% (1,158 of 1,165 Verilator line points; bound checkers, RAM models and 3 listed exclusions left out) | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 95.6% (1,317 of 1,378) | `make coverage` |
 | Test plan cover points | every one hit | 43 of 43 hit | `make coverage` |
-| RTL mutants, 30 drawn, 15 in control logic | every one killed, proved equivalent or waived (at most two) | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
+| Bank switches back and forth under 64-byte line rate and under the uniform mix | header queue overflow 0, every PHV delivered, every packet once and in order, lane latency unchanged, tshark clean | as stated on seeds 1 and 2, every PHV and egress packet checked against the bank of its lane entry | `make test` (`bank_switch_line64`, `bank_switch_mix`) |
+| Whole standby bank loaded under 64-byte line rate, then switched | as above | as above | `make test` (`bank_load_line64`) |
+| C1 of the design review: egress held 30,000 cycles at 64-byte line rate, switch at cycle 29,000, then 40,000 packets | every packet checked against its own bank, old-bank writes refused until the last old packet finished | switch requested 29,008 cycles into the hold with about 51,800 old-bank packets in flight, ended at cycle 70,539, 130 old-bank writes refused while pending and 2 taken after the end, 140,992 egress frames each checked against the bank of its lane entry. Run on 2026-12-21 before the correction of the top-level bank checker, whose buffer assertion, since removed as a checker fault, also fired | `make load` (`bank_c1`) |
+| C1 in a shorter form: egress held 24,000 cycles, switch at cycle 23,000, then 5,000 packets | as above, with more than 2^15 old packets in flight and the IDs wrapping while the switch is pending | @@C1S@@ | `make test` (`bank_c1_short`) |
+| C2: last old return lost and traffic stopped | switch held pending, force-complete ends it and counts the mismatch, new-bank traffic correct after | pending held with traffic stopped, force-complete taken and the switch ended, the discard counted in `MAU_MISMATCH`, new-bank traffic correct after, and switches with no traffic after them ended, on seeds 1 and 2 | `make test` (`bank_c2`) |
+| C3: bad TCAM word in bank 0 above the match, switch under 64-byte traffic | every bank-0 PHV with the parity code, no bank-1 PHV | 262 of 262 bank-0 PHVs with the code, none of bank 1, PARITY_INFO names bank 0 | `make test` (`bank_c3`) |
+| Bank edges (queue discards at the switch, returns naming the wrong bank, drops and deparse errors on both sides, live commit while pending, readback of both banks, refused requests, reset while pending) | the outcomes of the specification | as specified | `make test` (`bank_hq`, `bank_returns`, `bank_regs`, `bank_reset`), `make load` (`bank_wrap`) |
+| RTL mutants, 30 drawn in release 1.0, 15 in control logic, and 10 drawn from the lines the banks changed, 5 in control logic | every one killed, proved equivalent or waived (at most two) | 38 in the table (two 1.0 rows left it when the banks removed their lines): 34 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met | met, worst slack +169.8 ps by ideal clocks, +5 ps by the layout estimate | `make synth` |
 | Stage loop paths (c0 shift, c2 match, c3 next offset) | 3.0 ns met | +733.4, +432.6 and +656.2 ps | `make synth` |
 | Size | none | 3,980,866 cells, 908,400 registers, 727,645 um2 including 206 RAM macros | `make synth` |
@@ -126,25 +146,45 @@ of this release. The layout runs are older (see Layout below).
 | Register port, AXI4-Lite slave: no response without an accepted request, one write and one read in progress at most, B and R held with their data until taken, only OKAY or SLVERR, every ready and valid low in reset, a request taken in the first cycle after reset | abc pdr | unbounded, whole unit, other ports free | proved |
 | Register port, no deadlock: a write response within 16 cycles not spent waiting for a slot, a read response within 16, AW, W and AR taken within 16 cycles of the previous response | abc pdr | unbounded, whole unit, other ports free | proved |
 | Register port: no combinational path from an input other than `rst_n` to an AXI output | structural check in Yosys | not applicable | holds |
-| Deparser pairing: fills and kept buffer packets follow the kept pairs of the ID rule with resynchronisation, in order, none extra or duplicated, mismatches and discards within the rule's | smtbmc bitwuzla | bounded, 8 cycles, 2 read segments of 8 bytes, 2 pairs a cycle | holds |
+| Deparser pairing, one bank: fills and kept buffer packets follow the kept pairs of the ID rule with resynchronisation, in order, none extra or duplicated (`pair:order`, `pair:sops`), mismatches, drops, deparse errors and finishes within the rule's (`pair:events`) | smtbmc bitwuzla | bounded, 8 cycles, 2 read segments of 8 bytes | holds |
+| Deparser pairing, banks: the n-th buffer packet taken has the bank of the n-th lane entry, the counts never underflow, a pair whose banks differ is never kept, forced discards only of old-bank packets with no record queued (`pair:bank`) | smtbmc bitwuzla | bounded, 8 cycles, one bank turn a run | holds |
 
 The header queue, realigner and register port properties are also
 concurrent assertions in the units' bound checkers, which run in the
-simulation tests. The pairing checker asserts only the counts (fills
-against kept pairs, mismatches and discards), and pairing order is checked
-end to end by the realigner checker. `make formal` ran its 12 tasks in
-parallel in about 2.5 minutes in the CI run, the longest being the pairing
-check (156 s).
+simulation tests. The pairing checker asserts the counts (fills against
+kept pairs, mismatches and discards), the bank of each buffer packet
+against a queue of lane entries, and that a pair whose banks differ is
+never kept. Pairing order is checked end to end by the realigner checker.
+`make formal` runs 15 tasks. Run alone on 2026-12-21 with the machine
+shared, `pair:order` and `pair:sops` passed in 393 s and 343 s, and
+`pair:bank` and `pair:events` in about 160 s and 175 s, under the 600 s
+limit of each task.
 
 ### Layout
 
 Layout runs unit by unit, because the whole block is about four million
 cells. Every unit uses `syn/pnr/config.mk` and `syn/ppu.sdc` at 333 MHz,
-with the WC and BC corners. The figures were taken on 2026-12-20 by
-`make pnr-unit UNIT=name`, on the RTL before this release's last changes
-to `ppu_cfg` (the stage-count parameter) and `ppu_dprs_pair` (the keep
-count fix and the drop and error events), which were not laid out again.
-DRC is the router's own count, as the PDK has no sign-off deck here.
+with the WC and BC corners. DRC is the router's own count, as the PDK has
+no sign-off deck here.
+
+The ports of a unit are timed against a virtual clock (`port_clk` in
+`syn/ppu.sdc`) of the same 3.0 ns period, with the same 600 ps maximum and
+50 ps minimum delays and 50 ps of uncertainty. Every port of a unit, and
+of the block, meets a register of a neighbour clocked from the same
+balanced tree, so after the clock tree the layout gives this clock the
+unit's own insertion delay as a source latency, early and late, in one
+timing mode for each corner (`syn/pnr/port_latency.tcl`). Before the clock
+tree it has no latency, so the synthesis figures do not move. This replaces
+the release 1.0 budget, which measured minimum input delays from the ideal
+clock edge and gave every input bit of a wide unit a hold chain.
+
+Only `ppu_dprs_cmp` was laid out under this budget, on 2026-12-20 and 21 by
+`make pnr-unit UNIT=ppu_dprs_cmp`, with the keep-mask scan split at its
+first register. Its port clock latency came out at 280 to 320 ps at WC and
+170 to 198 ps at BC. The other rows are release 1.0's runs of 2026-12-20,
+under the old budget and on release 1.0's RTL. The banks changed
+`ppu_hq`, `ppu_stage`, `ppu_phv`, `ppu_cfg` and `ppu_dprs_pair`, which were
+not laid out again.
 
 | Unit | Cells after layout | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Equivalent |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -152,19 +192,17 @@ DRC is the router's own count, as the PDK has no sign-off deck here.
 | `ppu_seg` | 134,116 | +943.9 ps | +51.6 ps | +1367.1 ps | +7.2 ps | 0 | 0 | yes |
 | `ppu_stage` (both lanes) | 333,039 and 6 RAMs | +202.3 ps | +40.9 ps | +1312.9 ps | +5.3 ps | 0 | 0 | yes |
 | `ppu_csum_upd` | 104,091 | +604.6 ps | +75.5 ps | +1536.9 ps | +9.5 ps | 0 | 0 | yes |
-| `ppu_dprs_cmp` | 187,770 | -21.5 ps | +57.1 ps | +1241.5 ps | +5.9 ps | 0 | 0 | yes |
+| `ppu_dprs_cmp` (port clock budget) | 152,167 | +940.5 ps | +72.4 ps | +1986.1 ps | +10.8 ps | 0 | 0 | yes |
 | `ppu_hq` (second run) | 510,868 | +223.3 ps | +61.5 ps | +1153.7 ps | +6.9 ps | 0 | 0 | yes |
 | `ppu_phv` (second run) | 548,581 | -115.4 ps | +43.2 ps | +1167.8 ps | -0.7 ps | 0 | 0 | yes |
 | `ppu_dprs_pair` (second run) | 699,394 | -169.6 ps | +66.4 ps | +986.4 ps | +0.8 ps | 0 | 0 | yes |
-| `ppu_dprs_eng` (two runs, see below) | 474,801 before layout | not reached | not reached | not reached | not reached | not reached | global routing failed | not run |
+| `ppu_dprs_eng` (two runs under the old budget and one under the new, see below) | 475,107 before layout | not reached | not reached | not reached | not reached | not reached | not reached | not run |
 
 `ppu_stage` met BC hold on its second run, with a 30 ps hold margin for the
 RAM write pins, resumed from global routing. `ppu_hq`, `ppu_phv` and
 `ppu_dprs_pair` finished on their second runs, when the machine was less
-loaded. `ppu_phv`, `ppu_dprs_pair` and `ppu_dprs_cmp` miss timing, and
-`ppu_dprs_eng` does not route (see the known issues). Both runs of
-`ppu_dprs_eng` used the compaction network with the split keep mask of the
-second `ppu_dprs_cmp` attempt, which was not taken into this release.
+loaded. `ppu_phv` and `ppu_dprs_pair` miss timing, and `ppu_dprs_eng` has
+not been laid out (see the known issues).
 
 ## Known issues
 
@@ -176,11 +214,11 @@ Layout and timing:
   `ppu_hq` and `ppu_dprs_pair`, hold repair after the clock tree ran past
   an hour on each, with the worst hold slack still at -104 ps, -251 ps and
   -774 ps when the runs were stopped. `ppu_hq` passed on its second run.
-  The runs point to the port hold budget of `syn/ppu.sdc` (50 ps of clock
-  uncertainty on hold, minimum input delays from the ideal clock while the
-  routed clock trees reach 170 to 670 ps), which makes every input bit of
-  a wide unit need a hold buffer chain. Changing that budget is a
-  constraint decision and has not been made.
+  The runs point to release 1.0's port hold budget (minimum input delays
+  from the ideal clock while the routed clock trees reach 170 to 670 ps),
+  which made every input bit of a wide unit need a hold buffer chain. The
+  budget is now timed against the port clock (see Layout), and these units
+  have not been laid out under it.
   The second run of `ppu_dprs_pair` was already at -251 ps of setup before
   hold repair. Its die is sized by its pins and only 6% full, so its
   paths cross long wires.
@@ -190,26 +228,26 @@ Layout and timing:
   minimum input delay of `syn/ppu.sdc`, which added 240,000 hold buffers,
   and global routing then overflowed (GRT-0232 on the second run). Before
   routing, WC setup was -42.3 and -37.5 ps after hold repair, and the
-  second run left hold at -97.3 ps. Its clock tree step needs 6 to 10 GB.
+  second run left hold at -97.3 ps. Its clock tree step needs 6 to 11 GB.
+  A third run, under the port clock budget and with the split compaction
+  network, was stopped by the machine's memory limit in the clock tree step
+  at 10.7 GB, while other work shared the machine. Before that its only
+  setup violation had been repaired to +72.0 ps, and hold repair was not
+  reached.
 - The realigner core (about 859,000 cells) was not laid out. Only its
   pairing stage (`ppu_dprs_pair`) is laid out in its place, so the routed
   timing of the core is unknown.
-- `ppu_dprs_cmp` misses WC setup by 21.5 ps when laid out alone. The path
-  runs from its input `mark`, with a 600 ps input delay, through the
-  512-bit prefix of the keep mask. Inside the engine that input comes
-  straight from a register. A second attempt split the prefix at the
-  first register and met every check of the unit's layout (WC setup
-  +624.4 ps, hold +71.3 and +9.6 ps, 0 DRC, equivalent), but the header
-  engine synthesized with it missed 333 MHz by 37.6 ps with ideal clocks,
-  so the change was not taken.
+- The keep-mask scan of `ppu_dprs_cmp` is now split at its first
+  register, six steps ahead and three behind. The header engine
+  synthesized with it meets 333 MHz (`make synth-unit UNIT=ppu_dprs_eng`,
+  475,107 cells, +201.4 ps with ideal clocks, +34 ps by the layout
+  estimate), where an earlier split had missed by 37.6 ps. The whole-block
+  synthesis below ran before this change.
 - The whole-block synthesis meets 333 MHz by only +5 ps by the layout
   estimate, and by +169.8 ps with ideal clocks, both on checksum paths of
   the deparser header engine. 33,303 nets are over the maximum slew and
   101 over the maximum capacitance before buffering. The run needs about
-  12 GB of memory. The bank choice of a return taken with a switch
-  request now comes from `ppu_cfg` registers through the address decode;
-  none of the 1,000 worst endpoints of the run (the last at +622.7 ps)
-  starts in `ppu_cfg`.
+  12 GB of memory. @@SYNTHKI@@
 - The header engine still counts drops and deparse errors of the returns
   it takes, because its unit testbench reads those ports. The block leaves
   them unused, and `DROPS` and `DP_ERR` count at pairing.
@@ -223,12 +261,15 @@ Equivalence and gate level:
   a possible pulse on record bit 8,285, which feeds a register. The
   12-stage top netlist that `make gates` runs is not proved equal to the
   RTL.
-- `make eq-unit` ran on the RTL of this release for `ppu_dprs_pair`, the
-  boxed realigner core, `ppu_dprs_rlgn` and `ppu_dprs`, and on earlier RTL
-  for the units that have not changed since (`ppu_dprs_eng`,
-  `ppu_dprs_cmp`, `ppu_csum_upd`, `ppu_dprs_hdr`). It is a check of the
-  synthesized netlists, while the requirement is on routed ones, which
-  `make pnr-unit` checks for the units it lays out.
+- `make eq-unit` ran on the RTL of this release for `ppu_dprs_cmp` only.
+  The other deparser units were proved on release 1.0's RTL, and the banks
+  have since changed `ppu_dprs_pair`, the realigner core, `ppu_dprs_rlgn`,
+  `ppu_dprs_hdr` and `ppu_dprs`, which were not proved again. The proof of
+  `ppu_dprs_eng` with the split compaction network was stopped unfinished.
+  It is a check of the synthesized netlists, while the requirement is on
+  routed ones, which `make pnr-unit` checks for the units it lays out.
+- `make gates` and `make gates-units` were not run on this release. Their
+  figures in the table above are release 1.0's.
 - Synthesis made 5,843 register bits constant by taking a power-up value
   for registers that no reset sets. Whether the header engine's 624 of
   them can show after reset is not proved, because the check ran out of
@@ -236,7 +277,45 @@ Equivalence and gate level:
   values rather than add them.
 - The unit gate-level runs do not reach a single record in the pairing
   queue at the first allocation, the case behind the gate-level fault
-  fixed in this release, so only the top-level smoke test covers it.
+  fixed in release 1.0, so only the top-level smoke test covers it.
+
+Configuration banks:
+
+- The end of a switch also waits for the kept packets that pairing took in
+  the same cycle as the last old buffer packet, at most two of the new
+  bank. With the egress stalled on them the end can come later than the 64
+  cycles after the last old finish that the specification allows. This
+  was found by reading the design and has not been seen in a test.
+- The top-level bank checker holds a bank from lane entry until the
+  packet's PHV has left and its buffer packet has been read. The time a
+  return spends in the header engines after that is not covered, and the
+  checker assumes that the packet buffer never drops a kept packet.
+- Force-complete with a return still inside the header engines discards
+  that return's buffer packet, which the specification allows. The forced
+  discard rules are proved in `pair:bank` (bounded at 8 cycles, one bank
+  turn a run) and checked end to end by the realigner checker, but are
+  not repeated as concurrent assertions of the pairing checker.
+- The design review's C1 case at its own figures (`bank_c1`) and the ID
+  wrap test (`bank_wrap`) run in `make load` only, because they took 27
+  and 18 minutes on the loaded machine. CI runs the shorter `bank_c1_short`,
+  which wraps the IDs during the pending switch and must leave more than
+  2^15 old-bank packets in flight.
+- In each stage, synthesis merged the c2 bank flop of each lane with the
+  window's bank flop, so one flop drives the 2,592 TCAM word selects through
+  a buffer tree. The c2 match path still met with +680.8 ps in the unit run
+  (`make synth-unit UNIT=ppu_stage`).
+- Mutants m02 and m16 left the table because the banks removed their
+  lines, and were not replaced, so the release 1.0 draw now holds 28 rows.
+  Mutants m31, m35 and m39 are killed by the realigner test's limit on a
+  pending switch, and m37 by a checker assertion, rather than by a data
+  comparison.
+
+Layout flow:
+
+- Under the port clock budget the stages before the clock tree time the
+  WC corner alone, detailed routing and fill run in one mode, the flow's
+  final constraints hold the WC mode only, and the insertion delay is read
+  from the text of the timing report.
 
 Verification:
 
@@ -272,7 +351,7 @@ Verification:
 - The soak test never overflows the header queue, mixes in no return
   faults, table commits or readbacks, inserts bytes only into packets the
   testbench builds under the edit graph, and measures no latency or
-  throughput. Mutant m02 survives it (its own unit test kills it).
+  throughput.
 - Only the fixed and edit parse graphs fit in 11 stages, so the tunnel and
   looping graphs, `top_errors_bounds`, `top_cfg` and coverage run at 12
   stages only. Nothing in the 11-stage tests checks the stage count the
