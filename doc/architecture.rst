@@ -244,10 +244,13 @@ macros (72 fakeram7_64x256 and 134 fakeregfile_64x64). The realigner keeps
 its job table in flops, because every cycle reads eight store segments and
 four header regions from it.
 
-Synthesis of the whole block at the slow corner (``make synth``) gives the
-register bits below, 905,127 in all. The run predates the store write stage
-of the realigner, which adds about 3,300 register bits (six 512-bit data
-registers and 192 select bits).
+Synthesis of the whole block at the slow corner (``make synth``) gave the
+register bits below, 905,127 in all, before the store write stage of the
+realigner, which adds about 3,300 register bits (six 512-bit data registers
+and 192 select bits), and before the configuration banks. With the banks the
+whole block has 956,703 register bits. The second bank of TCAM words and
+short actions accounts for 44,160 of the increase (12 stages x 32 entries x
+115 bits), and the match vectors split by bank for 3,072 more.
 
 ================================ ================
 Unit                             Registers

@@ -97,9 +97,8 @@ The simulation figures are printed by the tests named. The synthesis
 figures are from the synthesis tool's own timing before placement, with the
 constraints in `syn/ppu.sdc`. `make load`, `make synth`, `make gates`,
 `make eq-unit` and `make pnr-unit` run by hand and are not part of CI. For
-this release `make synth` ran on 2026-12-21 on the bank RTL before the
-compaction network split (see Layout below), and the bank runs of `make
-load` ran on 2026-12-21. The throughput runs of `make load`, `make gates`
+this release `make synth` ran on 2026-12-21 on the RTL of this release,
+and the bank runs of `make load` ran on 2026-12-21. The throughput runs of `make load`, `make gates`
 and most `make eq-unit` figures are from release 1.0's RTL of 2026-12-20
 and were not run again. The layout runs are older (see Layout below).
 
@@ -125,9 +124,9 @@ and were not run again. The layout runs are older (see Layout below).
 | C3: bad TCAM word in bank 0 above the match, switch under 64-byte traffic | every bank-0 PHV with the parity code, no bank-1 PHV | 262 of 262 bank-0 PHVs with the code, none of bank 1, PARITY_INFO names bank 0 | `make test` (`bank_c3`) |
 | Bank edges (queue discards at the switch, returns naming the wrong bank, drops and deparse errors on both sides, live commit while pending, readback of both banks, refused requests, reset while pending) | the outcomes of the specification | as specified | `make test` (`bank_hq`, `bank_returns`, `bank_regs`, `bank_reset`), `make load` (`bank_wrap`) |
 | RTL mutants, 30 drawn in release 1.0, 15 in control logic, and 10 drawn from the lines the banks changed, 5 in control logic | every one killed, proved equivalent or waived (at most two) | 38 in the table (two 1.0 rows left it when the banks removed their lines): 34 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met | met, worst slack +169.8 ps by ideal clocks, +5 ps by the layout estimate | `make synth` |
-| Stage loop paths (c0 shift, c2 match, c3 next offset) | 3.0 ns met | +733.4, +432.6 and +656.2 ps | `make synth` |
-| Size | none | 3,980,866 cells, 908,400 registers, 727,645 um2 including 206 RAM macros | `make synth` |
+| Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met | met by the layout estimate with +27 ps, but not by ideal clocks before repair: worst slack -322.3 ps (TNS -3,839.5 ps) into the pairing stage's lane-entry count `wait_q` (see the known issues). Release 1.0: +169.8 and +5 ps | `make synth` |
+| Stage loop paths (c0 shift, c2 match with the bank select, c3 next offset) | 3.0 ns met | +713.8, +684.7 and +743.7 ps (release 1.0: +733.4, +432.6 and +656.2 ps) | `make synth` |
+| Size | none | 4,362,447 cells, 956,703 registers, 774,244 um2 including the same 206 RAM macros, against release 1.0's 3,980,866 cells, 908,400 registers and 727,645 um2 (+9.6% cells, +48,303 registers, +6.4% area, most of it the second bank of TCAM words and short actions) | `make synth` |
 | Control outputs after reset from an unknown state | every one known | every valid, ready, AXI response and irq known from the first cycle after reset, on the RTL and on the 12-stage netlist | `make gates` |
 | Gate-level smoke test, 12 stages | passes | passes on seeds 1 and 2, 120 packets each, every PHV and egress packet equal to the model, lane latency 55 cycles, no unknown handshake or field of a valid segment | `make gates` |
 | Realigner core and header unit netlists from an unknown state | pass | pass in their unit testbenches on seeds 1 and 2 | `make gates-units` |
@@ -241,13 +240,19 @@ Layout and timing:
   register, six steps ahead and three behind. The header engine
   synthesized with it meets 333 MHz (`make synth-unit UNIT=ppu_dprs_eng`,
   475,107 cells, +201.4 ps with ideal clocks, +34 ps by the layout
-  estimate), where an earlier split had missed by 37.6 ps. The whole-block
-  synthesis below ran before this change.
-- The whole-block synthesis meets 333 MHz by only +5 ps by the layout
-  estimate, and by +169.8 ps with ideal clocks, both on checksum paths of
-  the deparser header engine. 33,303 nets are over the maximum slew and
-  101 over the maximum capacitance before buffering. The run needs about
-  12 GB of memory. @@SYNTHKI@@
+  estimate), where an earlier split had missed by 37.6 ps.
+- The whole-block synthesis meets 333 MHz by +27 ps by the layout
+  estimate, on a checksum path of the deparser header engine, but misses
+  by 322.3 ps with ideal clocks before repair. The failing paths end in the
+  pairing stage's 20-bit count of lane entries not yet taken (`wait_q` in
+  `ppu_dprs_pair`): synthesis shares one adder behind the multiplexer that
+  the number of packets taken drives, instead of keeping one candidate sum
+  for each number, so the adder sits behind the whole pairing decision. Only
+  the smallest values of the count reach the pairing decision, so the full
+  count can be updated a cycle later, which has not been done. This is the
+  first synthesis attempt of the bank RTL. 32,120 nets are over the maximum
+  slew and 104 over the maximum capacitance before buffering. The run needs
+  about 15 GB of memory.
 - The header engine still counts drops and deparse errors of the returns
   it takes, because its unit testbench reads those ports. The block leaves
   them unused, and `DROPS` and `DP_ERR` count at pairing.
