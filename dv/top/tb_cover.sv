@@ -205,9 +205,11 @@ module tb_cover
     end
   end
 
+  // IDs 0xFFFF and 0 often enter in one cycle, in lanes 0 and 1
   always_comb begin
     for (int l = 0; l < 2; l++) begin
-      wrap_entry[l]     = lanes[l].pkt && lanes[l].meta.id == '0 && id_top_seen;
+      wrap_entry[l]     = lanes[l].pkt && lanes[l].meta.id == '0 &&
+                          (id_top_seen || (l == 1 && lanes[0].pkt && lanes[0].meta.id == '1));
       old_parity_phv[l] = phv_valid[l] && meta[l].err_code == ERR_PARITY && meta[l].bank != bank_active;
     end
   end

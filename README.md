@@ -119,7 +119,7 @@ and were not run again. The layout runs are older (see Layout below).
 | Bank switches back and forth under 64-byte line rate and under the uniform mix | header queue overflow 0, every PHV delivered, every packet once and in order, lane latency unchanged, tshark clean | as stated on seeds 1 and 2, every PHV and egress packet checked against the bank of its lane entry | `make test` (`bank_switch_line64`, `bank_switch_mix`) |
 | Whole standby bank loaded under 64-byte line rate, then switched | as above | as above | `make test` (`bank_load_line64`) |
 | C1 of the design review: egress held 30,000 cycles at 64-byte line rate, switch at cycle 29,000, then 40,000 packets | every packet checked against its own bank, old-bank writes refused until the last old packet finished | switch requested 29,008 cycles into the hold with about 51,800 old-bank packets in flight, ended at cycle 70,539, 130 old-bank writes refused while pending and 2 taken after the end, 140,992 egress frames each checked against the bank of its lane entry. Run on 2026-12-21 before the correction of the top-level bank checker, whose buffer assertion, since removed as a checker fault, also fired | `make load` (`bank_c1`) |
-| C1 in a shorter form: egress held 24,000 cycles, switch at cycle 23,000, then 5,000 packets | as above, with more than 2^15 old packets in flight and the IDs wrapping while the switch is pending | @@C1S@@ | `make test` (`bank_c1_short`) |
+| C1 in a shorter form: egress held 24,000 cycles, switch at cycle 23,000, then 5,000 packets | as above, with more than 2^15 old packets in flight and the IDs wrapping while the switch is pending | 41,083 old-bank packets in flight at the request, 105 old-bank writes refused while pending and 2 taken after the end, lane latency 55 cycles over 85,588 packets, header queue overflow 0 | `make test` (`bank_c1_short`) |
 | C2: last old return lost and traffic stopped | switch held pending, force-complete ends it and counts the mismatch, new-bank traffic correct after | pending held with traffic stopped, force-complete taken and the switch ended, the discard counted in `MAU_MISMATCH`, new-bank traffic correct after, and switches with no traffic after them ended, on seeds 1 and 2 | `make test` (`bank_c2`) |
 | C3: bad TCAM word in bank 0 above the match, switch under 64-byte traffic | every bank-0 PHV with the parity code, no bank-1 PHV | 262 of 262 bank-0 PHVs with the code, none of bank 1, PARITY_INFO names bank 0 | `make test` (`bank_c3`) |
 | Bank edges (queue discards at the switch, returns naming the wrong bank, drops and deparse errors on both sides, live commit while pending, readback of both banks, refused requests, reset while pending) | the outcomes of the specification | as specified | `make test` (`bank_hq`, `bank_returns`, `bank_regs`, `bank_reset`), `make load` (`bank_wrap`) |
@@ -314,6 +314,16 @@ Configuration banks:
   Mutants m31, m35 and m39 are killed by the realigner test's limit on a
   pending switch, and m37 by a checker assertion, rather than by a data
   comparison.
+
+CI time:
+
+- The test command took @@CITIME@@ in the last CI run on 8 cores, over
+  the 40-minute aim, of which `make test` took 33 minutes (15,400 s of
+  simulation over 108 runs, the longest `bank_c1_short` at 584 s). On a
+  2-core machine `make test` alone would take about two hours, the hard
+  limit of a CI run. The bank tests added about a third of the simulation
+  time. Moving the long line-rate forms to `make load` and keeping one
+  seed of each bank test in CI would shorten it, which has not been done.
 
 Layout flow:
 
