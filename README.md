@@ -317,10 +317,12 @@ Configuration banks:
 
 CI time:
 
-- The test command took @@CITIME@@ in the last CI run on 8 cores, over
-  the 40-minute aim, of which `make test` took 33 minutes (15,400 s of
-  simulation over 108 runs, the longest `bank_c1_short` at 584 s). On a
-  2-core machine `make test` alone would take about two hours, the hard
+- The test command is over the 40-minute aim on 8 cores. In the last run
+  of `.ci/run`, `make lint test elab` took 36 minutes, of which `make test`
+  took 33 (15,400 s of simulation over 108 runs, the longest
+  `bank_c1_short` at 584 s), and `make coverage` 23 minutes, so with
+  `make formal` and `make mutants` the whole run takes about 75 minutes. On
+  a 2-core machine `make test` alone would take about two hours, the hard
   limit of a CI run. The bank tests added about a third of the simulation
   time. Moving the long line-rate forms to `make load` and keeping one
   seed of each bank test in CI would shorten it, which has not been done.
