@@ -154,10 +154,9 @@ simulation tests. The pairing checker asserts the counts (fills against
 kept pairs, mismatches and discards), the bank of each buffer packet
 against a queue of lane entries, and that a pair whose banks differ is
 never kept. Pairing order is checked end to end by the realigner checker.
-`make formal` runs 15 tasks. Run alone on 2026-12-21 with the machine
-shared, `pair:order` and `pair:sops` passed in 393 s and 343 s, and
-`pair:bank` and `pair:events` in about 160 s and 175 s, under the 600 s
-limit of each task.
+`make formal` ran its 15 tasks on 2026-12-21 in about 4.5 minutes on 8
+cores, the longest being the realigner byte check (251 s) and the pairing
+order checks (190 s and 154 s), against a limit of 600 s a task.
 
 ### Layout
 
