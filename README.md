@@ -113,9 +113,9 @@ and were not run again. The layout runs are older (see Layout below).
 | Deparser throughput, egress ready paced at 400 Gb/s, 1 to 64 bytes inserted in every packet | the throughput rule of the specification | no short run, 1.000 of 400 Gb/s over the owed cycles, small-frame and uniform mix | `make load` (`top_insert_small_load`, `top_insert_uniform_load`) |
 | Deparser throughput, 1 to 64 bytes removed from every packet | the throughput rule of the specification | no short run, 0.983 to 1.004 of 400 Gb/s over the owed cycles | `make load` (`top_remove_small_load`, `top_remove_uniform_load`) |
 | tshark re-dissection of the egress with checksum validation | clean | clean on every top-level run that edits | `make test`, `make load` |
-| Line coverage of `rtl/` | 90% | 99.4% (1,158 of 1,165 Verilator line points; bound checkers, RAM models and 3 listed exclusions left out) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 95.6% (1,317 of 1,378) | `make coverage` |
-| Test plan cover points | every one hit | 43 of 43 hit | `make coverage` |
+| Line coverage of `rtl/` | 90% | 99.4% (1,244 of 1,251 Verilator line points over 34 runs; bound checkers, RAM models and 3 listed exclusions left out) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 96.7% (1,425 of 1,474) | `make coverage` |
+| Test plan cover points | every one hit | 54 of 54 hit, the bank cases among them | `make coverage` |
 | Bank switches back and forth under 64-byte line rate and under the uniform mix | header queue overflow 0, every PHV delivered, every packet once and in order, lane latency unchanged, tshark clean | as stated on seeds 1 and 2, every PHV and egress packet checked against the bank of its lane entry | `make test` (`bank_switch_line64`, `bank_switch_mix`) |
 | Whole standby bank loaded under 64-byte line rate, then switched | as above | as above | `make test` (`bank_load_line64`) |
 | C1 of the design review: egress held 30,000 cycles at 64-byte line rate, switch at cycle 29,000, then 40,000 packets | every packet checked against its own bank, old-bank writes refused until the last old packet finished | switch requested 29,008 cycles into the hold with about 51,800 old-bank packets in flight, ended at cycle 70,539, 130 old-bank writes refused while pending and 2 taken after the end, 140,992 egress frames each checked against the bank of its lane entry. Run on 2026-12-21 before the correction of the top-level bank checker, whose buffer assertion, since removed as a checker fault, also fired | `make load` (`bank_c1`) |
@@ -320,7 +320,11 @@ CI time:
   of `.ci/run`, `make lint test elab` took 36 minutes, of which `make test`
   took 33 (15,400 s of simulation over 108 runs, the longest
   `bank_c1_short` at 584 s), and `make coverage` 23 minutes, so with
-  `make formal` and `make mutants` the whole run takes about 75 minutes. On
+  `make formal` (4.5 minutes) and `make mutants` (4 minutes) the whole run
+  takes about 70 minutes. That run failed in `make coverage` on the ID wrap
+  cover point, which missed a wrap entering in one cycle with ID 0xFFFF.
+  After its correction `make coverage`, `make formal` and `make mutants`
+  passed, run separately in the same clone. On
   a 2-core machine `make test` alone would take about two hours, the hard
   limit of a CI run. The bank tests added about a third of the simulation
   time. Moving the long line-rate forms to `make load` and keeping one
