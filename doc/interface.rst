@@ -35,7 +35,7 @@ Port      Width Dir    Description
 ========= ===== ====== ==============================================
 clk       1     in     Clock, 333 MHz
 rst_n     1     in     Synchronous reset, active low
-ts        64    in     Timestamp, sampled in the SOP beat of a packet
+ts        64    in     Time, free running, in units of 2^-16 ns
 irq       1     out    Level interrupt (see Registers)
 ========= ===== ====== ==============================================
 
@@ -51,8 +51,17 @@ rx_eop       4     in  Last segment of a packet
 rx_bytes     4x7   in  Valid bytes in the EOP segment, 1 to 64
 rx_err       4     in  At EOP, the MAC found the frame bad (FCS or PHY error)
 rx_port      4x8   in  Source port, at SOP
+rx_ts        4x64  in  Receive time of the frame, at SOP, units of 2^-16 ns
 rx_data      2048  in  Four 64-byte segments
 ============ ===== === ==================================================
+
+``ts`` and ``rx_ts`` count time in units of 2^-16 ns, the unit of the PTP
+correctionField, and every difference of times is taken modulo 2^64, so a
+wrap costs nothing. ``rx_ts`` is read only with ``rx_sop`` and gives each
+frame its own receive time, also when several frames start in one beat. A
+MAC without per-frame stamps drives ``ts`` on every segment of ``rx_ts``,
+which gives the behaviour of release 1.1, where the metadata took ``ts`` of
+the SOP beat.
 
 Frames on the bus carry no FCS. The MAC client bus obeys these rules:
 
@@ -144,7 +153,7 @@ Port         Width    Dir Description
 ============ ======== === ==============================================
 phv_valid    2        out Slot valid, ``phv_valid[1]`` only with ``[0]``
 phv_data     2x4096   out PHV containers, slot ``k`` at bits ``4096k+4095:4096k``
-phv_meta     2x357    out Metadata, slot ``k`` at bits ``357k+356:357k``
+phv_meta     2x358    out Metadata, slot ``k`` at bits ``358k+357:358k``
 ============ ======== === ==============================================
 
 Slot 0 is older than slot 1. PHVs leave in packet ID order, one for every
@@ -159,7 +168,7 @@ Port         Width    Dir Description
 rtn_valid    2        in  Slot valid, ``rtn_valid[1]`` only with ``[0]``
 rtn_ready    1        out Both slots are taken when ``rtn_ready`` and ``rtn_valid[0]``
 rtn_data     2x4096   in  PHV containers
-rtn_meta     2x357    in  Metadata
+rtn_meta     2x358    in  Metadata
 ============ ======== === ==============================================
 
 Returns come back in packet order, one for each PHV, at most two a cycle.
@@ -245,7 +254,7 @@ Field      Bits      Description
 ========== ========= ==============================================================
 id         15:0      Packet ID
 port       23:16     Source port
-ts         87:24     Timestamp of the SOP beat
+ts         87:24     Receive time, ``rx_ts`` of the SOP segment
 wlen       96:88     Window length, 1 to 256
 trunc      97        Packet longer than 256 bytes
 err_code   100:98    First parse error in stage order (table below), 0 for none
@@ -258,6 +267,7 @@ csum       346:247   Checksum state (below)
 egr_port   354:347   Egress port, 0 from the parser, set by match-action
 drop       355       Drop, 0 from the parser, set by match-action
 bank       356       Configuration bank that parsed the packet, read only
+ptp        357       PTP correction update, 0 from the parser, set by match-action
 ========== ========= ==============================================================
 
 The ``csum`` field holds, from its least significant bit:
@@ -274,9 +284,10 @@ sum[2]         83:68   Outer L4 body sum
 sum[3]         99:84   Inner L4 body sum
 ============== ======= ==========================================================
 
-On return the deparser reads ``id``, ``hv``, ``hv_parse``, ``pay_off``,
-``csum``, ``egr_port``, ``drop`` and ``bank``. A return must give back ``id``,
-``hv_parse``, ``pay_off``, ``csum`` and ``bank`` unchanged.
+On return the deparser reads ``id``, ``ts``, ``hv``, ``hv_parse``,
+``pay_off``, ``csum``, ``egr_port``, ``drop``, ``bank`` and ``ptp``. A return
+must give back ``id``, ``ts``, ``hv_parse``, ``pay_off``, ``csum`` and
+``bank`` unchanged.
 
 Parse graph
 -----------
@@ -364,7 +375,11 @@ Kind  Header           Level
 6     TCP              outer
 7     UDP              inner
 8     TCP              inner
+9     PTP              deparse slots only
 ===== ================ =====
+
+Kind 9 marks the PTP header of a deparse program (see PTP correction
+update). In a parse entry it acts as kind 0.
 
 Start entry (269 bits): ``state`` in bits 7:0 and the key control in bits
 268:8. Stack limits (8 bits): VLAN limit in bits 3:0, MPLS limit in bits 7:4.
@@ -572,6 +587,78 @@ Checksum rewrite
 - Only the first emitted slot of each kind takes part, and an IPv4 slot
   shorter than 12 bytes is not rewritten.
 
+PTP correction update
+~~~~~~~~~~~~~~~~~~~~~
+
+The block is the timestamping point of a one-step IEEE 1588 transparent
+clock. For every PTP event message that match-action selects, the deparser
+adds the packet's residence time in the switch to the correctionField of its
+PTP header and adjusts the UDP checksum that covers the field, at line rate
+and without a stall.
+
+A packet is updated when its return has ``ptp`` set, it is kept (no drop and
+no deparse error), and the deparse program that serves it emits a slot of
+kind 9. The first emitted slot of kind 9 is the PTP slot, and the
+correctionField is its bytes 8 to 15 in the new header region, read as one
+big-endian 64-bit integer ``c``. When no slot of kind 9 is emitted, or the
+PTP slot's emitted length is below 16 bytes, the packet leaves unchanged and
+counts in ``PTP_MISSED``. A return with ``ptp`` clear is never updated.
+
+The field leaves as
+
+``c' = (c + E - I + D) mod 2^64``
+
+where ``I`` is the ``ts`` metadata field of the return (the receive time),
+``D`` is ``PTP_DELAY`` as a two's complement number, and ``E`` is the egress
+time. Let ``m`` be the cycle in which the beat that holds the packet's SOP
+segment is taken on ``tx``, and ``s`` the SOP's segment. The bytes ahead of
+the SOP are ``B``, the valid bytes of segments 0 to ``s - 1`` of that beat
+(64, or ``tx_bytes`` at an EOP) plus 24 for each EOP among them, which covers
+the preamble, FCS and gap of each frame that ends ahead of it. Then
+
+``E = ts(m - 2) + floor(B x PTP_BYTE_TIME / 2^16)``
+
+where ``ts(m - 2)`` is the value of ``ts`` two cycles before the take. The
+two-cycle lag, like the fixed latencies of the MACs, is a constant that
+software folds into ``PTP_DELAY``. Four frames that start in one beat get
+four egress times.
+
+Exactly one checksum word is adjusted, or none. It is the L4 checksum of the
+innermost level (inner ahead of outer) whose slot comes ahead of the PTP
+slot in emit order and whose checksum the rewrite step wrote (see Checksum
+rewrite). An outer checksum is left alone when the inner one is adjusted,
+because the change of the inner checksum word cancels the change of the
+field modulo 0xFFFF. A UDP checksum that leaves as zero stays zero, so over
+an inner UDP checksum of zero the outer checksum, if written, is adjusted
+instead. With ``C`` the word as the rewrite step wrote it, ``M`` the sum of
+the four 16-bit words of ``c`` and ``M'`` that of ``c'``, the word becomes
+``~sum(~C, ~M, M')``, as in RFC 1624 (Computation of the Internet Checksum
+via Incremental Update), section 3. A UDP result of ``0x0000`` is sent as
+``0xFFFF``. IPv4 header checksums do not cover the field and are not
+changed. A program whose PTP field overlaps the adjusted checksum word gives
+undefined bytes there.
+
+A beat on ``tx`` holds while it is not taken, with one exception. In a beat
+that holds the SOP of an updated packet, the bytes of its field and of its
+adjusted checksum word that lie in that beat follow ``ts`` every cycle, as
+the rule above gives for a take in that cycle, and every other byte and
+signal holds. The egress MAC must use the data of the take cycle. Bytes of
+the field or the checksum word that lie in a later beat than the SOP's carry
+the values fixed at the take of the SOP beat, and hold like any other byte.
+
+``PTP_DELAY`` is written as two words. A write of ``PTP_DELAY_LO`` stages the
+low word, and a write of ``PTP_DELAY_HI`` takes both words into use in one
+step, so a packet sees the old or the new value whole. Each packet takes
+``PTP_DELAY`` and ``PTP_BYTE_TIME`` when its return is accepted. A return
+accepted more than two cycles after the cycle in which the write of
+``PTP_DELAY_HI`` or ``PTP_BYTE_TIME`` is taken uses the new value, one
+accepted before that cycle uses the old value, and one in between either,
+whole.
+
+``PTP_BYTE_TIME`` is unsigned, in units of 2^-32 ns (2^-16 of the
+correctionField unit). Its reset value ``0x051EB852`` is 20 ps, the time of
+a byte at 400 Gb/s.
+
 Pairing and resynchronisation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -645,25 +732,29 @@ Registers
 Map
 ~~~
 
-============= =========== ====== =========================================================
-Address       Name        Type   Description
-============= =========== ====== =========================================================
-0x0000        ID          RO     0x50505531
-0x0004        STATUS      RO     Status bits (below)
-0x0008        IRQ_STATUS  W1C    Interrupt status (below)
-0x000C        IRQ_ENABLE  RW     Interrupt enable, same bits
-0x0010        PARITY_INFO RO     Last table parity fault
-0x0014        DP_CTRL     WO     Bit 0 requests a bank switch, bit 1 forces its end
-0x0018        CNT_CLEAR   WO     Bit ``n`` clears counter ``n``
-0x0020        CMD         WO     Commit or readback command (below)
-0x0100-0x01FC STAGE       RW     Entry staging buffer, 64 words
-0x0200-0x02FC RDBK        RO     Readback buffer, 64 words
-0x0400-0x043C COUNT       RO     Counters 0 to 15
-0x1000-0x131C DP0         RW     Deparse program of bank 0, 200 words
-0x1800-0x1B1C DP1         RW     Deparse program of bank 1, 200 words
-============= =========== ====== =========================================================
+============= ============= ====== =========================================================
+Address       Name          Type   Description
+============= ============= ====== =========================================================
+0x0000        ID            RO     0x50505531
+0x0004        STATUS        RO     Status bits (below)
+0x0008        IRQ_STATUS    W1C    Interrupt status (below)
+0x000C        IRQ_ENABLE    RW     Interrupt enable, same bits
+0x0010        PARITY_INFO   RO     Last table parity fault
+0x0014        DP_CTRL       WO     Bit 0 requests a bank switch, bit 1 forces its end
+0x0018        CNT_CLEAR     WO     Bit ``n`` clears counter ``n``
+0x0020        CMD           WO     Commit or readback command (below)
+0x0030        PTP_DELAY_LO  RW     ``PTP_DELAY`` bits 31:0, staged until ``PTP_DELAY_HI`` is written
+0x0034        PTP_DELAY_HI  RW     ``PTP_DELAY`` bits 63:32, takes both words into use
+0x0038        PTP_BYTE_TIME RW     Byte time of the egress port, reset ``0x051EB852``
+0x0100-0x01FC STAGE         RW     Entry staging buffer, 64 words
+0x0200-0x02FC RDBK          RO     Readback buffer, 64 words
+0x0400-0x0440 COUNT         RO     Counters 0 to 16
+0x1000-0x131C DP0           RW     Deparse program of bank 0, 200 words
+0x1800-0x1B1C DP1           RW     Deparse program of bank 1, 200 words
+============= ============= ====== =========================================================
 
-Reads of write-only registers return zero. Any access outside the map, a write
+Reads of write-only registers return zero. ``PTP_DELAY_LO`` and
+``PTP_DELAY_HI`` read the value in use, not the staged low word. Any access outside the map, a write
 to a read-only register, and the refusals listed below end with SLVERR and
 have no effect.
 
@@ -707,6 +798,8 @@ Index Name             Counts                                       Event
                        resynchronisation or by a forced switch end
 14    DROPS            Packets dropped by match-action              Pairing of the return with its packet
 15    TBL_PARITY       Table parity detections (below)              The detection
+16    PTP_MISSED       Packets sent with ``ptp`` set and no usable  Cycle the SOP segment is taken
+                       PTP slot (see PTP correction update)
 ===== ================ ============================================ ==========================================
 
 A counter moves no earlier than the cycle of its event and at most 64
@@ -914,6 +1007,17 @@ A counter read shortly after an event            The read may or may not include
                                                  bound under Counters.
 A ``PKTS_OUT`` read and a SOP held on the egress The packet is not counted before its SOP segment is
                                                  taken (see Counters).
+``PTP_DELAY`` or ``PTP_BYTE_TIME`` written while Each packet uses the old or the new value whole, as its
+PTP frames are in the deparser                   return's acceptance decides (see PTP correction update).
+A PTP frame's SOP beat held by ``tx_ready`` low  Its field and checksum bytes in that beat follow ``ts``
+                                                 until the take, and the rest of the beat holds (see PTP
+                                                 correction update).
+A bank switch between programs with and without  Each packet uses the program of the bank its return
+a PTP slot                                       names. A ``ptp`` return served by a program without a
+                                                 usable PTP slot leaves unchanged and counts in
+                                                 ``PTP_MISSED``.
+A return with ``ptp`` and ``drop``, or with      The packet is discarded as without ``ptp``, and it is
+``ptp`` and a deparse error                      not counted in ``PTP_MISSED``.
 A part committed with bad parity                 Found when the slot writes it, with or without traffic
                                                  (see Counters).
 Parity detections of several stages in a cycle   Every one counts, and ``PARITY_INFO`` keeps one (see
@@ -959,8 +1063,9 @@ the first cycle after reset the block accepts an AXI request and a receive
 SOP. Reset clears the packet IDs (the next packet gets 0), the header queue,
 both lanes, the deparser, every counter, ``STATUS``, ``IRQ_STATUS``,
 ``IRQ_ENABLE``, ``PARITY_INFO``, the entry staging buffer, the start entry,
-the stack limits, and every TCAM word and short action to zero with good
-parity, so every lookup misses until entries are committed. Wide action
+the stack limits, ``PTP_DELAY`` and its staged low word, and every TCAM
+word and short action to zero with good parity, so every lookup misses
+until entries are committed. ``PTP_BYTE_TIME`` returns to ``0x051EB852``. Wide action
 contents are not cleared. Both banks are cleared in this way, neither deparse
 program is marked loaded, bank 0 is active and no bank switch is pending. Software must reload the parse graph, the start entry, the limits
 and the deparse program. The packet buffer and the match-action pipeline
@@ -981,7 +1086,7 @@ Lane entry to PHV valid                 One constant of at most 56 cycles, on ev
                                         path and for every error
 Receive SOP beat to PHV valid           At most 72 cycles at line rate
 Return accepted to first egress segment At most 32 cycles, with egress ready and the
-                                        packet's data waiting
+                                        packet's data waiting, PTP updates included
 ======================================= ============================================
 
 The testbench observes lane entry on the dispatcher interface instance

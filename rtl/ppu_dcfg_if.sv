@@ -16,14 +16,18 @@ interface ppu_dcfg_if;
   logic                 pending;  // switch requested, old bank still held by packets
   logic                 switch_done;  // one cycle, a pending switch has ended
   logic [    BANKS-1:0] loaded;  // deparse program loaded
+  logic [     TS_W-1:0] ptp_delay;  // PTP_DELAY, both words committed together
+  logic [ PTP_BT_W-1:0] ptp_byte_time;
 
   modport cfg(
       output we, wbank, waddr, wdata, re, rbank, raddr, switch_req, force_req,
+      output ptp_delay, ptp_byte_time,
       input rdata, active, pending, switch_done, loaded
   );
 
   modport dprs(
       input we, wbank, waddr, wdata, re, rbank, raddr, switch_req, force_req,
+      input ptp_delay, ptp_byte_time,
       output rdata, active, pending, switch_done, loaded
   );
 
@@ -31,6 +35,7 @@ interface ppu_dcfg_if;
 
   modport mon(
       input we, wbank, waddr, wdata, re, rbank, raddr, switch_req, force_req,
+      input ptp_delay, ptp_byte_time,
       input rdata, active, pending, switch_done, loaded
   );
 endinterface

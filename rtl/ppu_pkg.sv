@@ -19,7 +19,7 @@ package ppu_pkg;
   // IDENTIFIERS
   localparam int ID_W = 16;
   localparam int PORT_W = 8;
-  localparam int TS_W = 64;
+  localparam int TS_W = 64;  // units of 2^-16 ns, the PTP correctionField unit
   localparam int WLEN_W = 9;  // window length, 1 to 256
   localparam int OFF_W = 9;  // header offset, 0 to 256
   localparam int NOFF_W = 10;  // next offset before the window check
@@ -69,6 +69,13 @@ package ppu_pkg;
   localparam int SLOT_GAP = 16;  // cycles between maintenance slots
   localparam int STAGE_WORDS = 64;  // entry staging and readback buffers
 
+  // PTP TRANSPARENT CLOCK
+  localparam int PTP_BT_W = 32;  // byte time, units of 2^-32 ns
+  localparam logic [PTP_BT_W-1:0] PTP_BT_RESET = 32'h051E_B852;  // 20 ps, 400 Gb/s
+  localparam int PTP_LAG = 2;  // cycles from the ts sample to the take
+  localparam int PTP_MIN_SLOT = 16;  // shortest PTP slot that holds the correctionField
+  localparam int PTP_FIELD_OFF = 8;  // correctionField within the PTP header
+
   // ERROR CODES
   typedef enum logic [2:0] {
     ERR_NONE     = 3'd0,
@@ -105,7 +112,8 @@ package ppu_pkg;
     CK_OUTER_UDP  = 4'd5,
     CK_OUTER_TCP  = 4'd6,
     CK_INNER_UDP  = 4'd7,
-    CK_INNER_TCP  = 4'd8
+    CK_INNER_TCP  = 4'd8,
+    CK_PTP        = 4'd9   // deparse slots only, none in a parse entry
   } csum_kind_e;
 
   // checksum roles carried in the PHV metadata
@@ -309,6 +317,7 @@ package ppu_pkg;
 
   // PHV METADATA (output and return)
   typedef struct packed {
+    logic                   ptp;   // correction update requested, set by match-action
     logic                   bank;  // read only, the configuration bank that parsed it
     logic                   drop;
     logic [PORT_W-1:0]      egr_port;
@@ -350,8 +359,24 @@ package ppu_pkg;
     DPE_NO_PROG  = 2'd2   // the active bank was never loaded
   } dp_err_e;
 
+  // PTP update of one packet, prepared by a header engine. The time of the
+  // egress take is the only term left for the egress register.
+  typedef struct packed {
+    logic [TS_W-1:0]   base;       // c - ingress time + PTP_DELAY
+    logic [15:0]       csum_part;  // sum(~C, ~m) of the word to adjust
+    logic              csum_udp;   // a 0x0000 result goes out as 0xFFFF
+    logic [HLEN_W-1:0] csum_pos;   // first byte of that word in the new header region
+    logic              csum_en;
+    logic [HLEN_W-1:0] field_pos;  // first byte of the correctionField
+    logic              en;
+    logic              miss;       // ptp set and no usable PTP slot
+  } ptp_job_t;
+
+  localparam int PTP_JOB_W = $bits(ptp_job_t);
+
   // Header record from the header engines to the realigner
   typedef struct packed {
+    ptp_job_t          ptp;
     logic [PHV_W-1:0]  hdr;       // new header region, byte b at 8b+7:8b
     logic [HLEN_W-1:0] hlen_new;  // H'
     logic [OFF_W-1:0]  hlen_old;  // H, the payload offset
@@ -363,26 +388,27 @@ package ppu_pkg;
   } hdr_rec_t;
 
   // COUNTERS
-  typedef enum logic [3:0] {
-    CNT_PKTS_IN       = 4'd0,
-    CNT_PHVS_OUT      = 4'd1,
-    CNT_PKTS_OUT      = 4'd2,
-    CNT_HQ_OVERFLOW   = 4'd3,
-    CNT_BUS_IDLE_DATA = 4'd4,
-    CNT_BUS_SOP_OPEN  = 4'd5,
-    CNT_BUS_EOP_IDLE  = 4'd6,
-    CNT_ERR_NO_MATCH  = 4'd7,
-    CNT_ERR_OVERRUN   = 4'd8,
-    CNT_ERR_DEPTH     = 4'd9,
-    CNT_ERR_PARITY    = 4'd10,
-    CNT_ERR_CSUM      = 4'd11,
-    CNT_DP_ERR        = 4'd12,
-    CNT_MAU_MISMATCH  = 4'd13,
-    CNT_DROPS         = 4'd14,
-    CNT_TBL_PARITY    = 4'd15
+  typedef enum logic [4:0] {
+    CNT_PKTS_IN       = 5'd0,
+    CNT_PHVS_OUT      = 5'd1,
+    CNT_PKTS_OUT      = 5'd2,
+    CNT_HQ_OVERFLOW   = 5'd3,
+    CNT_BUS_IDLE_DATA = 5'd4,
+    CNT_BUS_SOP_OPEN  = 5'd5,
+    CNT_BUS_EOP_IDLE  = 5'd6,
+    CNT_ERR_NO_MATCH  = 5'd7,
+    CNT_ERR_OVERRUN   = 5'd8,
+    CNT_ERR_DEPTH     = 5'd9,
+    CNT_ERR_PARITY    = 5'd10,
+    CNT_ERR_CSUM      = 5'd11,
+    CNT_DP_ERR        = 5'd12,
+    CNT_MAU_MISMATCH  = 5'd13,
+    CNT_DROPS         = 5'd14,
+    CNT_TBL_PARITY    = 5'd15,
+    CNT_PTP_MISSED    = 5'd16
   } counter_e;
 
-  localparam int COUNTERS = 16;
+  localparam int COUNTERS = 17;
   localparam int CNT_INC_W = 3;  // up to 6 events a cycle
 
   // parity report from a stage
