@@ -362,6 +362,7 @@ package ppu_pkg;
   // PTP update of one packet, prepared by a header engine. The time of the
   // egress take is the only term left for the egress register.
   typedef struct packed {
+    logic [PTP_BT_W-1:0] byte_time;  // PTP_BYTE_TIME taken with the return
     logic [TS_W-1:0]   base;       // c - ingress time + PTP_DELAY
     logic [15:0]       csum_part;  // sum(~C, ~m) of the word to adjust
     logic              csum_udp;   // a 0x0000 result goes out as 0xFFFF
