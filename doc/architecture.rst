@@ -220,6 +220,42 @@ span more than half the ID space when the egress is held off.
   PHV carries it and that no bank is written while a packet in flight
   holds it, live commits to the active bank aside.
 
+PTP transparent clock
+---------------------
+
+The block is the timestamping point of a one-step IEEE 1588 transparent
+clock. For each event message that match-action marks with the ``ptp``
+bit, the deparser adds the residence time to the correctionField and
+adjusts the one UDP checksum that covers it. We keep every term that does
+not depend on time away from the egress, so the time-dependent work at the
+port is one 64-bit add and a small checksum step.
+
+- ppu_seg writes each frame's own receive time (``rx_ts`` of its SOP
+  segment) into the metadata ``ts``, so frames that share a receive beat
+  keep their own times. The ``ts`` input is now the egress time base alone.
+- Each header engine finds the PTP slot (the first emitted slot of kind 9)
+  by a static select over the slots of the program, reads the field from
+  the template image, and forms ``base = c - I + PTP_DELAY``. It also picks
+  the checksum word to adjust, the innermost L4 checksum that its rewrite
+  step wrote ahead of the PTP slot, and forms the time-independent part
+  ``sum(~C, ~M)`` of the RFC 1624 update. The results ride in the header
+  record (``ptp_job_t``) with the byte time taken at return acceptance.
+- The realigner carries the job to the segment where the packet starts,
+  and where it forms a beat it adds the wire time of the bytes ahead of
+  each SOP to ``base``, so four frames in one beat get four times.
+- ppu_dprs_ptp is the egress register behind the skid buffer. It holds a
+  patch unit for each segment and one held set for the packet that
+  continues into the next beat. Every cycle it adds the registered ``ts``
+  to ``base`` and forms the checksum from the word sums of ``base`` and
+  ``ts`` and the carry of that add, because 2^16 and 2^64 are both 1
+  modulo 0xFFFF. A beat that waits for ``tx_ready`` therefore carries the
+  field for the cycle it is taken, which is the one exception to beat
+  stability on ``tx``. A bound checker asserts that nothing else changes.
+
+Only the innermost written checksum is adjusted. The outer UDP checksum of
+a tunnel also covers the inner checksum word, whose change cancels the
+field's modulo 0xFFFF, so adjusting both would break the outer one.
+
 Storage
 -------
 
