@@ -2,13 +2,13 @@
 module ppu_seg
   import ppu_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic           [TS_W-1:0] ts,
-          ppu_sbus_if.dst            rx,
-          ppu_sbus_if.src            pbw,
-          ppu_win_if.src             win,
-          ppu_evt_if.seg             evt
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic           [SEGS-1:0][TS_W-1:0] rx_ts,  // receive time, read at SOP
+          ppu_sbus_if.dst                      rx,
+          ppu_sbus_if.src                      pbw,
+          ppu_win_if.src                       win,
+          ppu_evt_if.seg                       evt
 );
 
   localparam int SEG_IDX_W = $clog2(SEGS);
@@ -36,9 +36,9 @@ module ppu_seg
   } mark_t;
 
   // INPUT REGISTER
-  beat_t             in_q;
-  logic  [BUS_W-1:0] in_data_q;
-  logic  [ TS_W-1:0] in_ts_q;
+  beat_t                       in_q;
+  logic  [BUS_W-1:0]           in_data_q;
+  logic  [ SEGS-1:0][TS_W-1:0] in_ts_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -55,7 +55,7 @@ module ppu_seg
 
   always_ff @(posedge clk) begin
     in_data_q <= rx.data;
-    in_ts_q   <= ts;
+    in_ts_q   <= rx_ts;
   end
 
   assign rx.ready = 1'b1;
@@ -165,7 +165,7 @@ module ppu_seg
       cand_pos[s+1]        = POS_W'(SEGS + s);
       cand_meta[s+1].id    = start_id[s];
       cand_meta[s+1].port  = in_q.tag[s][PORT_W-1:0];
-      cand_meta[s+1].ts    = in_ts_q;
+      cand_meta[s+1].ts    = in_ts_q[s];
       cand_meta[s+1].wlen  = WLEN_W'(WIN_BYTES);
       cand_meta[s+1].trunc = 1'b1;
       if (ends[s]) begin

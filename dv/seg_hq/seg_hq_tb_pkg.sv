@@ -66,6 +66,7 @@ package seg_hq_tb_pkg;
     // coverage
     int                    starts_at        [SEGS];
     int                    four_sop_beats;
+    int                    own_ts_beats;
     int                    uncounted;
     int                    spanning;
     int                    spanning_idle;
@@ -77,6 +78,7 @@ package seg_hq_tb_pkg;
       reset();
       foreach (starts_at[s]) starts_at[s] = 0;
       four_sop_beats   = 0;
+      own_ts_beats     = 0;
       uncounted        = 0;
       spanning         = 0;
       spanning_idle    = 0;
@@ -114,20 +116,27 @@ package seg_hq_tb_pkg;
       cur_done_cycle = cycle;
     endfunction
 
-    function exp_pbw_t take(bus_beat_t b, bit [TS_W-1:0] ts, longint cycle);
+    // A frame takes the receive time of its own SOP segment.
+    function exp_pbw_t take(bus_beat_t b, bit [SEGS-1:0][TS_W-1:0] rx_ts, longint cycle);
       exp_pbw_t             e;
       int                   starts;
       int                   count;
       logic     [SEG_W-1:0] bytes_in;
+      bit                   first_ts_known;
+      bit       [ TS_W-1:0] first_ts;
+      bit                   ts_differ;
 
-      e.cycle    = cycle + 4;
-      e.live     = 1;
-      e.beat     = b;
-      e.beat.tag = '0;
-      e.pkt_eop  = '0;
-      e.eop_id   = '0;
-      e.late_eop = '0;
-      starts     = 0;
+      e.cycle        = cycle + 4;
+      e.live         = 1;
+      e.beat         = b;
+      e.beat.tag     = '0;
+      e.pkt_eop      = '0;
+      e.eop_id       = '0;
+      e.late_eop     = '0;
+      starts         = 0;
+      first_ts_known = 0;
+      first_ts       = '0;
+      ts_differ      = 0;
 
       for (int s = 0; s < SEGS; s++) begin
         if (!b.valid[s]) continue;
@@ -145,7 +154,7 @@ package seg_hq_tb_pkg;
           cur_id        = next_id;
           next_id       = next_id + 1'b1;
           cur_port      = b.tag[s][PORT_W-1:0];
-          cur_ts        = ts;
+          cur_ts        = rx_ts[s];
           cur_sop_cycle = cycle;
           cur_data      = '0;
           cur_len       = 0;
@@ -154,7 +163,10 @@ package seg_hq_tb_pkg;
           starts++;
           starts_at[s]++;
           if (after_reset) first_cycle_sops++;
-          e.beat.tag[s] = cur_id;
+          if (first_ts_known && rx_ts[s] != first_ts) ts_differ = 1;
+          first_ts_known = 1;
+          first_ts       = rx_ts[s];
+          e.beat.tag[s]  = cur_id;
         end else if (b.sop[s]) begin
           e.beat.sop[s] = 1'b0;
           sop_open++;
@@ -179,6 +191,7 @@ package seg_hq_tb_pkg;
       end
 
       if (starts == SEGS) four_sop_beats++;
+      if (ts_differ) own_ts_beats++;
       after_reset = 0;
       return e;
     endfunction

@@ -9,9 +9,10 @@ module tb_seg_hq;
   localparam int MAX_ERRORS = 40;
 
   // CLOCK AND RESET
-  logic            clk = 1'b0;
-  logic            rst_n;
-  logic [TS_W-1:0] ts;
+  logic                      clk = 1'b0;
+  logic                      rst_n;
+  logic [TS_W-1:0]           ts;
+  logic [SEGS-1:0][TS_W-1:0] rx_ts;
 
   always #5 clk = ~clk;
 
@@ -30,7 +31,7 @@ module tb_seg_hq;
   ppu_seg u_seg (
       .clk  (clk),
       .rst_n(rst_n),
-      .ts   (ts),
+      .rx_ts(rx_ts),
       .rx   (rx.dst),
       .pbw  (pbw.src),
       .win  (windows.src),
@@ -152,6 +153,22 @@ module tb_seg_hq;
     rx.data  <= b.data;
   endtask
 
+  // Receive times: per frame from the MAC, the same time on every segment as
+  // from a MAC without per-frame stamps, or any 64-bit values, wraps included.
+  function automatic logic [SEGS-1:0][TS_W-1:0] draw_rx_ts(logic [TS_W-1:0] now);
+    logic [SEGS-1:0][TS_W-1:0] times;
+    int pick;
+    pick = $urandom_range(0, 7);
+    for (int s = 0; s < SEGS; s++) begin
+      case (pick)
+        0:       times[s] = now;
+        1:       times[s] = {$urandom, $urandom};
+        default: times[s] = now + TS_W'(s * 330301 + $urandom_range(0, 65535));
+      endcase
+    end
+    return times;
+  endfunction
+
   function automatic slot_t random_slot();
     logic [SLOT_W+31:0] bits;
     for (int w = 0; w < SLOT_W; w += 32) bits[w+:32] = $urandom;
@@ -171,6 +188,7 @@ module tb_seg_hq;
   initial begin
     rst_n           = 1'b0;
     ts              = {$urandom, $urandom};
+    rx_ts           = '0;
     cycle           = 0;
     reset_cycles    = 8;
     slots.req       = 1'b0;
@@ -181,6 +199,7 @@ module tb_seg_hq;
       @(posedge clk);
       cycle <= cycle + 1;
       ts    <= ts + TS_W'($urandom_range(1, 3));
+      rx_ts <= draw_rx_ts(ts);
       if (reset_cycles > 0) begin
         rst_n <= 1'b0;
         reset_cycles--;
@@ -412,7 +431,7 @@ module tb_seg_hq;
       beat.bytes = rx.bytes;
       beat.tag   = rx.tag;
       beat.data  = rx.data;
-      exp_pbw.push_back(model.take(beat, ts, cycle));
+      exp_pbw.push_back(model.take(beat, rx_ts, cycle));
 
       // lanes owed from the last cycle, then this cycle's dispatch
       check_lanes();
@@ -741,6 +760,7 @@ module tb_seg_hq;
       if (model.starts_at[s] == 0) fail($sformatf("no SOP in segment %0d", s));
     end
     if (model.four_sop_beats == 0) fail("no beat with four SOPs");
+    if (model.own_ts_beats == 0) fail("no beat whose SOPs carried different receive times");
     if (model.spanning == 0) fail("no window spanning two beats");
     if (model.spanning_idle == 0) fail("no window with idle beats inside");
     if (model.exact_full == 0) fail("no untruncated 256-byte window");
@@ -754,6 +774,8 @@ module tb_seg_hq;
 
     $display("cycles %0d, slots %0d (%0d with the queue full), late discards %0d, ID wrap %s",
              cycle, slots_issued, slots_when_full, late_discards, wrap ? "run" : "not run");
+    $display("%0d beats with SOPs of different receive times, %0d windows across beats",
+             model.own_ts_beats, model.spanning);
     $display("bank switches %0d (%0d with windows waiting), %0d first windows on a new bank",
              switches, split_switches, switched_windows);
     if (errors == 0) $display("TEST PASSED");
