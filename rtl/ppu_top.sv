@@ -14,6 +14,7 @@ module ppu_top
     input logic [SEGS*SEG_CNT_W-1:0] rx_bytes,
     input logic [          SEGS-1:0] rx_err,
     input logic [   SEGS*PORT_W-1:0] rx_port,
+    input logic [     SEGS*TS_W-1:0] rx_ts,
     input logic [         BUS_W-1:0] rx_data,
     input logic [          TS_W-1:0] ts,
 
@@ -191,7 +192,7 @@ module ppu_top
   ppu_seg u_seg (
       .clk  (clk),
       .rst_n(rst_n),
-      .ts   (ts),
+      .rx_ts(rx_ts),
       .rx   (rx.dst),
       .pbw  (pbw.src),
       .win  (windows.src),
@@ -236,6 +237,7 @@ module ppu_top
       .rtn  (rtn.dst),
       .pbr  (pbr.dst),
       .tx   (tx.src),
+      .ts   (ts),
       .dcfg (dcfg.dprs),
       .evt  (events.dprs)
   );
