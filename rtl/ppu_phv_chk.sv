@@ -7,6 +7,7 @@ module ppu_phv_chk
     input logic     [     1:0] phv_valid,
     input logic     [ID_W-1:0] id0,
     input logic     [ID_W-1:0] id1,
+    input logic     [     1:0] ptp,
     input logic                lane0_slot,
     input slot_op_e            lane0_op,
     input logic                rdbk_valid
@@ -51,6 +52,12 @@ module ppu_phv_chk
   assert property (@(posedge clk) disable iff (!rst_n) phv_valid[0] && last_known |-> ahead(
       id0, last_id
   ));
+
+  // Match-action alone sets the PTP update bit.
+  for (genvar k = 0; k < 2; k++) begin : g_ptp
+    a_ptp_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) phv_valid[k] |-> !ptp[k]);
+  end
 
   // READBACK
   logic readback_slot;

@@ -121,6 +121,7 @@ module ppu_phv_lane
   end
 
   always_comb begin
+    meta.ptp        = 1'b0;
     meta.bank       = info_out.bank;
     meta.drop       = 1'b0;
     meta.egr_port   = '0;

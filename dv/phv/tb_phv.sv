@@ -156,7 +156,7 @@ module tb_phv;
   typedef struct {
     logic [1:0]              valid;
     logic [1:0][PHV_W-1:0]   data;
-    logic [1:0][356:0]       meta;
+    logic [1:0][357:0]       meta;
     logic [1:0]              phvs;
     logic [ERR_CLASSES-1:0][1:0] err_class;
   } out_t;
@@ -214,7 +214,7 @@ module tb_phv;
       if (o.valid[k] && phv.valid[k] === 1'b1) begin
         phvs_seen++;
         if (phv.data[k] !== o.data[k]) fail($sformatf("cycle %0d slot %0d: PHV containers differ", cycle, k));
-        if (357'(phv.meta[k]) !== o.meta[k]) begin
+        if (phv.meta[k] !== o.meta[k]) begin
           fail($sformatf("cycle %0d slot %0d: metadata differs\n  got      %h\n  expected %h", cycle, k, phv.meta[k], o.meta[k]));
         end
       end
@@ -249,6 +249,7 @@ module tb_phv;
     stats_split_h = 0;
     for (int i = 0; i < PHV_LAT; i++) out_pipe[i] = none;
     for (int i = 0; i < RDBK_LAT; i++) rdbk_pipe[i] = '{valid: 1'b0, slot: '0};
+    if ($bits(phv_meta_t) != 358) fail($sformatf("metadata is %0d bits, not 358", $bits(phv_meta_t)));
 
     rst_n = 1'b0;
     make_cycle(lanes);
