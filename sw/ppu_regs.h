@@ -12,6 +12,9 @@
 #define PPU_REG_DP_CTRL         0x0014u
 #define PPU_REG_CNT_CLEAR       0x0018u
 #define PPU_REG_CMD             0x0020u
+#define PPU_REG_PTP_DELAY_LO    0x0030u   /* staged until PTP_DELAY_HI is written */
+#define PPU_REG_PTP_DELAY_HI    0x0034u   /* takes both words into use */
+#define PPU_REG_PTP_BYTE_TIME   0x0038u
 #define PPU_REG_STAGE_BASE      0x0100u
 #define PPU_REG_RDBK_BASE       0x0200u
 #define PPU_REG_COUNT_BASE      0x0400u
@@ -19,7 +22,7 @@
 #define PPU_REG_DP1_BASE        0x1800u
 
 #define PPU_STAGE_WORDS         64u
-#define PPU_COUNTERS            16u
+#define PPU_COUNTERS            17u
 #define PPU_BANKS               2u    /* configuration banks, parse graph and deparse program */
 #define PPU_DP_BANKS            PPU_BANKS
 #define PPU_DP_BANK_WORDS       200u
@@ -103,6 +106,18 @@
 #define PPU_CNT_MAU_MISMATCH    13u
 #define PPU_CNT_DROPS           14u
 #define PPU_CNT_TBL_PARITY      15u   /* every wide action read with bad parity counts */
+#define PPU_CNT_PTP_MISSED      16u
+#define PPU_CNT_CLEAR_ALL       ((1u << PPU_COUNTERS) - 1u)
+
+/* PTP CORRECTION UPDATE */
+/* PTP_DELAY is signed, in units of 2^-16 ns, and PTP_BYTE_TIME unsigned, in
+   units of 2^-32 ns. Reads of either PTP_DELAY word give the value in use. */
+#define PPU_PTP_BYTE_TIME_RESET 0x051EB852u   /* 20 ps, a byte at 400 Gb/s */
+#define PPU_PTP_FIELD_OFFSET    8u    /* correctionField within the PTP slot */
+#define PPU_PTP_MIN_SLOT        16u   /* shorter PTP slots leave the packet unchanged */
+
+static inline uint32_t ppu_ptp_delay_lo(int64_t delay) { return (uint32_t)((uint64_t)delay & 0xFFFFFFFFu); }
+static inline uint32_t ppu_ptp_delay_hi(int64_t delay) { return (uint32_t)((uint64_t)delay >> 32); }
 
 /* CMD */
 #define PPU_CMD_OP_SHIFT        0
@@ -240,6 +255,7 @@
 #define PPU_CK_OUTER_TCP        6u
 #define PPU_CK_INNER_UDP        7u
 #define PPU_CK_INNER_TCP        8u
+#define PPU_CK_PTP              9u    /* deparse slots only */
 
 /* START ENTRY AND STACK LIMITS */
 #define PPU_START_STATE_LSB     0u
