@@ -38,6 +38,9 @@ module ppu_cfg
     REG_DP_CTRL,
     REG_CNT_CLEAR,
     REG_CMD,
+    REG_PTP_DELAY_LO,
+    REG_PTP_DELAY_HI,
+    REG_PTP_BYTE_TIME,
     REG_STAGE,
     REG_RDBK,
     REG_COUNT,
@@ -60,13 +63,16 @@ module ppu_cfg
         4'h5:    target = REG_DP_CTRL;
         4'h6:    target = REG_CNT_CLEAR;
         4'h8:    target = REG_CMD;
+        4'hC:    target = REG_PTP_DELAY_LO;
+        4'hD:    target = REG_PTP_DELAY_HI;
+        4'hE:    target = REG_PTP_BYTE_TIME;
         default: target = REG_NONE;
       endcase
     end else if (addr[15:8] == 8'h01) begin
       target = REG_STAGE;
     end else if (addr[15:8] == 8'h02) begin
       target = REG_RDBK;
-    end else if (addr[15:6] == 10'h010) begin
+    end else if (addr[15:7] == 9'h008 && addr[6:2] < 5'(COUNTERS)) begin
       target = REG_COUNT;
     end else if (addr[15:12] == 4'h1 && !addr[10] && addr[9:2] < DP_ADDR_W'(DP_BANK_WORDS)) begin
       target = REG_DP;
@@ -83,6 +89,9 @@ module ppu_cfg
   logic [   IRQ_BITS-1:0]       irq_status;
   logic [           31:0]       parity_info;
   logic [   COUNTERS-1:0][31:0] counters;
+  logic [           31:0]       ptp_staged_q;  // PTP_DELAY_LO until PTP_DELAY_HI is written
+  logic [       TS_W-1:0]       ptp_delay_q;
+  logic [   PTP_BT_W-1:0]       ptp_byte_time_q;
 
   // WRITE ADDRESS AND DATA
   typedef enum logic [2:0] {
@@ -215,6 +224,7 @@ module ppu_cfg
   always_comb begin
     case (wr_target)
       REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CNT_CLEAR, REG_STAGE: exec_resp = RESP_OKAY;
+      REG_PTP_DELAY_LO, REG_PTP_DELAY_HI, REG_PTP_BYTE_TIME: exec_resp = RESP_OKAY;
       REG_DP_CTRL: exec_resp = ctrl_refused ? RESP_SLVERR : RESP_OKAY;
       REG_DP: exec_resp = bank_refused ? RESP_SLVERR : RESP_OKAY;
       default: exec_resp = RESP_SLVERR;
@@ -281,6 +291,37 @@ module ppu_cfg
       irq_enable_q <= '0;
     end else if (wr_exec && wr_target == REG_IRQ_ENABLE) begin
       irq_enable_q <= (irq_enable_q & ~byte_mask[IRQ_BITS-1:0]) | cmd_data[IRQ_BITS-1:0];
+    end
+  end
+
+  // PTP CORRECTION SETTINGS
+  // The low word of PTP_DELAY waits in ptp_staged_q, and the write of the
+  // high word takes both into use at once, so the deparser never sees half
+  // of a new delay.
+  assign dcfg.ptp_delay     = ptp_delay_q;
+  assign dcfg.ptp_byte_time = ptp_byte_time_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ptp_staged_q <= '0;
+    end else if (wr_exec && wr_target == REG_PTP_DELAY_LO) begin
+      ptp_staged_q <= (ptp_staged_q & ~byte_mask) | cmd_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ptp_delay_q <= '0;
+    end else if (wr_exec && wr_target == REG_PTP_DELAY_HI) begin
+      ptp_delay_q <= {(ptp_delay_q[63:32] & ~byte_mask) | cmd_data, ptp_staged_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ptp_byte_time_q <= PTP_BT_RESET;
+    end else if (wr_exec && wr_target == REG_PTP_BYTE_TIME) begin
+      ptp_byte_time_q <= (ptp_byte_time_q & ~byte_mask) | cmd_data;
     end
   end
 
@@ -361,6 +402,9 @@ module ppu_cfg
       REG_PARITY_INFO: rd_word = parity_info;
       REG_STAGE: rd_word = stage_q[rd_addr_q[2+:WORD_SEL_W]];
       REG_RDBK: rd_word = rdbk_q[rd_addr_q[2+:WORD_SEL_W]];
+      REG_PTP_DELAY_LO: rd_word = ptp_delay_q[31:0];
+      REG_PTP_DELAY_HI: rd_word = ptp_delay_q[63:32];
+      REG_PTP_BYTE_TIME: rd_word = ptp_byte_time_q;
       REG_COUNT: rd_word = counters[rd_addr_q[2+:COUNTER_SELECT_W]];
       default: rd_word = '0;
     endcase

@@ -37,6 +37,8 @@ bind ppu_cfg ppu_cfg_chk #(
     .dp_force_req (dcfg.force_req),
     .dp_active    (dcfg.active),
     .dp_pending   (dcfg.pending),
+    .ptp_delay    (dcfg.ptp_delay),
+    .ptp_byte_time(dcfg.ptp_byte_time),
     .irq_level    (|(irq_status & irq_enable_q)),
     .irq          (irq)
 );

@@ -39,11 +39,16 @@ module ppu_cfg_chk
     input logic                   dp_force_req,
     input logic                   dp_active,
     input logic                   dp_pending,
+    input logic  [      TS_W-1:0] ptp_delay,
+    input logic  [  PTP_BT_W-1:0] ptp_byte_time,
     input logic                   irq_level,      // |(IRQ_STATUS & IRQ_ENABLE)
     input logic                   irq
 );
 
   localparam logic [AXI_ADDR_W-1:0] CMD_ADDR = 16'h0020;
+  localparam logic [AXI_ADDR_W-1:0] PTP_DELAY_LO_ADDR = 16'h0030;
+  localparam logic [AXI_ADDR_W-1:0] PTP_DELAY_HI_ADDR = 16'h0034;
+  localparam logic [AXI_ADDR_W-1:0] PTP_BYTE_TIME_ADDR = 16'h0038;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -230,6 +235,120 @@ module ppu_cfg_chk
   assert property (dp_switch_req || dp_force_req |=> !dp_switch_req && !dp_force_req);
   a_commit_active_bank :
   assert property (slot_req && slot_data.op == SLOT_COMMIT && dp_pending |-> slot_data.bank == dp_active);
+
+  // PTP SETTINGS
+  // A write is taken in the cycle after both its address and its data are
+  // in. The settings below follow the register rules from the AXI side alone.
+  logic [AXI_ADDR_W-3:0] wr_word_q;
+  logic [          31:0] wr_data_q;
+  logic [           3:0] wr_strb_q;
+  logic                  wr_taken_q;
+  logic                  wr_now;
+  logic [          31:0] wr_keep;
+  logic [          31:0] wr_bits;
+
+  assign wr_now  = aw_open_q && w_open_q && !wr_taken_q;
+  assign wr_keep = ~{{8{wr_strb_q[3]}}, {8{wr_strb_q[2]}}, {8{wr_strb_q[1]}}, {8{wr_strb_q[0]}}};
+  assign wr_bits = wr_data_q & ~wr_keep;
+
+  always_ff @(posedge clk) begin
+    if (awvalid && awready) wr_word_q <= awaddr[AXI_ADDR_W-1:2];
+    if (wvalid && wready) begin
+      wr_data_q <= wdata;
+      wr_strb_q <= wstrb;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_taken_q <= 1'b0;
+    end else if (wr_now) begin
+      wr_taken_q <= 1'b1;
+    end else if (bvalid && bready) begin
+      wr_taken_q <= 1'b0;
+    end
+  end
+
+  function automatic logic is_ptp(logic [AXI_ADDR_W-3:0] word);
+    return word == PTP_DELAY_LO_ADDR[AXI_ADDR_W-1:2] || word == PTP_DELAY_HI_ADDR[AXI_ADDR_W-1:2]
+        || word == PTP_BYTE_TIME_ADDR[AXI_ADDR_W-1:2];
+  endfunction
+
+  // expected settings
+  logic [        31:0] staged_m;
+  logic [    TS_W-1:0] delay_m;
+  logic [PTP_BT_W-1:0] byte_time_m;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      staged_m    <= '0;
+      delay_m     <= '0;
+      byte_time_m <= PTP_BT_RESET;
+    end else if (wr_now) begin
+      if (wr_word_q == PTP_DELAY_LO_ADDR[AXI_ADDR_W-1:2])
+        staged_m <= (staged_m & wr_keep) | wr_bits;
+      if (wr_word_q == PTP_DELAY_HI_ADDR[AXI_ADDR_W-1:2])
+        delay_m <= {(delay_m[63:32] & wr_keep) | wr_bits, staged_m};
+      if (wr_word_q == PTP_BYTE_TIME_ADDR[AXI_ADDR_W-1:2])
+        byte_time_m <= (byte_time_m & wr_keep) | wr_bits;
+    end
+  end
+
+  logic rst_n_q;
+  logic delay_written_q;
+  logic byte_time_written_q;
+
+  always_ff @(posedge clk) begin
+    rst_n_q             <= rst_n;
+    delay_written_q     <= wr_now && wr_word_q == PTP_DELAY_HI_ADDR[AXI_ADDR_W-1:2];
+    byte_time_written_q <= wr_now && wr_word_q == PTP_BYTE_TIME_ADDR[AXI_ADDR_W-1:2];
+  end
+
+  a_ptp_reset :
+  assert property (!rst_n_q |-> ptp_delay == '0 && ptp_byte_time == PTP_BT_RESET);
+  a_ptp_delay :
+  assert property (ptp_delay == delay_m);
+  a_ptp_byte_time :
+  assert property (ptp_byte_time == byte_time_m);
+
+  // Both halves of the delay move together, and only for a write of the high word.
+  a_ptp_delay_step :
+  assert property (rst_n_q && !delay_written_q |-> $stable(ptp_delay));
+  a_ptp_byte_time_step :
+  assert property (rst_n_q && !byte_time_written_q |-> $stable(ptp_byte_time));
+
+  a_ptp_write_okay :
+  assert property (bvalid && is_ptp(wr_word_q) |-> bresp == 2'd0);
+
+  // A read returns the settings in use in the cycle after its address, so a
+  // write taken together with the read is not yet seen.
+  logic [AXI_ADDR_W-3:0] rd_word_q;
+  logic                  rd_look_q;
+  logic                  rd_ptp_q;
+  logic [          31:0] rd_value_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_look_q <= 1'b0;
+      rd_ptp_q  <= 1'b0;
+    end else begin
+      rd_look_q <= arvalid && arready;
+      if (arvalid && arready) rd_ptp_q <= 1'b0;
+      else if (rd_look_q) rd_ptp_q <= is_ptp(rd_word_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (arvalid && arready) rd_word_q <= araddr[AXI_ADDR_W-1:2];
+    if (rd_look_q) begin
+      if (rd_word_q == PTP_DELAY_LO_ADDR[AXI_ADDR_W-1:2]) rd_value_q <= delay_m[31:0];
+      else if (rd_word_q == PTP_DELAY_HI_ADDR[AXI_ADDR_W-1:2]) rd_value_q <= delay_m[63:32];
+      else rd_value_q <= byte_time_m;
+    end
+  end
+
+  a_ptp_read :
+  assert property (rvalid && rd_ptp_q |-> rdata == rd_value_q && rresp == 2'd0);
 
   // INTERRUPT
   a_irq_registered :

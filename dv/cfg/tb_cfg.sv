@@ -30,6 +30,9 @@ module tb_cfg #(
   localparam logic [15:0] A_DP_CTRL     = 16'h0014;
   localparam logic [15:0] A_CNT_CLEAR   = 16'h0018;
   localparam logic [15:0] A_CMD         = 16'h0020;
+  localparam logic [15:0] A_PTP_LO      = 16'h0030;
+  localparam logic [15:0] A_PTP_HI      = 16'h0034;
+  localparam logic [15:0] A_PTP_BT      = 16'h0038;
   localparam logic [15:0] A_STAGE       = 16'h0100;
   localparam logic [15:0] A_RDBK        = 16'h0200;
   localparam logic [15:0] A_COUNT       = 16'h0400;
@@ -39,10 +42,12 @@ module tb_cfg #(
   localparam logic [1:0]  SLVERR        = 2'd2;
   localparam int          WATCHDOG      = 200000;
   localparam int          LANE_LATENCY  = 55;  // slot issue to readback return
+  localparam int          COUNT_WORDS   = 17;  // counters 0 to 16
+  localparam logic [31:0] PTP_BT_INIT   = 32'h051E_B852;
 
   typedef enum int {
     K_ID, K_STATUS, K_IRQ_STATUS, K_IRQ_ENABLE, K_PARITY_INFO, K_DP_CTRL, K_CNT_CLEAR, K_CMD,
-    K_STAGE, K_RDBK, K_COUNT, K_DP, K_NONE
+    K_PTP_LO, K_PTP_HI, K_PTP_BT, K_STAGE, K_RDBK, K_COUNT, K_DP, K_NONE
   } kind_e;
 
   // CLOCK, RESET AND DUT
@@ -97,12 +102,15 @@ module tb_cfg #(
         'h14: return K_DP_CTRL;
         'h18: return K_CNT_CLEAR;
         'h20: return K_CMD;
+        'h30: return K_PTP_LO;
+        'h34: return K_PTP_HI;
+        'h38: return K_PTP_BT;
         default: return K_NONE;
       endcase
     end
     if (byte_addr >= 'h0100 && byte_addr <= 'h01FC) return K_STAGE;
     if (byte_addr >= 'h0200 && byte_addr <= 'h02FC) return K_RDBK;
-    if (byte_addr >= 'h0400 && byte_addr <= 'h043C) return K_COUNT;
+    if (byte_addr >= 'h0400 && byte_addr <= 'h0440) return K_COUNT;
     if (byte_addr >= 'h1000 && byte_addr <= 'h131C) return K_DP;
     if (byte_addr >= 'h1800 && byte_addr <= 'h1B1C) return K_DP;
     return K_NONE;
@@ -299,6 +307,15 @@ module tb_cfg #(
     return (r < 6) ? 2'd0 : 2'($urandom_range(1, 3));
   endfunction
 
+  // Up to four PTP packets can leave in one egress beat
+  bit         ptp_missed_hold  = 1'b0;
+  logic [2:0] ptp_missed_level = '0;
+
+  function automatic logic [2:0] draw_missed();
+    int r = $urandom_range(0, 9);
+    return (r < 6) ? 3'd0 : (r < 9) ? 3'($urandom_range(1, 3)) : 3'd4;
+  endfunction
+
   // Twelve stages of both lanes give up to 36 table parity detections a cycle
   localparam int PARITY_MAX = 3 * ppu_pkg::STAGES;
 
@@ -314,6 +331,7 @@ module tb_cfg #(
     evt_bus.hq_overflow = '0; evt_bus.tbl_parity = '0; evt_bus.par_stage = '0; evt_bus.par_table = PT_TCAM;
     evt_bus.par_index = '0; evt_bus.phvs_out = '0; evt_bus.err_class = '0; evt_bus.pkts_out = '0;
     evt_bus.dp_err = '0; evt_bus.mau_mismatch = '0; evt_bus.drops = '0; evt_bus.par_bank = 1'b0;
+    evt_bus.ptp_missed = '0;
     dcfg_bus.switch_done = 1'b0;
     forever begin
       @(negedge clk);
@@ -328,6 +346,7 @@ module tb_cfg #(
       evt_bus.dp_err        <= traffic ? draw2() : burst ? 2'd1 : '0;
       evt_bus.mau_mismatch  <= traffic ? draw2() : burst ? 2'd1 : '0;
       evt_bus.drops         <= traffic ? draw2() : burst ? 2'd1 : '0;
+      evt_bus.ptp_missed    <= ptp_missed_hold ? ptp_missed_level : traffic ? draw_missed() : burst ? 3'd4 : '0;
       for (int c = 0; c < ERR_CLASSES; c++) evt_bus.err_class[c] <= traffic ? draw2() : burst ? 2'd1 : '0;
       evt_bus.par_stage     <= 4'($urandom_range(0, 11));
       evt_bus.par_table     <= par_table_e'($urandom_range(0, 2));
@@ -343,7 +362,13 @@ module tb_cfg #(
   logic [STAGE_WORDS*32-1:0] m_rdbk;
   bit                        m_rdbk_known;
   logic [31:0]               m_dp [2][DP_BANK_WORDS];
-  logic [31:0]               m_count [COUNTERS];
+  logic [31:0]               m_count [COUNT_WORDS];
+  logic [31:0]               m_ptp_staged;
+  logic [63:0]               m_ptp_delay;
+  logic [31:0]               m_ptp_bt;
+  int                        ptp_delay_changes = 0;
+  int                        ptp_bt_changes = 0;
+  int                        ptp_partial_writes = 0;
   logic [6:0]                m_irq_status;
   logic [6:0]                m_irq_status_reg;  // IRQ_STATUS as read, a cycle behind the events
   logic [6:0]                m_irq_enable;
@@ -436,8 +461,11 @@ module tb_cfg #(
   endfunction
 
   task automatic model_reset();
-    for (int c = 0; c < COUNTERS; c++) m_count[c] = '0;
+    for (int c = 0; c < COUNT_WORDS; c++) m_count[c] = '0;
     for (int w = 0; w < STAGE_WORDS; w++) m_stage[w] = '0;
+    m_ptp_staged  = '0;
+    m_ptp_delay   = '0;
+    m_ptp_bt      = PTP_BT_INIT;
     m_irq_status  = '0;
     m_irq_status_reg = '0;
     m_irq_enable  = '0;
@@ -468,8 +496,8 @@ module tb_cfg #(
       logic [6:0]  irq_clear;
       bit          want_switch;
       bit          want_force;
-      logic [15:0] cnt_clear;
-      int          inc [COUNTERS];
+      logic [16:0] cnt_clear;
+      int          inc [COUNT_WORDS];
       bit          changed;
       irq_clear   = '0;
       cnt_clear   = '0;
@@ -484,6 +512,12 @@ module tb_cfg #(
       if (|(m_irq_status_reg & m_irq_enable) != m_irq_line) irq_changes++;
       m_irq_line       = |(m_irq_status_reg & m_irq_enable);
       m_irq_status_reg = m_irq_status;
+
+      // The deparser settings are those of the model before this cycle's write.
+      if (dcfg_bus.ptp_delay !== m_ptp_delay)
+        fail($sformatf("PTP delay to the deparser %h, expected %h", dcfg_bus.ptp_delay, m_ptp_delay));
+      if (dcfg_bus.ptp_byte_time !== m_ptp_bt)
+        fail($sformatf("PTP byte time to the deparser %h, expected %h", dcfg_bus.ptp_byte_time, m_ptp_bt));
 
       // STATUS takes the bank bits in the cycle after its read address
       if (m_status_look) begin
@@ -522,7 +556,27 @@ module tb_cfg #(
             m_exp_bresp = OKAY;
           end
           K_CNT_CLEAR: begin
-            cnt_clear   = data[15:0];
+            cnt_clear   = data[COUNT_WORDS-1:0];
+            m_exp_bresp = OKAY;
+          end
+          K_PTP_LO: begin
+            m_ptp_staged = (m_ptp_staged & ~strobe_mask(m_wstrb)) | data;
+            m_exp_bresp  = OKAY;
+            if (m_wstrb != 4'hF) ptp_partial_writes++;
+          end
+          K_PTP_HI: begin
+            automatic logic [63:0] delay;
+            delay = {(m_ptp_delay[63:32] & ~strobe_mask(m_wstrb)) | data, m_ptp_staged};
+            if (delay != m_ptp_delay) ptp_delay_changes++;
+            m_ptp_delay = delay;
+            m_exp_bresp = OKAY;
+            if (m_wstrb != 4'hF) ptp_partial_writes++;
+          end
+          K_PTP_BT: begin
+            automatic logic [31:0] byte_time;
+            byte_time = (m_ptp_bt & ~strobe_mask(m_wstrb)) | data;
+            if (byte_time != m_ptp_bt) ptp_bt_changes++;
+            m_ptp_bt    = byte_time;
             m_exp_bresp = OKAY;
           end
           K_DP_CTRL: begin
@@ -607,8 +661,9 @@ module tb_cfg #(
       inc[CNT_MAU_MISMATCH]  = int'(evt_bus.mau_mismatch);
       inc[CNT_DROPS]         = int'(evt_bus.drops);
       inc[CNT_TBL_PARITY]    = int'(evt_bus.tbl_parity);
+      inc[CNT_PTP_MISSED]    = int'(evt_bus.ptp_missed);
       if (inc[CNT_TBL_PARITY] > 7) parity_wide_cycles++;
-      for (int c = 0; c < COUNTERS; c++) begin
+      for (int c = 0; c < COUNT_WORDS; c++) begin
         if (cnt_clear[c] || inc[c] != 0) changed = 1'b1;
         m_count[c] = cnt_clear[c] ? 32'(inc[c]) : m_count[c] + 32'(inc[c]);
       end
@@ -669,8 +724,11 @@ module tb_cfg #(
             m_exp_rdata = m_rdbk[32*(word % 64) +: 32];
             m_exact     = m_rdbk_known;
           end
+          K_PTP_LO:      m_exp_rdata = m_ptp_delay[31:0];
+          K_PTP_HI:      m_exp_rdata = m_ptp_delay[63:32];
+          K_PTP_BT:      m_exp_rdata = m_ptp_bt;
           K_COUNT: begin
-            m_exp_rdata = m_count[word % 16];
+            m_exp_rdata = m_count[word - 'h100];
             m_exact     = (cycle - m_last_change > 3);
           end
           K_DP: begin
@@ -896,7 +954,10 @@ module tb_cfg #(
     read_check(A_DP_CTRL);
     read_check(A_CNT_CLEAR);
     read_check(A_CMD);
-    for (int c = 0; c < COUNTERS; c++) read_check(A_COUNT + 16'(4 * c));
+    read_check(A_PTP_LO);
+    read_check(A_PTP_HI);
+    read_check(A_PTP_BT);
+    for (int c = 0; c < COUNT_WORDS; c++) read_check(A_COUNT + 16'(4 * c));
   endtask
 
   task automatic test_map(int count);
@@ -953,7 +1014,7 @@ module tb_cfg #(
     read_check(A_IRQ_STATUS);
     read_check(A_STATUS);
     read_check(A_PARITY_INFO);
-    for (int c = 0; c < COUNTERS; c++) read_check(A_COUNT + 16'(4 * c));
+    for (int c = 0; c < COUNT_WORDS; c++) read_check(A_COUNT + 16'(4 * c));
     quiet_reads++;
   endtask
 
@@ -1022,12 +1083,12 @@ module tb_cfg #(
         case ($urandom_range(0, 2))
           0: axi_write(A_CNT_CLEAR, $urandom, 4'($urandom));
           1: axi_write(A_IRQ_STATUS, $urandom, 4'($urandom));
-          default: read_check(A_COUNT + 16'(4 * $urandom_range(0, 15)));
+          default: read_check(A_COUNT + 16'(4 * $urandom_range(0, COUNT_WORDS - 1)));
         endcase
       end
       quiet_check();
       axi_write(A_IRQ_STATUS, $urandom);
-      axi_write(A_CNT_CLEAR, 32'h0000FFFF);
+      axi_write(A_CNT_CLEAR, 32'h0001FFFF);
       quiet_check();
     end
   endtask
@@ -1311,8 +1372,134 @@ module tb_cfg #(
     idle(80);
   endtask
 
+  // PTP SETTINGS
+  // The values expected below are written out from the register rules, on
+  // top of the model's check of every read and of the settings every cycle.
+  task automatic expect_read(logic [15:0] addr, logic [31:0] want, string what);
+    logic [31:0] data;
+    axi_read(addr, data);
+    if (data !== want) fail($sformatf("%s read %h, expected %h", what, data, want));
+  endtask
+
+  task automatic expect_delay(logic [63:0] want, string what);
+    if (dcfg_bus.ptp_delay !== want)
+      fail($sformatf("%s: PTP delay to the deparser %h, expected %h", what, dcfg_bus.ptp_delay, want));
+  endtask
+
+  task automatic test_ptp_words();
+    axi_write(A_PTP_LO, 32'h0);
+    axi_write(A_PTP_HI, 32'h0);
+    expect_delay(64'h0, "delay written as zero");
+
+    // The low word waits for the high word
+    axi_write(A_PTP_LO, 32'h89AB_CDEF);
+    idle(2);
+    expect_delay(64'h0, "low word staged");
+    expect_read(A_PTP_LO, 32'h0, "PTP_DELAY_LO with a word staged");
+    expect_read(A_PTP_HI, 32'h0, "PTP_DELAY_HI with a word staged");
+    axi_write(A_PTP_HI, 32'h0123_4567);
+    idle(2);
+    expect_delay(64'h0123_4567_89AB_CDEF, "both words written");
+    expect_read(A_PTP_LO, 32'h89AB_CDEF, "PTP_DELAY_LO in use");
+    expect_read(A_PTP_HI, 32'h0123_4567, "PTP_DELAY_HI in use");
+
+    // A second high word write takes the same staged low word
+    axi_write(A_PTP_HI, 32'hFFFF_FFFF);
+    idle(2);
+    expect_delay(64'hFFFF_FFFF_89AB_CDEF, "negative delay");
+
+    // Bytes with their strobe low keep the staged word and the high word in use
+    axi_write(A_PTP_LO, 32'h1122_3344, 4'b0101);
+    axi_write(A_PTP_HI, 32'h5566_7788, 4'b1010);
+    idle(2);
+    expect_delay(64'h55FF_77FF_8922_CD44, "partial strobes");
+    axi_write(A_PTP_LO, 32'h0, 4'b1111);
+    axi_write(A_PTP_HI, 32'h0, 4'b0000);
+    idle(2);
+    expect_delay(64'h55FF_77FF_0000_0000, "high word written with no strobe");
+
+    // Byte time
+    axi_write(A_PTP_BT, 32'h0A3D_70A4);
+    expect_read(A_PTP_BT, 32'h0A3D_70A4, "PTP_BYTE_TIME");
+    axi_write(A_PTP_BT, 32'hFFFF_0000, 4'b0011);
+    expect_read(A_PTP_BT, 32'h0A3D_0000, "PTP_BYTE_TIME after a partial write");
+    if (dcfg_bus.ptp_byte_time !== 32'h0A3D_0000)
+      fail($sformatf("PTP byte time to the deparser %h, expected 0a3d0000", dcfg_bus.ptp_byte_time));
+  endtask
+
+  // A write whose address and data are taken in cycle H reaches the
+  // deparser in cycle H + 2 and not in cycle H, so a return accepted after
+  // H + 2 uses the new value and one accepted before H the old.
+  task automatic ptp_take_timing(logic [15:0] addr, logic [31:0] value);
+    logic [63:0] delay_before;
+    logic [31:0] byte_time_before;
+    @(negedge clk);
+    delay_before     = dcfg_bus.ptp_delay;
+    byte_time_before = dcfg_bus.ptp_byte_time;
+    axi.awvalid <= 1'b1;
+    axi.awaddr  <= addr;
+    axi.wvalid  <= 1'b1;
+    axi.wdata   <= value;
+    axi.wstrb   <= 4'hF;
+    axi.bready  <= 1'b1;
+    @(posedge clk);
+    if (!(axi.awready && axi.wready)) fail("idle port refused a write");
+    if (dcfg_bus.ptp_delay !== delay_before || dcfg_bus.ptp_byte_time !== byte_time_before)
+      fail("PTP settings changed in the cycle their write was taken");
+    @(negedge clk);
+    axi.awvalid <= 1'b0;
+    axi.wvalid  <= 1'b0;
+    @(negedge clk);
+    if (addr == A_PTP_HI && dcfg_bus.ptp_delay !== {value, m_ptp_staged})
+      fail($sformatf("PTP delay %h two cycles after its write, expected %h", dcfg_bus.ptp_delay,
+                     {value, m_ptp_staged}));
+    if (addr == A_PTP_BT && dcfg_bus.ptp_byte_time !== value)
+      fail($sformatf("PTP byte time %h two cycles after its write, expected %h",
+                     dcfg_bus.ptp_byte_time, value));
+    while (!axi.bvalid) @(posedge clk);
+    @(negedge clk);
+    axi.bready <= 1'b0;
+  endtask
+
+  // Counter 16 counts up to four events a cycle and has its own clear bit.
+  task automatic test_ptp_missed();
+    logic [31:0] parity_count;
+    traffic = 1'b0;
+    idle(6);
+    axi_write(A_CNT_CLEAR, 32'h0001_0000);
+    idle(6);
+    expect_read(A_COUNT + 16'h40, 32'd0, "PTP_MISSED after its clear");
+    axi_read(A_COUNT + 16'h3C, parity_count);
+
+    @(posedge clk);
+    ptp_missed_hold  = 1'b1;
+    ptp_missed_level = 3'd4;
+    repeat (25) @(posedge clk);
+    for (int level = 3; level >= 1; level--) begin
+      ptp_missed_level = 3'(level);
+      @(posedge clk);
+    end
+    ptp_missed_hold = 1'b0;
+    idle(8);
+    expect_read(A_COUNT + 16'h40, 32'd106, "PTP_MISSED after 106 events");
+    expect_read(A_COUNT + 16'h3C, parity_count, "TBL_PARITY while only PTP_MISSED counted");
+
+    axi_write(A_CNT_CLEAR, 32'h0000_FFFF);
+    idle(6);
+    expect_read(A_COUNT + 16'h40, 32'd106, "PTP_MISSED after a clear of counters 0 to 15");
+    axi_write(A_CNT_CLEAR, 32'h0001_0000);
+    idle(6);
+    expect_read(A_COUNT + 16'h40, 32'd0, "PTP_MISSED after CNT_CLEAR bit 16");
+    read_check(A_COUNT + 16'h44);
+    if (last_rresp !== SLVERR) fail("the word after the last counter did not answer SLVERR");
+  endtask
+
   // Reset with a CMD waiting, a read in flight and events running
   task automatic reset_mid_traffic();
+    axi_write(A_PTP_LO, 32'hDEAD_BEEF);
+    axi_write(A_PTP_HI, 32'h1234_5678);
+    axi_write(A_PTP_LO, 32'hCAFE_F00D);
+    axi_write(A_PTP_BT, 32'h0000_0001);
     grant_pct = 0;
     traffic   = 1'b1;
     draw_entry(0, 3);
@@ -1339,6 +1526,11 @@ module tb_cfg #(
     idle(4);
     first_cycle_access($urandom);
     check_reset_values();
+    expect_read(A_PTP_BT, PTP_BT_INIT, "PTP_BYTE_TIME after reset");
+    expect_read(A_PTP_LO, 32'h0, "PTP_DELAY_LO after reset");
+    axi_write(A_PTP_HI, 32'h7777_0000);
+    idle(2);
+    expect_delay(64'h7777_0000_0000_0000, "high word alone after reset");
     commit_after_reset(STAGES - 1, 31);
     draw_entry(0, 16);
     load_staging(0, 27);
@@ -1383,8 +1575,16 @@ module tb_cfg #(
     irq_timing();
     for (int offset = -1; offset <= 1; offset++) begin
       collide(A_IRQ_STATUS, 32'h7F, offset);
-      collide(A_CNT_CLEAR, 32'hFFFF, offset);
+      collide(A_CNT_CLEAR, 32'h1FFFF, offset);
     end
+    phase("PTP settings");
+    test_ptp_words();
+    same_cycle(A_PTP_HI, $urandom);
+    same_cycle(A_PTP_LO, $urandom);
+    same_cycle(A_PTP_BT, $urandom);
+    ptp_take_timing(A_PTP_HI, $urandom);
+    ptp_take_timing(A_PTP_BT, $urandom);
+    test_ptp_missed();
     phase("deparse banks");
     test_dp(120);
     phase("configuration banks");
@@ -1420,12 +1620,17 @@ module tb_cfg #(
       fail($sformatf("too few bank cases: %0d old bank refusals, %0d switch ends, %0d force-completes",
                      old_bank_refusals, switch_ends, force_count));
     if (irq_changes < 20) fail($sformatf("irq changed only %0d times", irq_changes));
+    if (ptp_delay_changes < 8 || ptp_bt_changes < 4 || ptp_partial_writes < 4)
+      fail($sformatf("too few PTP writes: %0d delay changes, %0d byte time changes, %0d partial",
+                     ptp_delay_changes, ptp_bt_changes, ptp_partial_writes));
     $display("cfg: %0d reads checked, %0d left unchecked in traffic, %0d writes, %0d slots, closest slots %0d cycles",
              reads_checked, reads_skipped, writes_checked, issues, min_gap);
     $display("cfg: %0d irq changes checked, %0d cycles with more than 7 parity detections", irq_changes,
              parity_wide_cycles);
     $display("cfg: %0d old bank commits refused, %0d switches, %0d force-completes, %0d switch ends",
              old_bank_refusals, switch_count, force_count, switch_ends);
+    $display("cfg: %0d PTP delay changes, %0d byte time changes, %0d partial PTP writes",
+             ptp_delay_changes, ptp_bt_changes, ptp_partial_writes);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
