@@ -44,6 +44,7 @@ module cfg_formal
     input  logic       [           1:0]             evt_dp_err,
     input  logic       [           1:0]             evt_mau_mismatch,
     input  logic       [           1:0]             evt_drops,
+    input  logic       [           2:0]             evt_ptp_missed,
     // AXI slave outputs, for the path check
     output logic                                    awready,
     output logic                                    wready,
@@ -114,6 +115,7 @@ module cfg_formal
     evt.dp_err = evt_dp_err;
     evt.mau_mismatch = evt_mau_mismatch;
     evt.drops = evt_drops;
+    evt.ptp_missed = evt_ptp_missed;
   end
 
   ppu_cfg u_cfg (
@@ -308,6 +310,8 @@ module cfg_formal
       c_slverr : cover (b_fire && bresp == RESP_SLVERR);
       c_switch : cover (dcfg.switch_req);
       c_force : cover (dcfg.force_req);
+      c_ptp_delay : cover (dcfg.ptp_delay[63:32] != '0 && dcfg.ptp_delay[31:0] != '0);
+      c_ptp_byte_time : cover (dcfg.ptp_byte_time != PTP_BT_RESET);
     end
   end
 `else
