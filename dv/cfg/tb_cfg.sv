@@ -1093,6 +1093,20 @@ module tb_cfg #(
     end
   endtask
 
+  // A program write with some strobes low keeps the other bytes of the word.
+  task automatic dp_merge_check();
+    logic [15:0] addr;
+    @(negedge clk);
+    dcfg_bus.active  <= 1'b0;
+    dcfg_bus.pending <= 1'b0;
+    addr = A_DP1 + 16'(4 * $urandom_range(0, DP_BANK_WORDS - 1));
+    axi_write(addr, 32'hFFFF_FFFF);
+    axi_write(addr, 32'h0000_0000, 4'b0101);
+    expect_read(addr, 32'hFF00_FF00, "program word after a write of bytes 0 and 2");
+    axi_write(addr, 32'h1234_5678, 4'b1000);
+    expect_read(addr, 32'h1200_FF00, "program word after a write of byte 3");
+  endtask
+
   task automatic test_dp(int count);
     auto_end = 1'b0;
     for (int n = 0; n < count; n++) begin
@@ -1118,6 +1132,7 @@ module tb_cfg #(
       read_check(A_DP0 + 16'(4 * w));
       read_check(A_DP1 + 16'(4 * w));
     end
+    dp_merge_check();
     if (switch_count != m_switches) fail($sformatf("%0d switch requests, expected %0d", switch_count, m_switches));
     if (force_count != m_forces) fail($sformatf("%0d force-complete requests, expected %0d", force_count, m_forces));
     @(negedge clk);
