@@ -390,6 +390,18 @@ module ppu_cfg
     end
   end
 
+  // COUNTER SELECT
+  // A 5-bit index also names words past the last counter, so the select is
+  // built for the counters alone.
+  logic [31:0] count_word;
+
+  always_comb begin
+    count_word = '0;
+    for (int c = 0; c < COUNTERS; c++) begin
+      if (rd_addr_q[2+:COUNTER_SELECT_W] == COUNTER_SELECT_W'(c)) count_word = counters[c];
+    end
+  end
+
   // Registers sampled in the cycle after the address, before a write
   // accepted in the same cycle as the read has taken effect
   always_comb begin
@@ -405,7 +417,7 @@ module ppu_cfg
       REG_PTP_DELAY_LO: rd_word = ptp_delay_q[31:0];
       REG_PTP_DELAY_HI: rd_word = ptp_delay_q[63:32];
       REG_PTP_BYTE_TIME: rd_word = ptp_byte_time_q;
-      REG_COUNT: rd_word = counters[rd_addr_q[2+:COUNTER_SELECT_W]];
+      REG_COUNT: rd_word = count_word;
       default: rd_word = '0;
     endcase
   end
