@@ -19,13 +19,15 @@ module ppu_csum_upd
   input  logic [1:0]                ps_act,
   input  logic [1:0][HLEN_W-1:0]    ps_start,      // IP slot of the pseudo-header
   input  logic [1:0]                ps_v6,
+  input  logic [15:0]               field_sum,     // PTP correctionField word sum
 
   input  logic [PHV_W-1:0]          region,
 
   // CHECKSUM WORDS, five cycles after the region, in write order
   output logic [ROLES-1:0]          patch_act,
   output logic [ROLES-1:0][HLEN_W-1:0] patch_pos,    // high byte, the low byte follows
-  output logic [ROLES-1:0][15:0]    patch_value
+  output logic [ROLES-1:0][15:0]    patch_value,
+  output logic [1:0][15:0]          ptp_part       // sum(~C, ~field_sum) of each L4 word
 );
 
   localparam int BYTES       = PHV_BYTES;
@@ -131,6 +133,7 @@ module ppu_csum_upd
     logic [1:0][15:0]        l4_body_turned; // B'
     logic [1:0][1:0]         v4_in_l4;       // [L4 level][IPv4 level]
     logic                    inner_in_outer;
+    logic [15:0]             field_sum;
   } info_t;
 
   info_t info;
@@ -158,6 +161,7 @@ module ppu_csum_upd
       end
     end
     info.inner_in_outer = l4_act[1] && l4_word[1] >= l4_start[0];
+    info.field_sum      = field_sum;
   end
 
   always_ff @(posedge clk) begin
@@ -288,15 +292,33 @@ module ppu_csum_upd
   logic [15:0]      outer_new_q;
   logic [15:0]      inner_new_q2;
   logic [1:0][15:0] v4_new_q3;
+  logic [1:0][15:0] ptp_part_q;
 
+  // The PTP parts are taken beside the final words. The outer one adds the
+  // complemented field sum to the outer sum directly, except where a UDP
+  // zero result went out as 0xFFFF, whose complement is 0x0000.
   always_ff @(posedge clk) begin
     logic [15:0] inner_term;
+    logic [15:0] outer_sum;
+    logic [15:0] field_inv;
+    logic [15:0] inner_inv;
     inner_term   = (info_q[5].l4_odd[1] ^ info_q[5].l4_odd[0]) ? swap(inner_new_q) : inner_new_q;
-    outer_new_q  <= l4_result(fold(SUM_W'(outer_part_q)
-                                   + SUM_W'(info_q[5].inner_in_outer ? inner_term : 16'h0000)),
-                              info_q[5].l4_udp[0]);
+    if (!info_q[5].inner_in_outer) begin
+      inner_term = 16'h0000;
+    end
+    outer_sum    = fold(SUM_W'(outer_part_q) + SUM_W'(inner_term));
+    field_inv    = ~info_q[5].field_sum;
+    inner_inv    = ~inner_new_q;
+    outer_new_q  <= l4_result(outer_sum, info_q[5].l4_udp[0]);
     inner_new_q2 <= inner_new_q;
     v4_new_q3    <= v4_new_q2;
+
+    ptp_part_q[1] <= fold(SUM_W'(inner_inv) + SUM_W'(field_inv));
+    if (info_q[5].l4_udp[0] && outer_sum == 16'hFFFF) begin
+      ptp_part_q[0] <= field_inv;
+    end else begin
+      ptp_part_q[0] <= fold3(outer_part_q, inner_term, field_inv);
+    end
   end
 
   // CHECKSUM WORDS
@@ -315,5 +337,7 @@ module ppu_csum_upd
     patch_pos[3]   = info_q[6].l4_word[0];
     patch_value[3] = outer_new_q;
   end
+
+  assign ptp_part = ptp_part_q;
 
 endmodule

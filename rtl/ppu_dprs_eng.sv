@@ -17,6 +17,12 @@ module ppu_dprs_eng
     input logic                    in_drop,
     input logic                    in_bank,
     input logic                    in_no_prog,
+    input logic       [  TS_W-1:0] in_ts,
+    input logic                    in_ptp,
+
+    // PTP REGISTERS, taken with the return
+    input logic [    TS_W-1:0] ptp_delay,
+    input logic [PTP_BT_W-1:0] ptp_byte_time,
 
     // PROGRAM
     input logic     [1:0][DP_BENES_CTL_W-1:0] benes,
@@ -27,17 +33,18 @@ module ppu_dprs_eng
     output logic [PHV_W-1:0] region,
 
     // RECORD
-    output logic                             out_valid,
-    output logic    [  ID_W-1:0]             out_id,
-    output logic    [PORT_W-1:0]             out_egr_port,
-    output logic                             out_drop,
-    output logic                             out_bank,
-    output dp_err_e                          out_err,
-    output logic    [ OFF_W-1:0]             out_hlen_old,
-    output logic    [HLEN_W-1:0]             out_hlen_new,
-    output logic    [ ROLES-1:0]             out_patch_act,
-    output logic    [ ROLES-1:0][HLEN_W-1:0] out_patch_pos,
-    output logic    [ ROLES-1:0][      15:0] out_patch_value
+    output logic                              out_valid,
+    output logic     [  ID_W-1:0]             out_id,
+    output logic     [PORT_W-1:0]             out_egr_port,
+    output logic                              out_drop,
+    output logic                              out_bank,
+    output dp_err_e                           out_err,
+    output logic     [ OFF_W-1:0]             out_hlen_old,
+    output logic     [HLEN_W-1:0]             out_hlen_new,
+    output logic     [ ROLES-1:0]             out_patch_act,
+    output logic     [ ROLES-1:0][HLEN_W-1:0] out_patch_pos,
+    output logic     [ ROLES-1:0][      15:0] out_patch_value,
+    output ptp_job_t                          out_ptp
 );
 
   localparam int LATENCY = 13;  // stages after the input register
@@ -50,10 +57,12 @@ module ppu_dprs_eng
   localparam int UNIT_IPV4 = 0;
   localparam int UNIT_L4 = 2;
   localparam int UNIT_PSEUDO = 4;
-  localparam int UNITS = 6;
+  localparam int UNIT_PTP = 6;
+  localparam int UNITS = 7;
 
   typedef struct packed {
     logic              valid;
+    logic              ptp;
     logic              bank;
     logic              no_prog;
     logic              drop;
@@ -73,6 +82,7 @@ module ppu_dprs_eng
     end else begin
       carry[0].valid <= in_valid;
     end
+    carry[0].ptp      <= in_ptp;
     carry[0].bank     <= in_bank;
     carry[0].no_prog  <= in_no_prog;
     carry[0].drop     <= in_drop;
@@ -88,6 +98,7 @@ module ppu_dprs_eng
       end else begin
         carry[s].valid <= carry[s-1].valid;
       end
+      carry[s].ptp      <= carry[s-1].ptp;
       carry[s].bank     <= carry[s-1].bank;
       carry[s].no_prog  <= carry[s-1].no_prog;
       carry[s].drop     <= carry[s-1].drop;
@@ -302,12 +313,13 @@ module ppu_dprs_eng
   // The first emitted slot of each kind serves its role.
   function automatic logic kind_match(int unit, csum_kind_e kind);
     case (unit)
-      UNIT_IPV4:     return kind == CK_OUTER_IPV4;
-      UNIT_IPV4 + 1: return kind == CK_INNER_IPV4;
-      UNIT_L4:       return kind == CK_OUTER_UDP || kind == CK_OUTER_TCP;
-      UNIT_L4 + 1:   return kind == CK_INNER_UDP || kind == CK_INNER_TCP;
-      UNIT_PSEUDO:   return kind == CK_OUTER_IPV4 || kind == CK_OUTER_IPV6;
-      default:       return kind == CK_INNER_IPV4 || kind == CK_INNER_IPV6;
+      UNIT_IPV4:       return kind == CK_OUTER_IPV4;
+      UNIT_IPV4 + 1:   return kind == CK_INNER_IPV4;
+      UNIT_L4:         return kind == CK_OUTER_UDP || kind == CK_OUTER_TCP;
+      UNIT_L4 + 1:     return kind == CK_INNER_UDP || kind == CK_INNER_TCP;
+      UNIT_PSEUDO:     return kind == CK_OUTER_IPV4 || kind == CK_OUTER_IPV6;
+      UNIT_PSEUDO + 1: return kind == CK_INNER_IPV4 || kind == CK_INNER_IPV6;
+      default:         return kind == CK_PTP;
     endcase
   endfunction
 
@@ -421,6 +433,150 @@ module ppu_dprs_eng
     end
   end
 
+  // PTP TIMES
+  // The receive time and PTP_DELAY are taken with the return, and their
+  // difference waits for the correctionField. The 64-bit adds here and
+  // below take two cycles, a half each, because one cycle does not hold a
+  // 64-bit carry chain.
+  localparam int TS_HALF = TS_W / 2;
+
+  logic [   TS_W-1:0] ts_q;
+  logic [   TS_W-1:0] delay_q;
+  logic [  TS_HALF:0] offset_low_q1;  // with its carry
+  logic [TS_HALF-1:0] delay_high_q1;
+  logic [TS_HALF-1:0] ts_high_inv_q1;
+  logic [   TS_W-1:0] offset_q[2:6];  // PTP_DELAY - receive time
+  logic [PTP_BT_W-1:0] byte_time_in[0:5];
+
+  always_ff @(posedge clk) begin
+    ts_q <= in_ts;
+    delay_q <= ptp_delay;
+    byte_time_in[0] <= ptp_byte_time;
+    offset_low_q1 <= {1'b0, delay_q[TS_HALF-1:0]} + {1'b0, ~ts_q[TS_HALF-1:0]} + (TS_HALF + 1)'(1);
+    delay_high_q1 <= delay_q[TS_W-1:TS_HALF];
+    ts_high_inv_q1 <= ~ts_q[TS_W-1:TS_HALF];
+    offset_q[2] <= {
+      delay_high_q1 + ts_high_inv_q1 + TS_HALF'(offset_low_q1[TS_HALF]), offset_low_q1[TS_HALF-1:0]
+    };
+    for (int s = 3; s <= 6; s++) begin
+      offset_q[s] <= offset_q[s-1];
+    end
+    for (int s = 1; s <= 5; s++) begin
+      byte_time_in[s] <= byte_time_in[s-1];
+    end
+  end
+
+  // PTP SLOT
+  typedef struct packed {
+    logic              en;
+    logic              miss;
+    logic [HLEN_W-1:0] field_pos;
+    logic              csum_en;
+    logic              csum_inner;
+    logic              csum_udp;
+    logic [HLEN_W-1:0] csum_pos;
+  } ptp_ctl_t;
+
+  logic                  ptp_en_q5;
+  logic                  ptp_miss_q5;
+  logic     [HLEN_W-1:0] field_pos_q5;
+  logic     [HLEN_W-1:0] field_at_q5;  // template byte of the field
+  logic     [       1:0] l4_ahead_q5;  // L4 role slot comes before the PTP slot
+  ptp_ctl_t              ptp_q                                                  [6:LATENCY];
+
+  always_ff @(posedge clk) begin
+    logic [SLOT_IDX_W-1:0] ptp_slot;
+    logic                  usable;
+    logic                  wanted;
+    ptp_slot = pick_q4[UNIT_PTP];
+    usable   = found_q4[UNIT_PTP] && len_q4[ptp_slot] >= 9'(PTP_MIN_SLOT);
+    wanted   = carry[4].ptp && !carry[4].drop && err_q4 == DPE_NONE;
+    ptp_en_q5    <= wanted && usable;
+    ptp_miss_q5  <= wanted && !usable;
+    field_pos_q5 <= slot_start(prefix_q4, len_q4, ptp_slot) + HLEN_W'(PTP_FIELD_OFF);
+    field_at_q5  <= HLEN_W'(slot[4][ptp_slot].pos) + HLEN_W'(PTP_FIELD_OFF);
+    for (int v = 0; v < 2; v++) begin
+      l4_ahead_q5[v] <= pick_q4[UNIT_L4+v] < ptp_slot;
+    end
+  end
+
+  // Only the innermost L4 word written ahead of the PTP slot is adjusted,
+  // because an outer sum that covers the inner word already balances the
+  // field change through it.
+  always_ff @(posedge clk) begin
+    logic use_inner;
+    logic use_outer;
+    logic level;
+    use_inner = l4_act_q[5][1] && l4_ahead_q5[1];
+    use_outer = l4_act_q[5][0] && l4_ahead_q5[0];
+    level     = use_inner;
+    ptp_q[6].en <= ptp_en_q5;
+    ptp_q[6].miss <= ptp_miss_q5;
+    ptp_q[6].field_pos <= ptp_en_q5 ? field_pos_q5 : '0;
+    ptp_q[6].csum_en <= ptp_en_q5 && (use_inner || use_outer);
+    ptp_q[6].csum_inner <= use_inner;
+    ptp_q[6].csum_udp <= ptp_en_q5 && (use_inner || use_outer) && l4_udp_q[5][level];
+    ptp_q[6].csum_pos   <= (ptp_en_q5 && (use_inner || use_outer))
+                           ? l4_start_q[5][level] + (l4_udp_q[5][level] ? HLEN_W'(6) : HLEN_W'(16))
+                           : '0;
+    for (int s = 7; s <= LATENCY; s++) begin
+      ptp_q[s] <= ptp_q[s-1];
+    end
+  end
+
+  // CORRECTION FIELD
+  // The field is read from the template image at the slot's programmed
+  // position. The shifter takes the high position bits first, so each level
+  // keeps only the bytes that the lower bits can still reach.
+  function automatic logic [63:0] template_field(logic [PHV_W-1:0] tmpl, logic [HLEN_W-1:0] at);
+    logic [2*PHV_BYTES+6:0][7:0] window;
+    window = '0;
+    for (int i = 0; i < PHV_BYTES; i++) begin
+      window[i] = tmpl[8*i+:8];
+    end
+    for (int b = HLEN_W - 1; b >= 0; b--) begin
+      for (int i = 0; i < (1 << b) + 7; i++) begin
+        if (at[b]) begin
+          window[i] = window[i+(1<<b)];
+        end
+      end
+    end
+    return {window[0], window[1], window[2], window[3], window[4], window[5], window[6], window[7]};
+  endfunction
+
+  function automatic logic [15:0] word_sum(logic [63:0] field);
+    logic [17:0] total;
+    logic [16:0] folded;
+    total  = 18'(field[63:48]) + 18'(field[47:32]) + 18'(field[31:16]) + 18'(field[15:0]);
+    folded = 17'(total[15:0]) + 17'(total[17:16]);
+    return folded[15:0] + 16'(folded[16]);
+  endfunction
+
+  logic [        63:0] field_q6;
+  logic [   TS_HALF:0] base_low_q7;  // with its carry
+  logic [ TS_HALF-1:0] field_high_q7;
+  logic [ TS_HALF-1:0] offset_high_q7;
+  logic [    TS_W-1:0] base_q                         [8:LATENCY];
+  logic [        15:0] field_sum_q7;
+  logic [PTP_BT_W-1:0] byte_time_q                    [6:LATENCY];
+
+  always_ff @(posedge clk) begin
+    field_q6 <= template_field(image[5], field_at_q5);
+    base_low_q7 <= {1'b0, field_q6[TS_HALF-1:0]} + {1'b0, offset_q[6][TS_HALF-1:0]};
+    field_high_q7 <= field_q6[TS_W-1:TS_HALF];
+    offset_high_q7 <= offset_q[6][TS_W-1:TS_HALF];
+    base_q[8]      <= ptp_q[7].en ? {field_high_q7 + offset_high_q7 + TS_HALF'(base_low_q7[TS_HALF]),
+                                     base_low_q7[TS_HALF-1:0]} : '0;
+    field_sum_q7 <= word_sum(field_q6);
+    byte_time_q[6] <= ptp_en_q5 ? byte_time_in[5] : '0;
+    for (int s = 9; s <= LATENCY; s++) begin
+      base_q[s] <= base_q[s-1];
+    end
+    for (int s = 7; s <= LATENCY; s++) begin
+      byte_time_q[s] <= byte_time_q[s-1];
+    end
+  end
+
   // COMPACTION
   logic [PHV_W-1:0] region_q8;
 
@@ -435,6 +591,8 @@ module ppu_dprs_eng
   assign region       = region_q8;
 
   // CHECKSUM WORDS
+  logic [1:0][15:0] ptp_part;
+
   ppu_csum_upd u_csum (
       .clk        (clk),
       .hlen       (hlen_q[7]),
@@ -451,10 +609,12 @@ module ppu_dprs_eng
       .ps_act     (ps_act_q[7]),
       .ps_start   (ps_start_q[7]),
       .ps_v6      (ps_v6_q[7]),
+      .field_sum  (field_sum_q7),
       .region     (region_q8),
       .patch_act  (out_patch_act),
       .patch_pos  (out_patch_pos),
-      .patch_value(out_patch_value)
+      .patch_value(out_patch_value),
+      .ptp_part   (ptp_part)
   );
 
   // RECORD
@@ -467,6 +627,18 @@ module ppu_dprs_eng
     out_err      = err_q[LATENCY];
     out_hlen_old = carry[LATENCY].pay_off;
     out_hlen_new = (err_q[LATENCY] == DPE_NONE) ? hlen_late[LATENCY] : '0;
+  end
+
+  always_comb begin
+    out_ptp.en        = ptp_q[LATENCY].en;
+    out_ptp.miss      = ptp_q[LATENCY].miss;
+    out_ptp.field_pos = ptp_q[LATENCY].field_pos;
+    out_ptp.base      = base_q[LATENCY];
+    out_ptp.byte_time = byte_time_q[LATENCY];
+    out_ptp.csum_en   = ptp_q[LATENCY].csum_en;
+    out_ptp.csum_pos  = ptp_q[LATENCY].csum_pos;
+    out_ptp.csum_udp  = ptp_q[LATENCY].csum_udp;
+    out_ptp.csum_part = ptp_q[LATENCY].csum_en ? ptp_part[ptp_q[LATENCY].csum_inner] : '0;
   end
 
 endmodule

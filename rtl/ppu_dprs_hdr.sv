@@ -12,6 +12,10 @@ module ppu_dprs_hdr
     input dp_slot_t [1:0][      DP_SLOTS-1:0] slots,
     input logic     [1:0]                     loaded,
 
+    // PTP REGISTERS
+    input logic [    TS_W-1:0] ptp_delay,
+    input logic [PTP_BT_W-1:0] ptp_byte_time,
+
     // EVENTS
     output logic [1:0] dp_err,
     output logic [1:0] drops
@@ -25,6 +29,7 @@ module ppu_dprs_hdr
 
   // Record fields that arrive after the region, one engine
   typedef struct packed {
+    ptp_job_t                       ptp;
     logic [PATCHES-1:0][15:0]       patch_value;
     logic [PATCHES-1:0][HLEN_W-1:0] patch_pos;
     logic [PATCHES-1:0]             patch_act;
@@ -68,6 +73,10 @@ module ppu_dprs_hdr
         .in_drop        (rtn.meta[e].drop),
         .in_bank        (rtn.meta[e].bank),
         .in_no_prog     (!loaded[rtn.meta[e].bank]),
+        .in_ts          (rtn.meta[e].ts),
+        .in_ptp         (rtn.meta[e].ptp),
+        .ptp_delay      (ptp_delay),
+        .ptp_byte_time  (ptp_byte_time),
         .benes          (benes),
         .slots          (slots),
         .region_valid   (region_valid[e]),
@@ -82,7 +91,8 @@ module ppu_dprs_hdr
         .out_hlen_new   (eng_tail[e].hlen_new),
         .out_patch_act  (eng_tail[e].patch_act),
         .out_patch_pos  (eng_tail[e].patch_pos),
-        .out_patch_value(eng_tail[e].patch_value)
+        .out_patch_value(eng_tail[e].patch_value),
+        .out_ptp        (eng_tail[e].ptp)
     );
   end
 
@@ -190,6 +200,7 @@ module ppu_dprs_hdr
         end
         head_rec[e].hdr[8*t+:8] = value;
       end
+      head_rec[e].ptp      = head_tail[e].ptp;
       head_rec[e].hlen_new = head_tail[e].hlen_new;
       head_rec[e].hlen_old = head_tail[e].hlen_old;
       head_rec[e].bank     = head_tail[e].bank;
