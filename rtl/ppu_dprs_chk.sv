@@ -47,6 +47,40 @@ module ppu_dprs_chk
       hdr_rec
   ));
 
+  // PTP JOBS
+  // The job fields other than en and miss are zero when they carry nothing.
+  for (genvar r = 0; r < 2; r++) begin : g_ptp
+    ptp_job_t job;
+
+    assign job = hdr_rec[r].ptp;
+
+    a_ptp_one :
+    assert property (@(posedge clk) disable iff (!rst_n) hdr_valid[r] |-> !(job.en && job.miss));
+
+    a_ptp_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_valid[r] && (job.en || job.miss) |-> !hdr_rec[r].drop && hdr_rec[r].err == DPE_NONE);
+
+    a_ptp_field :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_valid[r] && job.en |-> (HLEN_W + 1)'(job.field_pos) + (HLEN_W + 1)'(PTP_FIELD_OFF)
+                                 <= (HLEN_W + 1)'(hdr_rec[r].hlen_new));
+
+    a_ptp_csum :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_valid[r] && job.csum_en |-> job.en && (HLEN_W + 1)'(job.csum_pos) + (HLEN_W + 1)'(2)
+                                      <= (HLEN_W + 1)'(hdr_rec[r].hlen_new));
+
+    a_ptp_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_valid[r] && !job.en |-> job.field_pos == '0 && job.base == '0 && job.byte_time == '0
+                                  && !job.csum_en);
+
+    a_ptp_csum_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_valid[r] && !job.csum_en |-> job.csum_pos == '0 && !job.csum_udp && job.csum_part == '0);
+  end
+
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count <= OCCUPANCY_W'(DEPTH));
 
