@@ -20,9 +20,11 @@ constexpr int kSlots = 32;
 constexpr int kSlotW = 56;
 constexpr int kCols = 17;
 constexpr int kHalf = 256;
-constexpr int kMetaW = 357;
+constexpr int kMetaW = 358;
+constexpr int kPtpMinSlot = 16;
+constexpr int kPtpFieldOff = 8;
 
-enum Kind { NONE = 0, V4_OUT, V4_IN, V6_OUT, V6_IN, UDP_OUT, TCP_OUT, UDP_IN, TCP_IN };
+enum Kind { NONE = 0, V4_OUT, V4_IN, V6_OUT, V6_IN, UDP_OUT, TCP_OUT, UDP_IN, TCP_IN, PTP };
 
 struct Slot {
   int en, hv_idx, pos, cap, len_mode, len_byte, len_shift, len_width, len_const, kind;
@@ -61,12 +63,13 @@ void write_slot(uint32_t *slots, int k, const Slot &s) {
 // Metadata fields at their bit positions in phv_meta_t
 struct Meta {
   uint32_t id;
+  uint64_t ts;
   uint64_t hv, hv_parse;
   uint32_t pay_off;
   uint32_t l4len[2];
   uint32_t valid;
   uint32_t sum[4];
-  uint32_t egr_port, drop;
+  uint32_t egr_port, drop, ptp;
 };
 
 constexpr int kCsumLsb = 247;
@@ -74,6 +77,7 @@ constexpr int kCsumLsb = 247;
 Meta read_meta(const uint32_t *m) {
   Meta x;
   x.id = static_cast<uint32_t>(get_bits(m, 0, 16));
+  x.ts = get_bits(m, 24, 64);
   x.hv = get_bits(m, 110, 64);
   x.hv_parse = get_bits(m, 174, 64);
   x.pay_off = static_cast<uint32_t>(get_bits(m, 238, 9));
@@ -83,12 +87,14 @@ Meta read_meta(const uint32_t *m) {
   for (int r = 0; r < 4; r++) x.sum[r] = static_cast<uint32_t>(get_bits(m, kCsumLsb + 36 + 16 * r, 16));
   x.egr_port = static_cast<uint32_t>(get_bits(m, 347, 8));
   x.drop = static_cast<uint32_t>(get_bits(m, 355, 1));
+  x.ptp = static_cast<uint32_t>(get_bits(m, 357, 1));
   return x;
 }
 
 void write_meta(uint32_t *m, const Meta &x) {
   std::memset(m, 0, sizeof(uint32_t) * ((kMetaW + 31) / 32));
   put_bits(m, 0, 16, x.id);
+  put_bits(m, 24, 64, x.ts);
   put_bits(m, 110, 64, x.hv);
   put_bits(m, 174, 64, x.hv_parse);
   put_bits(m, 238, 9, x.pay_off);
@@ -98,12 +104,24 @@ void write_meta(uint32_t *m, const Meta &x) {
   for (int r = 0; r < 4; r++) put_bits(m, kCsumLsb + 36 + 16 * r, 16, x.sum[r]);
   put_bits(m, 347, 8, x.egr_port);
   put_bits(m, 355, 1, x.drop);
+  put_bits(m, 357, 1, x.ptp);
 }
+
+// The correctionField update prepared for the egress
+struct PtpJob {
+  bool en = false, miss = false;
+  int field_pos = 0;
+  uint64_t base = 0;
+  bool csum_en = false, csum_udp = false;
+  int csum_pos = 0;
+  uint16_t csum_part = 0;
+};
 
 struct Result {
   int err = 0;
   int hlen = 0;
   std::vector<uint8_t> region;
+  PtpJob ptp;
   // Sums before the final complement, for the stimulus that aims at 0xFFFF
   uint16_t l4_partial[2] = {0, 0};
   bool l4_done[2] = {false, false};
@@ -114,7 +132,34 @@ struct Result {
 bool bit_of(uint64_t v, int i) { return (v >> i) & 1; }
 
 // Checksum cases met by the model, for the coverage check at the end
-enum Case { V4_EDIT, V4_INSERT, UDP_EVEN, UDP_ODD, TCP_EVEN, TCP_ODD, OVER_V6, UDP_ZERO_SENT, L4_SKIPPED, CASES };
+enum Case {
+  V4_EDIT,
+  V4_INSERT,
+  UDP_EVEN,
+  UDP_ODD,
+  TCP_EVEN,
+  TCP_ODD,
+  OVER_V6,
+  UDP_ZERO_SENT,
+  L4_SKIPPED,
+  PTP_INNER_UDP,
+  PTP_OUTER_UDP,
+  PTP_OUTER_INNER_ZERO,
+  PTP_TCP,
+  PTP_NO_WORD,
+  PTP_INNER_ON_FFFF,
+  PTP_OUTER_ON_FFFF,
+  PTP_FIELD_ZERO,
+  PTP_FIELD_SUM_FFFF,
+  PTP_OUTER_FFFF_BOTH,
+  PTP_NO_SLOT,
+  PTP_SHORT,
+  PTP_SECOND_SLOT,
+  PTP_DROP,
+  PTP_CAPACITY,
+  PTP_NO_PROG,
+  CASES
+};
 int case_count[CASES];
 bool counting = false;
 
@@ -132,10 +177,11 @@ int first_emitted(const std::vector<Slot> &slot, const std::vector<int> &start, 
 
 // The spec's steps in their written order, one byte at a time.
 Result run_model(const uint8_t *phv, const Meta &meta, const uint32_t *benes, const uint32_t *slots,
-                 bool loaded, const uint16_t *force_body) {
+                 bool loaded, const uint16_t *force_body, uint64_t delay) {
   Result r;
   r.region.assign(kPhvBytes, 0);
   if (!loaded) {
+    if (meta.ptp) count(PTP_NO_PROG);
     r.err = 2;
     return r;
   }
@@ -175,6 +221,7 @@ Result run_model(const uint8_t *phv, const Meta &meta, const uint32_t *benes, co
   }
   int hlen = static_cast<int>(region.size());
   if (over || hlen > kPhvBytes) {
+    if (meta.ptp) count(PTP_CAPACITY);
     r.err = 1;
     return r;
   }
@@ -205,6 +252,8 @@ Result run_model(const uint8_t *phv, const Meta &meta, const uint32_t *benes, co
   }
 
   // L4 headers, inner first
+  int l4_slot[2] = {-1, -1};
+  int l4_word[2] = {0, 0};
   for (int v = 1; v >= 0; v--) {
     int k = first_emitted(slot, start, emit, v == 0 ? UDP_OUT : UDP_IN, v == 0 ? TCP_OUT : TCP_IN);
     if (k < 0) continue;
@@ -250,6 +299,55 @@ Result run_model(const uint8_t *phv, const Meta &meta, const uint32_t *benes, co
       count(UDP_ZERO_SENT);
     }
     put16(l4 + word, value);
+    l4_slot[v] = k;
+    l4_word[v] = l4 + word;
+  }
+
+  // PTP job: field, time terms and the checksum word left to adjust
+  if (meta.ptp && meta.drop) count(PTP_DROP);
+  if (meta.ptp && !meta.drop) {
+    int k = first_emitted(slot, start, emit, PTP, -1);
+    for (int j = k + 1; k >= 0 && j < kSlots; j++) {
+      if (emit[j] && slot[j].kind == PTP) count(PTP_SECOND_SLOT);
+    }
+    if (k < 0 || length[k] < kPtpMinSlot) {
+      count(k < 0 ? PTP_NO_SLOT : PTP_SHORT);
+      r.ptp.miss = true;
+    } else {
+      r.ptp.en = true;
+      r.ptp.field_pos = start[k] + kPtpFieldOff;
+      uint64_t c = 0;
+      for (int i = 0; i < 8; i++) c = (c << 8) | region[r.ptp.field_pos + i];
+      r.ptp.base = c - meta.ts + delay;
+      uint64_t words = 0;
+      for (int i = 0; i < 4; i++) words += (c >> (16 * i)) & 0xFFFF;
+      if (c == 0) count(PTP_FIELD_ZERO);
+      if (fold(words) == 0xFFFF) count(PTP_FIELD_SUM_FFFF);
+      int v = -1;
+      if (l4_slot[1] >= 0 && l4_slot[1] < k) {
+        v = 1;
+      } else if (l4_slot[0] >= 0 && l4_slot[0] < k) {
+        v = 0;
+        int inner = first_emitted(slot, start, emit, UDP_IN, -1);
+        if (inner >= 0 && inner < k && !((meta.valid >> 3) & 1)) count(PTP_OUTER_INNER_ZERO);
+      }
+      if (v < 0) {
+        count(PTP_NO_WORD);
+      } else {
+        int kind = slot[l4_slot[v]].kind;
+        r.ptp.csum_en = true;
+        r.ptp.csum_udp = kind == UDP_OUT || kind == UDP_IN;
+        r.ptp.csum_pos = l4_word[v];
+        uint16_t word = static_cast<uint16_t>((region[l4_word[v]] << 8) | region[l4_word[v] + 1]);
+        uint64_t m = 0;
+        for (int i = 0; i < 4; i++) m += (c >> (16 * i)) & 0xFFFF;
+        r.ptp.csum_part = fold(uint64_t(inv16(word)) + inv16(fold(m)));
+        if (!r.ptp.csum_udp) count(PTP_TCP);
+        else count(v == 1 ? PTP_INNER_UDP : PTP_OUTER_UDP);
+        if (word == 0xFFFF) count(v == 1 ? PTP_INNER_ON_FFFF : PTP_OUTER_ON_FFFF);
+        if (word == 0xFFFF && v == 0 && r.ptp.csum_udp && fold(m) == 0xFFFF) count(PTP_OUTER_FFFF_BOTH);
+      }
+    }
   }
 
   r.hlen = hlen;
@@ -290,19 +388,43 @@ Shape l4_shape(bool udp, int level) {
   return Shape{level ? TCP_IN : TCP_OUT, 2, 4, 4, 0, 60};
 }
 
+// A PTP header of 34 bytes, a short one, or one whose length field puts it
+// on either side of the 16 bytes that hold the correctionField.
+Shape ptp_shape(ppu::Rng &rng) {
+  uint32_t pick = rng.below(100);
+  if (pick < 70) {
+    int cap = 34 + rng.below(11);
+    return Shape{PTP, 0, 0, 0, 34, cap};
+  }
+  if (pick < 85) {
+    int len = 8 + rng.below(8);
+    return Shape{PTP, 0, 0, 0, len, len};
+  }
+  return Shape{PTP, 2, 0, 4, 0, 44};
+}
+
 void make_program(uint32_t seed, uint32_t *benes, uint32_t *slots) {
   ppu::Rng rng(seed);
   for (int w = 0; w < kCols * kHalf / 32; w++) benes[w] = static_cast<uint32_t>(rng.next());
   std::memset(slots, 0, sizeof(uint32_t) * (kSlots * kSlotW / 32));
 
+  // PTP slots ahead of every L4 slot, between the levels and after the inner
+  // L4 slot. Slots are emitted at random, so the first emitted one, the PTP
+  // slot, changes from packet to packet.
   std::vector<Shape> order;
+  if (rng.chance(30)) order.push_back(ptp_shape(rng));
   for (int level = 0; level < 2; level++) {
     int before = rng.below(3);
     for (int i = 0; i < before; i++) order.push_back(filler(rng));
     bool v6 = rng.chance(40);
     order.push_back(ip_shape(v6, level));
     if (rng.chance(30)) order.push_back(filler(rng));
-    order.push_back(l4_shape(rng.chance(50), level));
+    order.push_back(l4_shape(rng.chance(65), level));
+    if (rng.chance(level == 0 ? 50 : 85)) {
+      if (rng.chance(20)) order.push_back(filler(rng));
+      order.push_back(ptp_shape(rng));
+      if (level == 1 && rng.chance(60)) order.push_back(ptp_shape(rng));
+    }
   }
   while (order.size() < 24 && rng.chance(80)) order.push_back(filler(rng));
 
@@ -332,6 +454,45 @@ void make_program(uint32_t seed, uint32_t *benes, uint32_t *slots) {
   }
 }
 
+// Sets the correctionField of the first emitted PTP slot to zero, or to a
+// value whose word sum is 0xFFFF, through the PHV bytes that the Benes
+// network routes there. Returns false when a length field sits among them.
+bool force_field(ppu::Rng &rng, uint8_t *phv, const Meta &m, const uint32_t *benes, const uint32_t *slots,
+                 bool *sum_ffff) {
+  std::vector<int> source(kPhvBytes);
+  for (int t = 0; t < kPhvBytes; t++) source[t] = t;
+  for (int c = 0; c < kCols; c++) {
+    int dim = (c < 9) ? 8 - c : c - 8;
+    for (int j = 0; j < kHalf; j++) {
+      int p0 = ((j >> dim) << (dim + 1)) | (j & ((1 << dim) - 1));
+      int p1 = p0 + (1 << dim);
+      if (get_bits(benes, c * kHalf + j, 1)) std::swap(source[p0], source[p1]);
+    }
+  }
+  int k = -1;
+  for (int j = 0; j < kSlots && k < 0; j++) {
+    Slot s = read_slot(slots, j);
+    if (s.en && bit_of(m.hv, s.hv_idx) && s.kind == PTP) k = j;
+  }
+  if (k < 0) return false;
+  int at = read_slot(slots, k).pos + kPtpFieldOff;
+  if (at + 8 > kPhvBytes) return false;
+  for (int j = 0; j < kSlots; j++) {
+    Slot s = read_slot(slots, j);
+    for (int i = 0; i < 8; i++) {
+      if (s.en && s.len_mode != 0 && source[at + i] == s.len_byte) return false;
+    }
+  }
+  uint64_t c = 0;
+  *sum_ffff = rng.chance(50);
+  if (*sum_ffff) {
+    uint64_t w[3] = {rng.below(65536), rng.below(65536), rng.below(65536)};
+    c = (w[0] << 48) | (w[1] << 32) | (w[2] << 16) | inv16(fold(w[0] + w[1] + w[2]));
+  }
+  for (int i = 0; i < 8; i++) phv[source[at + i]] = static_cast<uint8_t>(c >> (56 - 8 * i));
+  return true;
+}
+
 void make_return(uint32_t seed, const uint32_t *benes, const uint32_t *slots, uint32_t id, int mode,
                  uint32_t *phv_words, uint32_t *meta_words) {
   ppu::Rng rng(seed);
@@ -349,6 +510,8 @@ void make_return(uint32_t seed, const uint32_t *benes, const uint32_t *slots, ui
   for (int r = 0; r < 4; r++) m.sum[r] = rng.below(65536);
   m.egr_port = rng.below(256);
   m.drop = rng.chance(5);
+  m.ptp = rng.chance(50);
+  m.ts = rng.next();
 
   // length fields: mostly inside the capacity, sometimes just over it
   bool overflow = rng.chance(4);
@@ -374,12 +537,21 @@ void make_return(uint32_t seed, const uint32_t *benes, const uint32_t *slots, ui
   for (int r = 0; r < 4; r++) {
     if (rng.chance(10)) m.valid &= ~(1u << r);
   }
+  // an inner UDP checksum of zero sends the PTP adjustment to the outer one
+  if (m.ptp && rng.chance(20)) m.valid &= ~8u;
+
+  // PTP returns are aimed at UDP zero results more often, and most often
+  // with a field whose word sum is 0xFFFF, because only that pair tells the
+  // two zeros of the sum apart.
+  bool sum_ffff = false;
+  bool forced = m.ptp && rng.chance(30) && force_field(rng, phv, m, benes, slots, &sum_ffff);
+  bool aim = mode == 1 || (m.ptp && rng.chance(15)) || (forced && sum_ffff && rng.chance(50));
 
   // mode 1 aims the UDP results at zero, to see them sent as 0xFFFF
-  if (mode == 1) {
+  if (aim) {
     uint16_t body[2] = {static_cast<uint16_t>(m.sum[2]), static_cast<uint16_t>(m.sum[3])};
     for (int v = 1; v >= 0; v--) {
-      Result r = run_model(phv, m, benes, slots, true, body);
+      Result r = run_model(phv, m, benes, slots, true, body, 0);
       if (!r.l4_done[v] || !r.l4_udp[v]) continue;
       uint16_t aligned = static_cast<uint16_t>(0xFFFF - r.l4_partial[v]);
       body[v] = r.l4_odd[v] ? swap16(aligned) : aligned;
@@ -417,26 +589,59 @@ extern "C" void dprs_explain(const svBitVecVal *phv_words, const svBitVecVal *me
                 static_cast<int>(bit_of(m.hv_parse, s.hv_idx)));
     at += len;
   }
-  std::printf("  valid %x\n", m.valid);
+  std::printf("  valid %x ptp %u drop %u\n", m.valid, m.ptp, m.drop);
 }
 
 extern "C" void dprs_model(const svBitVecVal *phv_words, const svBitVecVal *meta_words, const svBitVecVal *benes,
-                           const svBitVecVal *slots, int loaded, svBitVecVal *hdr, int *hlen, int *err) {
+                           const svBitVecVal *slots, int loaded, int64_t delay, svBitVecVal *hdr, int *hlen,
+                           int *err, int *ptp_en, int *ptp_miss, int *field_pos, int64_t *base, int *csum_en,
+                           int *csum_udp, int *csum_pos, int *csum_part) {
   uint8_t phv[kPhvBytes];
   ppu::get_bytes(phv_words, phv, kPhvBytes);
   Meta m = read_meta(meta_words);
   counting = true;
-  Result r = run_model(phv, m, benes, slots, loaded != 0, nullptr);
+  Result r = run_model(phv, m, benes, slots, loaded != 0, nullptr, static_cast<uint64_t>(delay));
   counting = false;
   ppu::put_bytes(hdr, r.region.data(), kPhvBytes);
   *hlen = r.hlen;
   *err = r.err;
+  *ptp_en = r.ptp.en;
+  *ptp_miss = r.ptp.miss;
+  *field_pos = r.ptp.field_pos;
+  *base = static_cast<int64_t>(r.ptp.base);
+  *csum_en = r.ptp.csum_en;
+  *csum_udp = r.ptp.csum_udp;
+  *csum_pos = r.ptp.csum_pos;
+  *csum_part = r.ptp.csum_part;
 }
 
 // Prints the cases met and returns how many of them never came up.
 extern "C" int dprs_cases_missed() {
-  static const char *name[CASES] = {"IPv4 edit", "IPv4 insert", "UDP even", "UDP odd", "TCP even",
-                                    "TCP odd", "L4 over IPv6", "UDP zero sent as 0xFFFF", "L4 left alone"};
+  static const char *name[CASES] = {"IPv4 edit",
+                                    "IPv4 insert",
+                                    "UDP even",
+                                    "UDP odd",
+                                    "TCP even",
+                                    "TCP odd",
+                                    "L4 over IPv6",
+                                    "UDP zero sent as 0xFFFF",
+                                    "L4 left alone",
+                                    "PTP, inner UDP word",
+                                    "PTP, outer UDP word",
+                                    "PTP, inner UDP zero",
+                                    "PTP, TCP word",
+                                    "PTP, no word",
+                                    "PTP, inner word 0xFFFF",
+                                    "PTP, outer word 0xFFFF",
+                                    "PTP, field zero",
+                                    "PTP, field sum 0xFFFF",
+                                    "PTP, both 0xFFFF, outer",
+                                    "PTP, no slot",
+                                    "PTP, short slot",
+                                    "PTP, second slot",
+                                    "PTP with drop",
+                                    "PTP, capacity error",
+                                    "PTP, no program"};
   int missed = 0;
   for (int c = 0; c < CASES; c++) {
     std::printf("  %-24s %d\n", name[c], case_count[c]);

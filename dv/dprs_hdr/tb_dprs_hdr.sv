@@ -21,8 +21,10 @@ module tb_dprs_hdr;
   import "DPI-C" function int dprs_cases_missed();
   import "DPI-C" function void dprs_model(
     input bit [PHV_W-1:0] phv, input bit [META_W-1:0] meta, input bit [DP_BENES_CTL_W-1:0] benes,
-    input bit [SLOTS_W-1:0] slots, input int loaded, output bit [PHV_W-1:0] hdr,
-    output int hlen, output int err);
+    input bit [SLOTS_W-1:0] slots, input int loaded, input longint delay, output bit [PHV_W-1:0] hdr,
+    output int hlen, output int err, output int ptp_en, output int ptp_miss, output int field_pos,
+    output longint base, output int csum_en, output int csum_udp, output int csum_pos,
+    output int csum_part);
 
   logic clk = 1'b0;
   logic rst_n;
@@ -79,6 +81,8 @@ module tb_dprs_hdr;
     .benes     (benes),
     .slots     (slots),
     .loaded    (loaded),
+    .ptp_delay    (dcfg.ptp_delay),
+    .ptp_byte_time(dcfg.ptp_byte_time),
     .dp_err    (dp_err),
     .drops     (drops)
   );
@@ -142,14 +146,43 @@ module tb_dprs_hdr;
   int   zero_udp;
   int   cap_errs;
   int   no_prog_errs;
+  int   ptp_jobs [2];  // updates of each bank with both loaded
+  int   ptp_misses;
+  int   ptp_words;
+  int   ptp_reg_changes;
 
-  function automatic hdr_rec_t expect_rec(logic [PHV_W-1:0] data, phv_meta_t meta);
+  // PTP_DELAY and PTP_BYTE_TIME are those of the cycle that takes the return.
+  function automatic hdr_rec_t expect_rec(logic [PHV_W-1:0] data, phv_meta_t meta,
+                                          logic [TS_W-1:0] delay, logic [PTP_BT_W-1:0] byte_time);
     hdr_rec_t      rec;
     bit [PHV_W-1:0] region;
     int            hlen;
     int            err;
+    int            ptp_en;
+    int            ptp_miss;
+    int            field_pos;
+    longint        base;
+    int            csum_en;
+    int            csum_udp;
+    int            csum_pos;
+    int            csum_part;
     dprs_model(data, meta, shadow_benes[meta.bank], shadow_slots[meta.bank],
-               int'(exp_loaded[meta.bank]), region, hlen, err);
+               int'(exp_loaded[meta.bank]), delay, region, hlen, err, ptp_en, ptp_miss, field_pos,
+               base, csum_en, csum_udp, csum_pos, csum_part);
+    rec.ptp           = '0;
+    rec.ptp.en        = ptp_en != 0;
+    rec.ptp.miss      = ptp_miss != 0;
+    if (rec.ptp.en) begin
+      rec.ptp.field_pos = HLEN_W'(field_pos);
+      rec.ptp.base      = base;
+      rec.ptp.byte_time = byte_time;
+      rec.ptp.csum_en   = csum_en != 0;
+    end
+    if (rec.ptp.csum_en) begin
+      rec.ptp.csum_udp  = csum_udp != 0;
+      rec.ptp.csum_pos  = HLEN_W'(csum_pos);
+      rec.ptp.csum_part = 16'(csum_part);
+    end
     rec.hdr      = region;
     rec.hlen_new = HLEN_W'(hlen);
     rec.hlen_old = meta.pay_off;
@@ -193,6 +226,27 @@ module tb_dprs_hdr;
       $error("record id %0d: H' %0d on a deparse error", exp_rec.id, got_rec.hlen_new);
       failures++;
     end
+    // PTP job, the fields that the update uses
+    if (got_rec.ptp.en !== exp_rec.ptp.en || got_rec.ptp.miss !== exp_rec.ptp.miss
+        || (exp_rec.ptp.en && (got_rec.ptp.field_pos !== exp_rec.ptp.field_pos
+                               || got_rec.ptp.base !== exp_rec.ptp.base
+                               || got_rec.ptp.byte_time !== exp_rec.ptp.byte_time
+                               || got_rec.ptp.csum_en !== exp_rec.ptp.csum_en))
+        || (exp_rec.ptp.csum_en && (got_rec.ptp.csum_pos !== exp_rec.ptp.csum_pos
+                                    || got_rec.ptp.csum_udp !== exp_rec.ptp.csum_udp
+                                    || got_rec.ptp.csum_part !== exp_rec.ptp.csum_part))) begin
+      $error("record id %0d: PTP en %b miss %b field %0d base %h byte time %h word %b at %0d udp %b part %h, expected en %b miss %b field %0d base %h byte time %h word %b at %0d udp %b part %h",
+             exp_rec.id, got_rec.ptp.en, got_rec.ptp.miss, got_rec.ptp.field_pos, got_rec.ptp.base,
+             got_rec.ptp.byte_time, got_rec.ptp.csum_en, got_rec.ptp.csum_pos, got_rec.ptp.csum_udp,
+             got_rec.ptp.csum_part, exp_rec.ptp.en, exp_rec.ptp.miss, exp_rec.ptp.field_pos,
+             exp_rec.ptp.base, exp_rec.ptp.byte_time, exp_rec.ptp.csum_en, exp_rec.ptp.csum_pos,
+             exp_rec.ptp.csum_udp, exp_rec.ptp.csum_part);
+      if (failures < 3) dprs_explain(want.data, want.meta, shadow_slots[exp_rec.bank]);
+      failures++;
+    end
+    if (exp_rec.ptp.en && exp_loaded == 2'b11) ptp_jobs[exp_rec.bank]++;
+    if (exp_rec.ptp.miss) ptp_misses++;
+    if (exp_rec.ptp.csum_en) ptp_words++;
     if (exp_rec.err == DPE_CAPACITY) cap_errs++;
     if (exp_rec.err == DPE_NO_PROG) no_prog_errs++;
     if (cycle - want.accepted < min_latency) min_latency = cycle - want.accepted;
@@ -223,7 +277,7 @@ module tb_dprs_hdr;
   // the return names.
   task automatic make_return(int slot);
     bit [PHV_W-1:0]  data;
-    bit [META_W-1:0] meta;
+    phv_meta_t       meta;
     int              mode;
     bit              bank;
     mode = ($urandom_range(0, 9) == 0) ? 1 : 0;
@@ -235,7 +289,7 @@ module tb_dprs_hdr;
     if (!exp_loaded[bank] && no_prog_left == 0) bank = exp_active;
     if (!exp_loaded[bank]) no_prog_left--;
     dprs_gen_return($urandom, shadow_benes[bank], shadow_slots[bank], next_id, mode, data, meta);
-    meta[META_W-1] = bank;
+    meta.bank = bank;
     rtn.data[slot] = data;
     rtn.meta[slot] = meta;
     if (mode == 1) zero_udp++;
@@ -318,6 +372,12 @@ module tb_dprs_hdr;
     zero_udp     = 0;
     cap_errs     = 0;
     no_prog_errs = 0;
+    ptp_jobs     = '{0, 0};
+    ptp_misses   = 0;
+    ptp_words    = 0;
+    ptp_reg_changes = 0;
+    dcfg.ptp_delay     = {$urandom, $urandom};
+    dcfg.ptp_byte_time = PTP_BT_RESET;
     switches     = 0;
     served       = '{0, 0};
     busy_pct     = 60;
@@ -390,6 +450,12 @@ module tb_dprs_hdr;
       $error("the reset in mid-traffic never came (at %0d of %0d packets)", reset_at, packets);
       failures++;
     end
+    if (ptp_jobs[0] == 0 || ptp_jobs[1] == 0 || ptp_misses == 0 || ptp_words == 0
+        || ptp_reg_changes == 0) begin
+      $error("coverage: PTP updates of banks 0 and 1 with both loaded %0d and %0d, misses %0d, checksum words %0d, register changes %0d",
+             ptp_jobs[0], ptp_jobs[1], ptp_misses, ptp_words, ptp_reg_changes);
+      failures++;
+    end
     if (cap_errs == 0 || no_prog_errs == 0 || switches < 2 || backpressured == 0
         || served[0] == 0 || served[1] == 0) begin
       $error("coverage: capacity errors %0d, no-program errors %0d, bank switches %0d, stalled returns %0d, records of banks 0 and 1 with both loaded %0d and %0d",
@@ -398,6 +464,8 @@ module tb_dprs_hdr;
     end
     $display("records %0d, min latency %0d, capacity errors %0d, no-program %0d, zero-UDP aims %0d, switches %0d, stalled returns %0d, records of banks 0 and 1 with both loaded %0d and %0d",
              checked, min_latency, cap_errs, no_prog_errs, zero_udp, switches, backpressured, served[0], served[1]);
+    $display("PTP updates of banks 0 and 1 with both loaded %0d and %0d, misses %0d, checksum words %0d, register changes %0d",
+             ptp_jobs[0], ptp_jobs[1], ptp_misses, ptp_words, ptp_reg_changes);
     if (failures == 0) $display("TEST PASSED");
     $finish;
   end
@@ -454,7 +522,7 @@ module tb_dprs_hdr;
       for (int s = 0; s < 2; s++) begin
         if (rtn.valid[s]) begin
           exp_t e;
-          e.rec      = expect_rec(rtn.data[s], rtn.meta[s]);
+          e.rec      = expect_rec(rtn.data[s], rtn.meta[s], dcfg.ptp_delay, dcfg.ptp_byte_time);
           e.accepted = cycle;
           e.data     = rtn.data[s];
           e.meta     = rtn.meta[s];
@@ -561,6 +629,17 @@ module tb_dprs_hdr;
         next_switch     = cycle + $urandom_range(100, 400);
       end
     endcase
+
+    // PTP_DELAY and PTP_BYTE_TIME change now and then, sometimes on
+    // consecutive cycles
+    if ($urandom_range(0, 99) < 4) begin
+      dcfg.ptp_delay = ($urandom_range(0, 1) == 0) ? {$urandom, $urandom} : 64'($signed($urandom_range(0, 2000000)) - 1000000);
+      ptp_reg_changes++;
+    end
+    if ($urandom_range(0, 99) < 3) begin
+      dcfg.ptp_byte_time = $urandom;
+      ptp_reg_changes++;
+    end
 
     // random reads of either bank
     dcfg.re = ($urandom_range(0, 3) == 0);
