@@ -13,6 +13,7 @@ module ppu_dprs_pair
     parameter int JOBS = 16,
     parameter int SEQUENCE_W = 16,  // segment sequence number
     parameter int COUNT_W = 20,  // packets between lane entry and pairing
+    parameter int TAG_W = PORT_W,  // egress port and what travels with it
     localparam int BYTE_COUNT_W = $clog2(SEGMENT_BYTES + 1),
     localparam int SHIFT_W = $clog2(SEGMENT_BYTES),
     localparam int DELTA_W = ((OFFSET_W > HEADER_LEN_W) ? OFFSET_W : HEADER_LEN_W) + 1,
@@ -36,7 +37,7 @@ module ppu_dprs_pair
     // HEADER RECORDS
     input  logic [1:0]                     rec_valid,
     input  logic [1:0][          ID_W-1:0] rec_id,
-    input  logic [1:0][        PORT_W-1:0] rec_port,
+    input  logic [1:0][         TAG_W-1:0] rec_port,
     input  logic [1:0]                     rec_drop,
     input  logic [1:0]                     rec_err,       // any deparse error
     input  logic [1:0]                     rec_bank,
@@ -63,7 +64,7 @@ module ppu_dprs_pair
     // JOB FILL, A CYCLE AFTER ALLOCATION
     output logic [PAIRS-1:0]                     fill_valid,
     output logic [PAIRS-1:0][         JOB_W-1:0] fill_job,
-    output logic [PAIRS-1:0][        PORT_W-1:0] fill_port,
+    output logic [PAIRS-1:0][         TAG_W-1:0] fill_port,
     output logic [PAIRS-1:0][  HEADER_LEN_W-1:0] fill_hlen_new,
     output logic [PAIRS-1:0][       SHIFT_W-1:0] fill_shift,
     output logic [PAIRS-1:0][HEADER_BYTES*8-1:0] fill_hdr,
@@ -152,7 +153,7 @@ module ppu_dprs_pair
   // the body shift (whole segments and bytes), so the pairing cycle has no
   // subtract on them.
   logic [           ID_W-1:0]                     record_id         [RECORDS];
-  logic [         PORT_W-1:0]                     record_port       [RECORDS];
+  logic [          TAG_W-1:0]                     record_port       [RECORDS];
   logic                                           record_keep       [RECORDS];
   logic                                           record_drop       [RECORDS];
   logic                                           record_bank       [RECORDS];
