@@ -17,7 +17,8 @@ module ppu_dprs_rlgn_core
     parameter int COUNT_W = 20,  // packets between lane entry and pairing
     localparam int BYTE_COUNT_W = $clog2(SEGMENT_BYTES + 1),
     localparam int EGRESS_COUNT_W = $clog2(EGRESS_SEGS + 1),
-    localparam int FINISH_W = $clog2(EGRESS_SEGS + PAIRS + 1)
+    localparam int FINISH_W = $clog2(EGRESS_SEGS + PAIRS + 1),
+    localparam int TAG_W = PTP_JOB_W + PORT_W  // what travels with a packet to the egress
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,6 +49,7 @@ module ppu_dprs_rlgn_core
     input  logic [1:0][      OFFSET_W-1:0] rec_hlen_old,
     input  logic [1:0][  HEADER_LEN_W-1:0] rec_hlen_new,
     input  logic [1:0][HEADER_BYTES*8-1:0] rec_hdr,
+    input  ptp_job_t [1:0]                 rec_ptp,
     output logic                           rec_ready,
 
     // EGRESS
@@ -58,6 +60,8 @@ module ppu_dprs_rlgn_core
     output logic [                EGRESS_SEGS-1:0]                   tx_err,
     output logic [                EGRESS_SEGS-1:0][      PORT_W-1:0] tx_port,
     output logic [EGRESS_SEGS*SEGMENT_BYTES*8-1:0]                   tx_data,
+    output ptp_job_t [EGRESS_SEGS-1:0]                               tx_ptp,  // at SOP, base plus the wire offset
+    output logic [EGRESS_SEGS-1:0][15:0]                             tx_ptp_sum,  // word sum of that base
     input  logic                                                     tx_ready,
 
     // EVENTS
@@ -88,7 +92,7 @@ module ppu_dprs_rlgn_core
   logic [PAIRS-1:0] alloc_valid;
   logic [PAIRS-1:0] fill_valid;
   logic [PAIRS-1:0][JOB_W-1:0] fill_job;
-  logic [PAIRS-1:0][PORT_W-1:0] fill_port;
+  logic [PAIRS-1:0][TAG_W-1:0] fill_tag;
   logic [PAIRS-1:0][HEADER_LEN_W-1:0] fill_hlen_new;
   logic [PAIRS-1:0][SHIFT_W-1:0] fill_shift;
   logic [PAIRS-1:0][HEADER_BYTES*8-1:0] fill_hdr;
@@ -106,18 +110,14 @@ module ppu_dprs_rlgn_core
   logic ev_mismatch;
   logic [GROUP_W-1:0] ev_finish;
 
+  // The PTP job of a packet travels with its port
+  logic [1:0][TAG_W-1:0] rec_tag;
+  assign rec_tag = {rec_ptp[1], rec_port[1], rec_ptp[0], rec_port[0]};
+
   ppu_dprs_pair #(
-      .READ_SEGS   (READ_SEGS),
-      .SEGMENT_BYTES   (SEGMENT_BYTES),
-      .HEADER_BYTES   (HEADER_BYTES),
-      .OFFSET_W   (OFFSET_W),
-      .HEADER_LEN_W   (HEADER_LEN_W),
-      .PAIRS(PAIRS),
-      .RECORDS (RECORDS),
-      .STORE(STORE),
-      .JOBS (JOBS),
-      .SEQUENCE_W   (SEQUENCE_W),
-      .COUNT_W   (COUNT_W)
+      .READ_SEGS(READ_SEGS), .SEGMENT_BYTES(SEGMENT_BYTES), .HEADER_BYTES(HEADER_BYTES),
+      .OFFSET_W(OFFSET_W), .HEADER_LEN_W(HEADER_LEN_W), .PAIRS(PAIRS), .RECORDS(RECORDS),
+      .STORE(STORE), .JOBS(JOBS), .SEQUENCE_W(SEQUENCE_W), .COUNT_W(COUNT_W), .TAG_W(TAG_W)
   ) u_pair (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -135,7 +135,7 @@ module ppu_dprs_rlgn_core
       .old_waiting   (old_waiting),
       .rec_valid     (rec_valid),
       .rec_id        (rec_id),
-      .rec_port      (rec_port),
+      .rec_port      (rec_tag),
       .rec_drop      (rec_drop),
       .rec_err       (rec_err),
       .rec_bank      (rec_bank),
@@ -150,7 +150,7 @@ module ppu_dprs_rlgn_core
       .alloc_valid   (alloc_valid),
       .fill_valid    (fill_valid),
       .fill_job      (fill_job),
-      .fill_port     (fill_port),
+      .fill_port     (fill_tag),
       .fill_hlen_new (fill_hlen_new),
       .fill_shift    (fill_shift),
       .fill_hdr      (fill_hdr),
@@ -175,7 +175,7 @@ module ppu_dprs_rlgn_core
   // Flops, not RAM, because every cycle reads eight segments and four regions
   logic [STORE-1:0][SEGMENT_W-1:0] store_q;
 
-  logic [PORT_W-1:0] job_port[JOBS];
+  logic [TAG_W-1:0] job_tag[JOBS];
   logic [HEADER_LEN_W-1:0] job_hlen_new[JOBS];
   logic [SHIFT_W-1:0] job_shift[JOBS];
   logic [JOBS-1:0][HEADER_BYTES*8-1:0] job_hdr;
@@ -243,7 +243,7 @@ module ppu_dprs_rlgn_core
   always_ff @(posedge clk) begin
     for (int i = 0; i < PAIRS; i++) begin
       if (fill_valid[i]) begin
-        job_port[fill_job[i]]     <= fill_port[i];
+        job_tag[fill_job[i]]      <= fill_tag[i];
         job_hlen_new[fill_job[i]] <= fill_hlen_new[i];
         job_shift[fill_job[i]]    <= fill_shift[i];
         job_hdr[fill_job[i]]      <= fill_hdr[i];
@@ -688,6 +688,7 @@ module ppu_dprs_rlgn_core
   logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] funnel_bytes;
   logic [EGRESS_SEGS-1:0]                   funnel_err;
   logic [EGRESS_SEGS-1:0][      PORT_W-1:0] funnel_port;
+  ptp_job_t [EGRESS_SEGS-1:0]               funnel_ptp;
   logic [EGRESS_SEGS-1:0][   SEGMENT_W-1:0] funnel_body;
   logic [EGRESS_SEGS-1:0][   SEGMENT_W-1:0] funnel_head;
   logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] funnel_head_n;
@@ -712,7 +713,8 @@ module ppu_dprs_rlgn_core
         funnel_sop[s]  <= (plan_chunk[s] == '0);
         funnel_eop[s]  <= plan_last[s];
         funnel_err[s]  <= plan_last[s] && job_err[plan_job[s]];
-        funnel_port[s] <= job_port[plan_job[s]];
+        funnel_port[s] <= job_tag[plan_job[s]][PORT_W-1:0];
+        funnel_ptp[s]  <= job_tag[plan_job[s]][TAG_W-1:PORT_W];
       end
     end
   end
@@ -726,7 +728,40 @@ module ppu_dprs_rlgn_core
     logic [EGRESS_SEGS-1:0]                   err;
     logic [EGRESS_SEGS-1:0][PORT_W-1:0]       port;
     logic [EGRESS_SEGS-1:0][SEGMENT_W-1:0]    data;
+    ptp_job_t [EGRESS_SEGS-1:0]               ptp;
+    logic [EGRESS_SEGS-1:0][15:0]             ptp_sum;
   } beat_t;
+
+  // PTP WIRE OFFSET
+  // Each SOP's base takes the wire time of the bytes ahead of it in the beat,
+  // 24 bytes of overhead included for every packet that ends there, so the
+  // egress register is left with only the time of the take.
+  localparam int AHEAD_W = $clog2(EGRESS_SEGS * (SEGMENT_BYTES + 24) + 1);
+  localparam int PRODUCT_W = AHEAD_W + PTP_BT_W;
+
+  function automatic logic [15:0] word_sum(logic [TS_W-1:0] value);
+    logic [17:0] total;
+    logic [16:0] once;
+    total = 18'(value[15:0]) + 18'(value[31:16]) + 18'(value[47:32]) + 18'(value[63:48]);
+    once  = 17'(total[15:0]) + 17'(total[17:16]);
+    return once[15:0] + 16'(once[16]);
+  endfunction
+
+  logic [EGRESS_SEGS-1:0][  AHEAD_W-1:0] wire_ahead;
+  logic [EGRESS_SEGS-1:0][PRODUCT_W-1:0] wire_time;
+  logic [EGRESS_SEGS-1:0][     TS_W-1:0] wire_base;
+
+  always_comb begin
+    automatic logic [AHEAD_W-1:0] ahead = '0;
+    for (int s = 0; s < EGRESS_SEGS; s++) begin
+      wire_ahead[s] = ahead;
+      if (funnel_valid[s]) begin
+        ahead += funnel_eop[s] ? AHEAD_W'(funnel_bytes[s]) + AHEAD_W'(24) : AHEAD_W'(SEGMENT_BYTES);
+      end
+      wire_time[s] = PRODUCT_W'(wire_ahead[s]) * PRODUCT_W'(funnel_ptp[s].byte_time);
+      wire_base[s] = funnel_ptp[s].base + TS_W'(wire_time[s] >> 16);
+    end
+  end
 
   beat_t merged;
 
@@ -747,6 +782,11 @@ module ppu_dprs_rlgn_core
           merged.data[s][8*b+:8] = 8'h00;
         end
       end
+      merged.ptp[s]      = funnel_ptp[s];
+      merged.ptp[s].base = wire_base[s];
+      merged.ptp[s].en   = funnel_valid[s] && funnel_sop[s] && funnel_ptp[s].en;
+      merged.ptp[s].miss = funnel_valid[s] && funnel_sop[s] && funnel_ptp[s].miss;
+      merged.ptp_sum[s]  = word_sum(wire_base[s]);
     end
   end
 
@@ -780,6 +820,8 @@ module ppu_dprs_rlgn_core
     tx_err   = skid_beat.err;
     tx_port  = skid_beat.port;
     tx_data  = skid_beat.data;
+    tx_ptp     = skid_beat.ptp;
+    tx_ptp_sum = skid_beat.ptp_sum;
   end
 
   // EVENT COUNTS
