@@ -4,6 +4,7 @@ module ppu_dprs
 (
     input logic            clk,
     input logic            rst_n,
+    input logic [TS_W-1:0] ts,
           ppu_lane_if.mon  lanes,
           ppu_phv_if.dst   rtn,
           ppu_sbus_if.dst  pbr,
@@ -68,6 +69,7 @@ module ppu_dprs
   ppu_dprs_rlgn u_rlgn (
       .clk         (clk),
       .rst_n       (rst_n),
+      .ts          (ts),
       .hdr         (hdr.dst),
       .pbr         (pbr),
       .tx          (tx),
@@ -81,7 +83,8 @@ module ppu_dprs
       .pkts_out    (evt.pkts_out),
       .mismatch    (evt.mau_mismatch),
       .drops       (evt.drops),
-      .dp_err      (evt.dp_err)
+      .dp_err      (evt.dp_err),
+      .ptp_missed  (evt.ptp_missed)
   );
 
 endmodule

@@ -4,6 +4,7 @@ module ppu_dprs_rlgn
 (
     input  logic                 clk,
     input  logic                 rst_n,
+    input  logic      [TS_W-1:0] ts,
            ppu_hdr_if.dst        hdr,
            ppu_sbus_if.dst       pbr,
            ppu_sbus_if.src       tx,
@@ -17,7 +18,8 @@ module ppu_dprs_rlgn
     output logic           [2:0] pkts_out,
     output logic           [1:0] mismatch,
     output logic           [1:0] drops,
-    output logic           [1:0] dp_err
+    output logic           [1:0] dp_err,
+    output logic           [2:0] ptp_missed
 );
 
   // Only a packet held in one egress segment is padded, so the minimum length must fit a segment
@@ -38,6 +40,7 @@ module ppu_dprs_rlgn
   logic [1:0][ OFF_W-1:0] rec_hlen_old;
   logic [1:0][HLEN_W-1:0] rec_hlen_new;
   logic [1:0][ PHV_W-1:0] rec_hdr;
+  ptp_job_t [1:0]         rec_ptp;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -49,12 +52,28 @@ module ppu_dprs_rlgn
       rec_hlen_old[i] = hdr.rec[i].hlen_old;
       rec_hlen_new[i] = hdr.rec[i].hlen_new;
       rec_hdr[i]      = hdr.rec[i].hdr;
+      rec_ptp[i]      = hdr.rec[i].ptp;
     end
   end
 
   // CORE
-  logic [tx.SEGMENTS-1:0][PORT_W-1:0] tx_port;
-  logic                               mismatch_one;
+  localparam int EGRESS_SEGS = tx.SEGMENTS;
+
+  logic     [EGRESS_SEGS-1:0]                   beat_valid;
+  logic     [EGRESS_SEGS-1:0]                   beat_sop;
+  logic     [EGRESS_SEGS-1:0]                   beat_eop;
+  logic     [EGRESS_SEGS-1:0][   SEG_CNT_W-1:0] beat_bytes;
+  logic     [EGRESS_SEGS-1:0]                   beat_err;
+  logic     [EGRESS_SEGS-1:0][      PORT_W-1:0] beat_port;
+  logic     [EGRESS_SEGS*SEG_W-1:0]             beat_data;
+  ptp_job_t [EGRESS_SEGS-1:0]                   beat_ptp;
+  logic     [EGRESS_SEGS-1:0][            15:0] beat_ptp_sum;
+  logic                                         beat_ready;
+  logic     [EGRESS_SEGS-1:0][      PORT_W-1:0] tx_port;
+  logic     [            2:0]                   unused_pkts_out;  // counted at the skid buffer, not at the take
+  logic     [            2:0]                   core_finished;
+  logic     [            7:0]                   core_jobs_sent;
+  logic                                         mismatch_one;
 
   ppu_dprs_rlgn_core #(
       .READ_SEGS(pbr.SEGMENTS),
@@ -87,28 +106,84 @@ module ppu_dprs_rlgn
       .rec_hlen_old(rec_hlen_old),
       .rec_hlen_new(rec_hlen_new),
       .rec_hdr     (rec_hdr),
+      .rec_ptp     (rec_ptp),
       .rec_ready   (hdr.ready),
-      .tx_valid    (tx.valid),
-      .tx_sop      (tx.sop),
-      .tx_eop      (tx.eop),
-      .tx_bytes    (tx.bytes),
-      .tx_err      (tx.err),
-      .tx_port     (tx_port),
-      .tx_data     (tx.data),
-      .tx_ready    (tx.ready),
-      .pkts_out    (pkts_out),
+      .tx_valid    (beat_valid),
+      .tx_sop      (beat_sop),
+      .tx_eop      (beat_eop),
+      .tx_bytes    (beat_bytes),
+      .tx_err      (beat_err),
+      .tx_port     (beat_port),
+      .tx_data     (beat_data),
+      .tx_ptp      (beat_ptp),
+      .tx_ptp_sum  (beat_ptp_sum),
+      .tx_ready    (beat_ready),
+      .pkts_out    (unused_pkts_out),
       .mismatch    (mismatch_one),
-      .finished    (finished),
+      .finished    (core_finished),
       .jobs_made   (jobs_made),
-      .jobs_sent   (jobs_sent),
+      .jobs_sent   (core_jobs_sent),
       .old_waiting (old_waiting),
       .drops       (drops),
       .dp_err      (dp_err)
   );
 
+  // EGRESS REGISTER
+  ppu_dprs_ptp #(
+      .SEGMENTS     (EGRESS_SEGS),
+      .SEGMENT_BYTES(SEG_BYTES),
+      .HEADER_LEN_W (HLEN_W)
+  ) u_ptp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ts        (ts),
+      .in_valid  (beat_valid),
+      .in_sop    (beat_sop),
+      .in_eop    (beat_eop),
+      .in_bytes  (beat_bytes),
+      .in_err    (beat_err),
+      .in_port   (beat_port),
+      .in_data   (beat_data),
+      .in_ptp    (beat_ptp),
+      .in_ptp_sum(beat_ptp_sum),
+      .in_ready  (beat_ready),
+      .tx_valid  (tx.valid),
+      .tx_sop    (tx.sop),
+      .tx_eop    (tx.eop),
+      .tx_bytes  (tx.bytes),
+      .tx_err    (tx.err),
+      .tx_port   (tx_port),
+      .tx_data   (tx.data),
+      .tx_ready  (tx.ready),
+      .ptp_missed(ptp_missed)
+  );
+
+  // EVENTS AT THE TAKE
+  // The core counts a beat when it leaves the skid buffer. Packets count
+  // when taken on tx, so the beat held in the egress register is moved from
+  // the core's counts to the take.
+  logic [2:0] moved_ends;
+  logic [2:0] taken_ends;
+  logic [2:0] held_ends;
+
+  always_comb begin
+    moved_ends = '0;
+    taken_ends = '0;
+    held_ends  = '0;
+    pkts_out   = '0;
+    for (int s = 0; s < EGRESS_SEGS; s++) begin
+      moved_ends = moved_ends + 3'(beat_ready && beat_valid[s] && beat_eop[s]);
+      taken_ends = taken_ends + 3'(tx.ready && tx.valid[s] && tx.eop[s]);
+      held_ends  = held_ends + 3'(tx.valid[s] && tx.eop[s]);
+      pkts_out   = pkts_out + 3'(tx.ready && tx.valid[s] && tx.sop[s]);
+    end
+    finished  = core_finished - moved_ends + taken_ends;
+    jobs_sent = core_jobs_sent - 8'(held_ends);
+  end
+
   // EGRESS TAGS
   always_comb begin
-    for (int s = 0; s < tx.SEGMENTS; s++) tx.tag[s] = ID_W'(tx_port[s]);
+    for (int s = 0; s < EGRESS_SEGS; s++) tx.tag[s] = ID_W'(tx_port[s]);
     tx.discard = '0;
     mismatch   = {1'b0, mismatch_one};
   end

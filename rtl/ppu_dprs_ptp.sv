@@ -1,0 +1,384 @@
+// Egress register that stamps the correctionField of PTP packets at the take.
+module ppu_dprs_ptp
+  import ppu_pkg::*;
+#(
+    parameter int SEGMENTS = SEGS,
+    parameter int SEGMENT_BYTES = SEG_BYTES,
+    parameter int HEADER_LEN_W = HLEN_W,
+    localparam int BYTE_COUNT_W = $clog2(SEGMENT_BYTES + 1),
+    localparam int BEAT_BYTES = SEGMENTS * SEGMENT_BYTES,
+    localparam int COUNT_W = $clog2(SEGMENTS + 1)
+) (
+    input logic            clk,
+    input logic            rst_n,
+    input logic [TS_W-1:0] ts,
+
+    // BEAT FROM THE SKID BUFFER
+    input  logic     [        SEGMENTS-1:0]                   in_valid,
+    input  logic     [        SEGMENTS-1:0]                   in_sop,
+    input  logic     [        SEGMENTS-1:0]                   in_eop,
+    input  logic     [        SEGMENTS-1:0][BYTE_COUNT_W-1:0] in_bytes,
+    input  logic     [        SEGMENTS-1:0]                   in_err,
+    input  logic     [        SEGMENTS-1:0][      PORT_W-1:0] in_port,
+    input  logic     [    BEAT_BYTES*8-1:0]                   in_data,
+    input  ptp_job_t [        SEGMENTS-1:0]                   in_ptp,      // at SOP, base with the wire offset
+    input  logic     [        SEGMENTS-1:0][            15:0] in_ptp_sum,  // word sum of that base
+    output logic                                              in_ready,
+
+    // EGRESS
+    output logic [    SEGMENTS-1:0]                   tx_valid,
+    output logic [    SEGMENTS-1:0]                   tx_sop,
+    output logic [    SEGMENTS-1:0]                   tx_eop,
+    output logic [    SEGMENTS-1:0][BYTE_COUNT_W-1:0] tx_bytes,
+    output logic [    SEGMENTS-1:0]                   tx_err,
+    output logic [    SEGMENTS-1:0][      PORT_W-1:0] tx_port,
+    output logic [BEAT_BYTES*8-1:0]                   tx_data,
+    input  logic                                      tx_ready,
+
+    output logic [COUNT_W-1:0] ptp_missed
+);
+
+  localparam int FIELD_BYTES = 8;
+  localparam int CSUM_BYTES = 2;
+  localparam int POS_W = $clog2((SEGMENTS - 1) * SEGMENT_BYTES + 2 ** HEADER_LEN_W + FIELD_BYTES);
+  localparam int SENT_W = $clog2((2 ** HEADER_LEN_W + FIELD_BYTES) / SEGMENT_BYTES + 2);
+  localparam logic [SENT_W-1:0] SENT_MAX = '1;
+
+  // Update of one SOP segment
+  typedef struct packed {
+    logic             en;
+    logic             miss;
+    logic [TS_W-1:0]  base;
+    logic [15:0]      base_sum;
+    logic [15:0]      part;
+    logic             udp;
+    logic             csum_en;
+    logic [HEADER_LEN_W-1:0] field_pos;
+    logic [HEADER_LEN_W-1:0] csum_pos;
+  } unit_t;
+
+  // Bytes fixed at the take of a SOP beat, for the beats after it
+  typedef struct packed {
+    logic             en;
+    logic             csum_en;
+    logic [TS_W-1:0]  field;
+    logic [15:0]      csum;
+    logic [HEADER_LEN_W-1:0] field_pos;
+    logic [HEADER_LEN_W-1:0] csum_pos;
+  } held_t;
+
+  // Bytes rel to rel + n - 1 of a beat, rel counted from the beat start
+  function automatic logic [BEAT_BYTES-1:0] span(logic [POS_W:0] rel, int n);
+    for (int j = 0; j < BEAT_BYTES; j++) begin
+      span[j] = 1'b0;
+      for (int i = 0; i < n; i++) begin
+        if (rel == (POS_W + 1)'(j - i)) span[j] = 1'b1;
+      end
+    end
+  endfunction
+
+  // Big-endian bytes of a value placed so that beat byte j reads lane j mod n
+  function automatic logic [FIELD_BYTES-1:0][7:0] lanes8(logic [63:0] value, logic [2:0] rel);
+    for (int l = 0; l < FIELD_BYTES; l++) begin
+      automatic logic [2:0] index = 3'(l) - rel;
+      lanes8[l] = value[63-8*int'(index)-:8];
+    end
+  endfunction
+
+  function automatic logic [CSUM_BYTES-1:0][7:0] lanes2(logic [15:0] value, logic rel);
+    for (int l = 0; l < CSUM_BYTES; l++) begin
+      automatic logic index = 1'(l) ^ rel;
+      lanes2[l] = value[15-8*int'(index)-:8];
+    end
+  endfunction
+
+  function automatic logic [15:0] word_sum(logic [63:0] value);
+    logic [17:0] total;
+    logic [16:0] once;
+    total = 18'(value[15:0]) + 18'(value[31:16]) + 18'(value[47:32]) + 18'(value[63:48]);
+    once  = 17'(total[15:0]) + 17'(total[17:16]);
+    return once[15:0] + 16'(once[16]);
+  endfunction
+
+  // TIME
+  // The time is registered once here and once more with the beat, which
+  // gives the lag of two cycles from the sample to the take.
+  logic [TS_W-1:0] ts_q;
+  logic [    15:0] ts_sum_q;
+
+  always_ff @(posedge clk) begin
+    ts_q     <= ts;
+    ts_sum_q <= word_sum(ts);
+  end
+
+  // BEAT REGISTER STATE
+  logic [    SEGMENTS-1:0]                   valid_q;
+  logic [    SEGMENTS-1:0]                   sop_q;
+  logic [    SEGMENTS-1:0]                   eop_q;
+  logic [    SEGMENTS-1:0][BYTE_COUNT_W-1:0] bytes_q;
+  logic [    SEGMENTS-1:0]                   err_q;
+  logic [    SEGMENTS-1:0][      PORT_W-1:0] port_q;
+  logic [BEAT_BYTES*8-1:0]                   data_q;
+  logic [  BEAT_BYTES-1:0]                   live_q;  // bytes that follow the time until the take
+  unit_t [    SEGMENTS-1:0]                  unit_q;
+  logic [    SEGMENTS-1:0][      TS_W-1:0]   field_q;  // values presented
+  logic [    SEGMENTS-1:0][          15:0]   csum_q;
+  held_t                                     held_q;
+  logic [      SENT_W-1:0]                   sent_q;  // segments of the held packet before the next load
+
+  logic                presented;
+  logic                load;
+  logic [SEGMENTS-1:0] stamp;  // SOP segments updated in the presented beat
+
+  assign presented = |valid_q;
+  assign in_ready  = !presented || tx_ready;
+  assign load      = in_ready && (|in_valid);
+
+  always_comb begin
+    for (int u = 0; u < SEGMENTS; u++) stamp[u] = valid_q[u] && unit_q[u].en;
+  end
+
+  // UNITS
+  // Each segment has one sum unit for the beat on offer and one for the
+  // beat presented, so tx_ready only picks between their results.
+  unit_t [SEGMENTS-1:0]                            unit_in;
+  logic  [SEGMENTS-1:0][      TS_W-1:0]            field_in;
+  logic  [SEGMENTS-1:0][          15:0]            csum_in;
+  logic  [SEGMENTS-1:0][      TS_W-1:0]            field_now;
+  logic  [SEGMENTS-1:0][          15:0]            csum_now;
+
+  always_comb begin
+    for (int u = 0; u < SEGMENTS; u++) begin
+      unit_in[u].en       = in_valid[u] && in_sop[u] && in_ptp[u].en;
+      unit_in[u].miss     = in_valid[u] && in_sop[u] && in_ptp[u].miss;
+      unit_in[u].base     = in_ptp[u].base;
+      unit_in[u].base_sum = in_ptp_sum[u];
+      unit_in[u].part     = in_ptp[u].csum_part;
+      unit_in[u].udp      = in_ptp[u].csum_udp;
+      unit_in[u].csum_en  = in_ptp[u].csum_en;
+      unit_in[u].field_pos = in_ptp[u].field_pos;
+      unit_in[u].csum_pos  = in_ptp[u].csum_pos;
+    end
+  end
+
+  for (genvar u = 0; u < SEGMENTS; u++) begin : g_unit
+    ppu_dprs_ptp_sum u_sum_in (
+        .base    (unit_in[u].base),
+        .base_sum(unit_in[u].base_sum),
+        .now     (ts_q),
+        .now_sum (ts_sum_q),
+        .part    (unit_in[u].part),
+        .udp     (unit_in[u].udp),
+        .field   (field_in[u]),
+        .csum    (csum_in[u])
+    );
+
+    ppu_dprs_ptp_sum u_sum_now (
+        .base    (unit_q[u].base),
+        .base_sum(unit_q[u].base_sum),
+        .now     (ts_q),
+        .now_sum (ts_sum_q),
+        .part    (unit_q[u].part),
+        .udp     (unit_q[u].udp),
+        .field   (field_now[u]),
+        .csum    (csum_now[u])
+    );
+  end
+
+  // PATCHES IN THE SOP BEAT
+  // A beat may end before its last segment, and its last packet then goes
+  // on in segment 0 of the next beat, so only bytes of valid segments count.
+  logic [BEAT_BYTES-1:0]      in_bytes_valid;
+  logic [BEAT_BYTES-1:0]      live_in;
+  logic [BEAT_BYTES-1:0][7:0] live_in_byte;
+  logic [BEAT_BYTES-1:0][7:0] live_now_byte;
+
+  always_comb begin
+    for (int j = 0; j < BEAT_BYTES; j++) in_bytes_valid[j] = in_valid[j/SEGMENT_BYTES];
+    live_in       = '0;
+    live_in_byte  = '0;
+    live_now_byte = '0;
+    for (int u = 0; u < SEGMENTS; u++) begin
+      automatic logic [POS_W:0] field_in_rel = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_in[u].field_pos);
+      automatic logic [POS_W:0] csum_in_rel = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_in[u].csum_pos);
+      automatic logic [POS_W:0] field_now_rel = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_q[u].field_pos);
+      automatic logic [POS_W:0] csum_now_rel = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_q[u].csum_pos);
+      automatic logic [BEAT_BYTES-1:0] field_in_at = span(field_in_rel, FIELD_BYTES) & in_bytes_valid;
+      automatic logic [BEAT_BYTES-1:0] csum_in_at = span(csum_in_rel, CSUM_BYTES) & in_bytes_valid;
+      automatic logic [BEAT_BYTES-1:0] field_now_at = span(field_now_rel, FIELD_BYTES);
+      automatic logic [BEAT_BYTES-1:0] csum_now_at = span(csum_now_rel, CSUM_BYTES);
+      automatic logic [FIELD_BYTES-1:0][7:0] field_in_lane = lanes8(field_in[u], field_in_rel[2:0]);
+      automatic logic [CSUM_BYTES-1:0][7:0] csum_in_lane = lanes2(csum_in[u], csum_in_rel[0]);
+      automatic logic [FIELD_BYTES-1:0][7:0] field_now_lane = lanes8(field_now[u], field_now_rel[2:0]);
+      automatic logic [CSUM_BYTES-1:0][7:0] csum_now_lane = lanes2(csum_now[u], csum_now_rel[0]);
+      if (!unit_in[u].en) begin
+        field_in_at = '0;
+        csum_in_at  = '0;
+      end
+      if (!unit_in[u].csum_en) csum_in_at = '0;
+      if (!stamp[u]) begin
+        field_now_at = '0;
+        csum_now_at  = '0;
+      end
+      if (!unit_q[u].csum_en) csum_now_at = '0;
+      live_in = live_in | field_in_at | csum_in_at;
+      for (int j = 0; j < BEAT_BYTES; j++) begin
+        if (field_in_at[j]) live_in_byte[j] = field_in_lane[j%FIELD_BYTES];
+        if (csum_in_at[j]) live_in_byte[j] = csum_in_lane[j%CSUM_BYTES];
+        if (field_now_at[j]) live_now_byte[j] = field_now_lane[j%FIELD_BYTES];
+        if (csum_now_at[j]) live_now_byte[j] = csum_now_lane[j%CSUM_BYTES];
+      end
+    end
+  end
+
+  // HELD SET
+  // Only the last packet of a beat can reach into the next one. At the take
+  // of a beat with a SOP, its last packet's presented values become the
+  // held set, and a beat loaded in that cycle already reads them. The held
+  // packet's segments sent so far place its bytes in each later beat.
+  logic [SEGMENTS-1:0] last_sop;
+  held_t               held_fresh;
+  logic [  SENT_W-1:0] sent_fresh;
+  logic [  SENT_W-1:0] in_count;
+  logic                fresh;
+
+  always_comb begin
+    last_sop   = '0;
+    held_fresh = '0;
+    sent_fresh = '0;
+    in_count   = '0;
+    for (int u = 0; u < SEGMENTS; u++) begin
+      if (valid_q[u] && sop_q[u]) last_sop = SEGMENTS'(1) << u;
+      in_count = in_count + SENT_W'(in_valid[u]);
+    end
+    for (int u = 0; u < SEGMENTS; u++) begin
+      if (last_sop[u]) begin
+        held_fresh.en        = stamp[u];
+        held_fresh.csum_en   = unit_q[u].csum_en;
+        held_fresh.field     = field_q[u];
+        held_fresh.csum      = csum_q[u];
+        held_fresh.field_pos = unit_q[u].field_pos;
+        held_fresh.csum_pos  = unit_q[u].csum_pos;
+      end
+      if (last_sop[u] || sent_fresh != '0) sent_fresh = sent_fresh + SENT_W'(valid_q[u]);
+    end
+    fresh = tx_ready && (|last_sop);
+  end
+
+  // Spill into the beat on offer, for both choices of fresh
+  function automatic void spill(input held_t held, input logic [SENT_W-1:0] sent,
+                                input logic [BEAT_BYTES-1:0] bytes_valid,
+                                output logic [BEAT_BYTES-1:0] at,
+                                output logic [BEAT_BYTES-1:0][7:0] value);
+    logic [POS_W:0] field_rel;
+    logic [POS_W:0] csum_rel;
+    logic [BEAT_BYTES-1:0] field_at;
+    logic [BEAT_BYTES-1:0] csum_at;
+    logic [FIELD_BYTES-1:0][7:0] field_lane;
+    logic [CSUM_BYTES-1:0][7:0] csum_lane;
+    field_rel  = (POS_W + 1)'(held.field_pos) - (POS_W + 1)'(sent) * (POS_W + 1)'(SEGMENT_BYTES);
+    csum_rel   = (POS_W + 1)'(held.csum_pos) - (POS_W + 1)'(sent) * (POS_W + 1)'(SEGMENT_BYTES);
+    field_at   = held.en ? span(field_rel, FIELD_BYTES) & bytes_valid : '0;
+    csum_at    = (held.en && held.csum_en) ? span(csum_rel, CSUM_BYTES) & bytes_valid : '0;
+    field_lane = lanes8(held.field, field_rel[2:0]);
+    csum_lane  = lanes2(held.csum, csum_rel[0]);
+    at         = field_at | csum_at;
+    value      = '0;
+    for (int j = 0; j < BEAT_BYTES; j++) begin
+      if (field_at[j]) value[j] = field_lane[j%FIELD_BYTES];
+      if (csum_at[j]) value[j] = csum_lane[j%CSUM_BYTES];
+    end
+  endfunction
+
+  logic [BEAT_BYTES-1:0]      spill_fresh;
+  logic [BEAT_BYTES-1:0][7:0] spill_fresh_byte;
+  logic [BEAT_BYTES-1:0]      spill_held;
+  logic [BEAT_BYTES-1:0][7:0] spill_held_byte;
+  logic [BEAT_BYTES-1:0]      spill_in;
+  logic [BEAT_BYTES-1:0][7:0] spill_in_byte;
+
+  always_comb begin
+    spill(held_fresh, sent_fresh, in_bytes_valid, spill_fresh, spill_fresh_byte);
+    spill(held_q, sent_q, in_bytes_valid, spill_held, spill_held_byte);
+    spill_in      = fresh ? spill_fresh : spill_held;
+    spill_in_byte = fresh ? spill_fresh_byte : spill_held_byte;
+  end
+
+  // NEXT DATA
+  logic [BEAT_BYTES*8-1:0] load_data;
+  logic [BEAT_BYTES*8-1:0] hold_data;
+
+  always_comb begin
+    for (int j = 0; j < BEAT_BYTES; j++) begin
+      if (live_in[j]) load_data[8*j+:8] = live_in_byte[j];
+      else if (spill_in[j]) load_data[8*j+:8] = spill_in_byte[j];
+      else load_data[8*j+:8] = in_data[8*j+:8];
+      hold_data[8*j+:8] = live_q[j] ? live_now_byte[j] : data_q[8*j+:8];
+    end
+  end
+
+  // BEAT REGISTER
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+      live_q  <= '0;
+    end else if (in_ready) begin
+      valid_q <= in_valid;
+      live_q  <= load ? live_in : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      sop_q   <= in_sop;
+      eop_q   <= in_eop;
+      bytes_q <= in_bytes;
+      err_q   <= in_err;
+      port_q  <= in_port;
+      data_q  <= load_data;
+      unit_q  <= unit_in;
+      field_q <= field_in;
+      csum_q  <= csum_in;
+    end else if (!tx_ready) begin
+      data_q  <= hold_data;
+      field_q <= field_now;
+      csum_q  <= csum_now;
+    end
+  end
+
+  function automatic logic [SENT_W-1:0] add_sent(logic [SENT_W-1:0] sent, logic [SENT_W-1:0] more);
+    logic [SENT_W:0] total;
+    total = (SENT_W + 1)'(sent) + (SENT_W + 1)'(more);
+    return total[SENT_W] ? SENT_MAX : total[SENT_W-1:0];
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_q.en <= 1'b0;
+      sent_q    <= SENT_MAX;
+    end else if (fresh) begin
+      held_q <= held_fresh;
+      sent_q <= add_sent(sent_fresh, load ? in_count : '0);
+    end else if (load) begin
+      sent_q <= add_sent(sent_q, in_count);
+    end
+  end
+
+  // EGRESS
+  assign tx_valid = valid_q;
+  assign tx_sop   = sop_q;
+  assign tx_eop   = eop_q;
+  assign tx_bytes = bytes_q;
+  assign tx_err   = err_q;
+  assign tx_port  = port_q;
+  assign tx_data  = data_q;
+
+  // PTP_MISSED
+  always_comb begin
+    ptp_missed = '0;
+    for (int u = 0; u < SEGMENTS; u++) begin
+      ptp_missed = ptp_missed + COUNT_W'(tx_ready && valid_q[u] && unit_q[u].miss);
+    end
+  end
+
+endmodule
