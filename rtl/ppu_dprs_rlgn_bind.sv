@@ -1,4 +1,4 @@
-// Binds the realigner checkers into ppu_dprs_rlgn, its core, its skid buffer and pairing.
+// Binds the realigner checkers into ppu_dprs_rlgn, its core, skid buffer, pairing and egress register.
 bind ppu_dprs_rlgn ppu_dprs_rlgn_chk #(
     .READ_SEGS  (pbr.SEGMENTS),
     .EGRESS_SEGS(tx.SEGMENTS)
@@ -25,6 +25,7 @@ bind ppu_dprs_rlgn ppu_dprs_rlgn_chk #(
     .tx_discard  (tx.discard),
     .tx_data     (tx.data),
     .tx_ready    (tx.ready),
+    .tx_live     (u_ptp.live_q),
     .entered     (entered),
     .entered_bank(entered_bank),
     .force_on    (force_on)
@@ -95,4 +96,26 @@ bind ppu_dprs_pair ppu_dprs_pair_chk #(
     .rec_here    (rec_here),
     .rec_bank_at (rec_bank_at),
     .group_keep  (group_keep[PAIRS:1])
+);
+
+bind ppu_dprs_ptp ppu_dprs_ptp_chk #(
+    .SEGMENTS     (SEGMENTS),
+    .SEGMENT_BYTES(SEGMENT_BYTES),
+    .PORT_W       (ppu_pkg::PORT_W)
+) u_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (in_valid),
+    .in_ready  (in_ready),
+    .tx_valid  (tx_valid),
+    .tx_sop    (tx_sop),
+    .tx_eop    (tx_eop),
+    .tx_bytes  (tx_bytes),
+    .tx_err    (tx_err),
+    .tx_port   (tx_port),
+    .tx_data   (tx_data),
+    .tx_ready  (tx_ready),
+    .tx_live   (live_q),
+    .stamp     (stamp),
+    .ptp_missed(ptp_missed)
 );

@@ -27,6 +27,7 @@ module ppu_dprs_rlgn_chk
     input logic     [      EGRESS_SEGS-1:0]                tx_discard,
     input logic     [EGRESS_SEGS*SEG_W-1:0]                tx_data,
     input logic                                            tx_ready,
+    input logic     [EGRESS_SEGS*SEG_BYTES-1:0]            tx_live,   // bytes that follow ts
     input logic     [                  1:0]                entered,
     input logic                                            entered_bank,
     input logic                                            force_on
@@ -68,12 +69,20 @@ module ppu_dprs_rlgn_chk
   logic      tx_held;
   pbr_beat_t pbr_beat;
   tx_beat_t  tx_beat;
+  tx_beat_t  tx_live_beat;
 
   assign hdr_held = hdr_valid[0] && !hdr_ready;
   assign pbr_held = (|pbr_valid) && !pbr_ready;
   assign tx_held  = (|tx_valid) && !tx_ready;
   assign pbr_beat = {pbr_valid, pbr_sop, pbr_eop, pbr_bytes, pbr_err, pbr_tag, pbr_data};
   assign tx_beat  = {tx_valid, tx_sop, tx_eop, tx_bytes, tx_err, tx_tag, tx_data};
+
+  // The correctionField and checksum bytes of a PTP packet's SOP beat follow
+  // the time until the take, the one exception to a held beat.
+  always_comb begin
+    tx_live_beat = '0;
+    for (int j = 0; j < EGRESS_SEGS * SEG_BYTES; j++) tx_live_beat.data[8*j+:8] = {8{tx_live[j]}};
+  end
 
   function automatic logic is_prefix(logic [15:0] valid);
     return ((valid & (valid + 16'd1)) == '0);
@@ -103,7 +112,8 @@ module ppu_dprs_rlgn_chk
   assert property (@(posedge clk) disable iff (!rst_n) is_prefix(16'(tx_valid)));
 
   a_tx_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_held |=> $stable(tx_beat));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tx_held |=> ((tx_beat ^ $past(tx_beat)) & ~$past(tx_live_beat)) == '0);
 
   a_tx_no_discard :
   assert property (@(posedge clk) disable iff (!rst_n) (tx_valid & tx_discard) == '0);
@@ -170,6 +180,7 @@ module ppu_dprs_rlgn_chk
     int unsigned hold;
     int unsigned hnew;
     byte         hdr    [$];
+    bit          patched[$];  // header bytes of the PTP field and checksum word
   endclass
 
   typedef struct {
@@ -180,6 +191,7 @@ module ppu_dprs_rlgn_chk
     int unsigned hold;
     int unsigned hnew;
     byte         hdr[$];
+    bit          patched[$];
   } rec_t;
 
   rec_t        rec_fifo    [$];
@@ -231,7 +243,13 @@ module ppu_dprs_rlgn_chk
             rec.port = 32'(hdr_rec[i].egr_port);
             rec.hold = 32'(hdr_rec[i].hlen_old);
             rec.hnew = 32'(hdr_rec[i].hlen_new);
-            for (int b = 0; b < int'(rec.hnew); b++) rec.hdr.push_back(hdr_rec[i].hdr[8*b+:8]);
+            for (int b = 0; b < int'(rec.hnew); b++) begin
+              automatic int field_at = int'(hdr_rec[i].ptp.field_pos);
+              automatic int csum_at = int'(hdr_rec[i].ptp.csum_pos);
+              rec.hdr.push_back(hdr_rec[i].hdr[8*b+:8]);
+              rec.patched.push_back(hdr_rec[i].ptp.en && (b >= field_at && b < field_at + 8 ||
+                                    hdr_rec[i].ptp.csum_en && b >= csum_at && b < csum_at + 2));
+            end
             rec_fifo.push_back(rec);
           end
         end
@@ -269,6 +287,7 @@ module ppu_dprs_rlgn_chk
             kept.hold   = rec_fifo[0].hold;
             kept.hnew   = rec_fifo[0].hnew;
             kept.hdr    = rec_fifo[0].hdr;
+            kept.patched = rec_fifo[0].patched;
             kept_fifo.push_back(kept);
           end
           void'(rec_fifo.pop_front());
@@ -303,14 +322,16 @@ module ppu_dprs_rlgn_chk
                 automatic int  at = int'(tx_len) + b;
                 automatic int  from = int'(tx_open.hold) + at - int'(tx_open.hnew);
                 automatic byte want_byte = 8'h00;
+                automatic bit  patched = 1'b0;
                 if (at < int'(tx_open.hnew)) begin
                   want_byte = tx_open.hdr[at];
+                  patched   = tx_open.patched[at];
                 end else if (from < tx_open.buffer.data.size()) begin
                   want_byte = tx_open.buffer.data[from];
                 end else if (!tx_open.buffer.done) begin
                   data_ok <= 1'b0;
                 end
-                if (tx_data[s*SEG_W+8*b+:8] != want_byte) data_ok <= 1'b0;
+                if (!patched && tx_data[s*SEG_W+8*b+:8] != want_byte) data_ok <= 1'b0;
               end
               if (tx_eop[s] && tx_err[s] != tx_open.buffer.err) err_ok <= 1'b0;
             end
