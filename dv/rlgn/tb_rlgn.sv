@@ -32,6 +32,17 @@ module tb_rlgn;
   logic [1:0] entered;
   logic       entered_bank;
   logic       force_on;
+  logic [2:0] ptp_missed;
+
+  // TIME
+  // About 3 ns a cycle with jitter, and now and then a jump, so that every
+  // word of the time changes during a run. It starts close to the wrap.
+  logic [TS_W-1:0] ts;
+
+  always @(posedge clk) begin
+    if ($urandom_range(999) == 0) ts <= ts + {$urandom, $urandom};
+    else ts <= ts + 64'(196608 + $urandom_range(4095));
+  end
 
   ppu_dprs_bank u_bank (
     .clk          (clk),
@@ -50,6 +61,7 @@ module tb_rlgn;
   ppu_dprs_rlgn u_dut (
     .clk          (clk),
     .rst_n        (rst_n),
+    .ts           (ts),
     .hdr          (hdr.dst),
     .pbr          (pbr.dst),
     .tx           (tx.src),
@@ -63,8 +75,65 @@ module tb_rlgn;
     .pkts_out     (pkts_out),
     .mismatch     (mismatch),
     .drops        (drops),
-    .dp_err       (dp_err)
+    .dp_err       (dp_err),
+    .ptp_missed   (ptp_missed)
   );
+
+  // PTP UPDATE OF ONE PACKET
+  // The record carries what a header engine prepares. The correctionField c
+  // and the checksum word C stand in the header region as written, and the
+  // expected bytes follow from the rule of the specification at the take.
+  class ptp_c;
+    bit              en;
+    bit              miss;
+    bit              udp;
+    bit              csum_en;
+    int              field_pos;
+    int              csum_pos;
+    longint unsigned c;
+    longint unsigned ingress;
+    longint unsigned delay;
+    int unsigned     byte_time;
+    int unsigned     word;  // C
+  endclass
+
+  function automatic int unsigned ones_sum(longint unsigned total);
+    while (total > 64'hFFFF) total = (total & 64'hFFFF) + (total >> 16);
+    return int'(total);
+  endfunction
+
+  function automatic int unsigned word_sum(longint unsigned value);
+    return ones_sum((value & 64'hFFFF) + ((value >> 16) & 64'hFFFF) + ((value >> 32) & 64'hFFFF) +
+                    (value >> 48));
+  endfunction
+
+  // Header engine's share: base = c - I + D and sum(~C, ~M)
+  function automatic ptp_job_t ptp_job(ptp_c p);
+    ptp_job_t j = '0;
+    if (p == null) return j;
+    j.en        = p.en;
+    j.miss      = p.miss;
+    j.byte_time = p.byte_time;
+    j.base      = p.c - p.ingress + p.delay;
+    j.csum_part = 16'(ones_sum(64'(~p.word & 16'hFFFF) + 64'(~word_sum(p.c) & 16'hFFFF)));
+    j.csum_udp  = p.udp;
+    j.csum_en   = p.csum_en;
+    j.field_pos = HLEN_W'(p.field_pos);
+    j.csum_pos  = HLEN_W'(p.csum_pos);
+    return j;
+  endfunction
+
+  // Field and checksum word for a take at cycle m, given ts(m - 2) and the
+  // bytes ahead of the SOP in the taken beat
+  function automatic void ptp_expect(ptp_c p, longint unsigned time_lag, int ahead,
+                                     output longint unsigned field, output int unsigned word);
+    longint unsigned egress = time_lag + ((64'(ahead) * 64'(p.byte_time)) >> 16);
+    int unsigned sum;
+    field = p.c + egress - p.ingress + p.delay;
+    sum   = ones_sum(64'(~p.word & 16'hFFFF) + 64'(~word_sum(p.c) & 16'hFFFF) + 64'(word_sum(field)));
+    word  = ~sum & 16'hFFFF;
+    if (p.udp && word == 0) word = 16'hFFFF;
+  endfunction
 
   // PACKETS
   class rec_c;
@@ -77,6 +146,7 @@ module tb_rlgn;
     int          hold;
     int          hnew;
     byte unsigned hdr[];
+    ptp_c        ptp;
   endclass
 
   class buf_c;
@@ -97,6 +167,7 @@ module tb_rlgn;
     int          hnew;
     int          len;
     byte unsigned data[];
+    ptp_c        ptp;
   endclass
 
   typedef struct {
@@ -141,6 +212,11 @@ module tb_rlgn;
   int   seen_stall;
   int   seen_bank_err;
   int   seen_bank_drop;
+  int   seen_ptp_four;  // four updated SOPs in a taken beat
+  int   seen_ptp_held;  // cycles an updated SOP beat waits
+  int   seen_ptp_long;  // waits of 1,000 cycles or more
+  int   seen_ptp_spill;  // field or checksum bytes in a later beat
+  int   seen_ptp_missed;
   bit   seen_change[129];
   bit   seen_out_len[130];
 
@@ -171,6 +247,8 @@ module tb_rlgn;
           e.hold = recs[i].hold;
           e.hnew = recs[i].hnew;
           e.len  = (raw < MIN_LEN) ? MIN_LEN : raw;
+          e.ptp  = recs[i].ptp;
+          if (e.ptp != null && e.ptp.miss) exp_missed++;
           e.data = new[e.len];
           for (int b = 0; b < e.len; b++) e.data[b] = 8'h00;
           for (int b = 0; b < recs[i].hnew; b++) e.data[b] = recs[i].hdr[b];
@@ -200,7 +278,42 @@ module tb_rlgn;
     r.hnew = hnew;
     r.hdr  = new[PHV_BYTES];
     for (int b = 0; b < PHV_BYTES; b++) r.hdr[b] = (b < hnew) ? 8'($urandom) : 8'h00;
+    add_ptp(r);
     return r;
+  endfunction
+
+  // A PTP update on ptp_pct percent of the records whose header holds the
+  // field, placed anywhere in the header region, the checksum word apart
+  // from it. A few others carry miss instead.
+  int ptp_pct;
+
+  function automatic void add_ptp(rec_c r);
+    ptp_c p = new();
+    if (r.hnew >= 8 && rand_range(0, 99) < ptp_pct) begin
+      p.en        = 1'b1;
+      p.field_pos = rand_range(0, r.hnew - 8);
+      p.csum_en   = (p.field_pos >= 2 || p.field_pos + 10 <= r.hnew) && rand_range(0, 9) != 0;
+      if (p.csum_en) begin
+        do p.csum_pos = rand_range(0, r.hnew - 2);
+        while (p.csum_pos + 2 > p.field_pos && p.csum_pos < p.field_pos + 8);
+      end
+      p.udp       = rand_range(0, 1);
+      p.c         = {$urandom, $urandom};
+      p.ingress   = ts - 64'(rand_range(0, 1 << 30));
+      p.delay     = (rand_range(0, 3) == 0) ? {$urandom, $urandom} : 64'(rand_range(0, 1 << 20));
+      p.byte_time = (rand_range(0, 3) == 0) ? $urandom : PTP_BT_RESET;
+      p.word      = $urandom_range(16'hFFFF);
+      if (rand_range(0, 15) == 0) p.c = 0;
+      if (rand_range(0, 15) == 0) p.word = 16'hFFFF;
+      for (int b = 0; b < 8; b++) r.hdr[p.field_pos + b] = 8'(p.c >> (56 - 8 * b));
+      if (p.csum_en) begin
+        r.hdr[p.csum_pos]     = 8'(p.word >> 8);
+        r.hdr[p.csum_pos + 1] = 8'(p.word);
+      end
+    end else if (rand_range(0, 99) < ptp_pct / 8) begin
+      p.miss = 1'b1;
+    end
+    r.ptp = p;
   endfunction
 
   function automatic buf_c make_buf(int id, int len);
@@ -386,6 +499,7 @@ module tb_rlgn;
             r.bank     = c.bank;
             r.hlen_old = OFF_W'(c.hold);
             r.hlen_new = HLEN_W'(c.hnew);
+            r.ptp      = ptp_job(c.ptp);
             for (int b = 0; b < c.hnew; b++) r.hdr[8*b +: 8] = c.hdr[b];
           end
           hdr.rec[i] <= r;
@@ -450,6 +564,35 @@ module tb_rlgn;
   longint      first_sop_cycle;
   longint      last_eop_cycle;
   longint      idle_ready;
+  longint unsigned ts_d1;
+  longint unsigned ts_d2;
+  int          ptp_wait;
+  int          got_missed;
+  int          exp_missed;
+
+  // Hold mode: every beat waits hold_target cycles, drawn from hold_list
+  bit          hold_mode;
+  int          hold_list[$];
+  int          hold_pick;
+  int          hold_target;
+  int          hold_waited;
+
+  // One byte of an updated packet for a take now. A byte in this beat must
+  // already show it, and at the take the byte joins the expected packet. The
+  // packet goes on in the next beat after the last valid segment.
+  task automatic ptp_byte(exp_c e, int seg, int at, byte unsigned value, bit take, ref bit spill);
+    automatic int j = seg * SEG_BYTES + at;
+    if (j < $countones(tx.valid) * SEG_BYTES) begin
+      if (tx.data[8*j +: 8] !== value) begin
+        $error("id %0d: PTP byte %0d is %02x, expected %02x for a take in this cycle%s", e.id, at,
+               tx.data[8*j +: 8], value, take ? "" : " (beat held)");
+        errors++;
+      end
+    end else begin
+      spill = 1'b1;
+    end
+    if (take && at < e.len) e.data[at] = value;
+  endtask
 
   task automatic check_packet();
     exp_c e;
@@ -496,7 +639,59 @@ module tb_rlgn;
       got_drops    += int'(drops);
       got_dp_err   += int'(dp_err);
       got_finished += int'(finished);
+      got_missed   += int'(ptp_missed);
       check_switch();
+
+      // PTP updates of the presented beat, for a take in this cycle
+      if (|tx.valid) begin
+        automatic int ahead = 0;
+        automatic int n = 0;
+        automatic int missed = 0;
+        automatic int stamped = 0;
+        for (int s = 0; s < SEGS; s++) begin
+          if (!tx.valid[s]) continue;
+          if (tx.sop[s] && sop_pos + n < exp_list.size()) begin
+            automatic exp_c e = exp_list[sop_pos + n];
+            if (e.ptp != null && e.ptp.en) begin
+              automatic longint unsigned field;
+              automatic int unsigned word;
+              automatic bit spill = 1'b0;
+              ptp_expect(e.ptp, ts_d2, ahead, field, word);
+              for (int b = 0; b < 8; b++) begin
+                ptp_byte(e, s, e.ptp.field_pos + b, 8'(field >> (56 - 8 * b)), tx.ready, spill);
+              end
+              if (e.ptp.csum_en) begin
+                ptp_byte(e, s, e.ptp.csum_pos, 8'(word >> 8), tx.ready, spill);
+                ptp_byte(e, s, e.ptp.csum_pos + 1, 8'(word), tx.ready, spill);
+              end
+              if (tx.ready && spill) seen_ptp_spill++;
+              stamped++;
+            end
+            if (e.ptp != null && e.ptp.miss) missed++;
+            n++;
+          end
+          ahead += tx.eop[s] ? int'(tx.bytes[s]) + WIRE_EXTRA : SEG_BYTES;
+        end
+        if (tx.ready) begin
+          if (int'(ptp_missed) != missed) begin
+            $error("ptp_missed %0d with %0d SOPs taken that carry miss", ptp_missed, missed);
+            errors++;
+          end
+          seen_ptp_missed += missed;
+          if (stamped == SEGS) seen_ptp_four++;
+          if (stamped > 0 && ptp_wait >= 1000) seen_ptp_long++;
+          ptp_wait = 0;
+        end else if (stamped > 0) begin
+          seen_ptp_held++;
+          ptp_wait++;
+        end
+      end
+      if (!tx.ready && ptp_missed != 0) begin
+        $error("ptp_missed %0d without a transfer", ptp_missed);
+        errors++;
+      end
+      ts_d2 = ts_d1;
+      ts_d1 = ts;
       if (tx.ready && pkts_out != 3'($countones(tx.valid & tx.sop))) begin
         $error("pkts_out %0d with %0d SOPs taken", pkts_out, $countones(tx.valid & tx.sop));
         errors++;
@@ -572,8 +767,18 @@ module tb_rlgn;
       end
       if (!tx.ready && |tx.valid) seen_stall++;
 
-      // Egress ready, random or paced by the deficit meter
-      if (paced) begin
+      // Egress ready, random, held for a number of cycles on every beat, or
+      // paced by the deficit meter
+      if (hold_mode) begin
+        if (|tx.valid && !tx.ready) begin
+          hold_waited++;
+        end else if (|tx.valid) begin
+          hold_target = (hold_pick % 101 == 100) ? 3000 : hold_list[hold_pick % hold_list.size()];
+          hold_pick++;
+          hold_waited = 0;
+        end
+        tx.ready <= (hold_waited >= hold_target);
+      end else if (paced) begin
         automatic int next_balance = balance - debit + METER_RATE;
         if (next_balance > METER_CAP) next_balance = METER_CAP;
         balance   = next_balance;
@@ -790,6 +995,8 @@ module tb_rlgn;
     got_dp_err   = 0;
     got_finished = 0;
     got_pkts     = 0;
+    got_missed   = 0;
+    exp_missed   = 0;
     exp_mismatch = 0;
     exp_drops    = 0;
     exp_dp_err   = 0;
@@ -812,6 +1019,10 @@ module tb_rlgn;
     end
     if (got_pkts != exp_sent) begin
       $error("pkts_out total %0d, expected %0d", got_pkts, exp_sent);
+      errors++;
+    end
+    if (got_missed != exp_missed) begin
+      $error("ptp_missed total %0d, expected %0d", got_missed, exp_missed);
       errors++;
     end
     clear_totals();
@@ -910,6 +1121,30 @@ module tb_rlgn;
     check_totals();
   endtask
 
+  // Every beat waits a drawn number of cycles on tx_ready, and every record
+  // that can carries a PTP update, so updated SOP beats wait 0, 1, 2 and
+  // several thousand cycles.
+  task automatic hold_run(int count);
+    int pct = ptp_pct;
+    clear_lists();
+    ptp_pct = 100;
+    for (int i = 0; i < count; i++) add_random();
+    add_pair(100, 20, 30);
+    ptp_pct     = pct;
+    stall_pct   = 0;
+    hold_list   = '{0, 1, 2, 0, 3, 1, 5, 2, 0, 1, 2};
+    hold_pick   = 0;
+    hold_target = 0;
+    hold_waited = 0;
+    hold_mode   = 1'b1;
+    start_phase();
+    rec_en = 1'b1;
+    buf_en = 1'b1;
+    wait_drained();
+    hold_mode = 1'b0;
+    check_totals();
+  endtask
+
   initial begin
     int pkts;
     pkts      = 3000;
@@ -918,6 +1153,8 @@ module tb_rlgn;
     next_id   = 16'hFF00 + int'($urandom_range(255));
     stall_pct = 0;
     ready_pct = 100;
+    ptp_pct   = 30;
+    ts        = 64'h0 - 64'($urandom_range(1 << 30));
     rec_en    = 1'b0;
     buf_en    = 1'b0;
     errors    = 0;
@@ -952,7 +1189,14 @@ module tb_rlgn;
     // A forced switch end after a lost return
     force_run(20);
 
-    // Line-rate shapes with the egress paced by the deficit meter
+    // Updated SOP beats held on tx_ready
+    hold_run(pkts / 6);
+
+    // Line-rate shapes with the egress paced by the deficit meter, the first
+    // with a PTP update in every packet
+    ptp_pct = 100;
+    paced_run("60 B PTP", 1500, 60, 58, 58);
+    ptp_pct = 30;
     paced_run("60 B +64", 1500, 60, 14, 78);
     paced_run("124 B -64", 1500, 124, 78, 14);
     paced_run("129 B to 65", 1500, 129, 78, 14);
@@ -974,6 +1218,13 @@ module tb_rlgn;
     $display("coverage: four SOPs in a beat %0d, padded %0d, one-byte tails %0d, jumbo %0d, drops %0d, deparse errors %0d, buffer-only %0d, record-only %0d, egress stalls %0d, bank mismatches %0d, with drop %0d",
              seen_four_sop, seen_pad, seen_tail1, seen_jumbo, seen_drop, seen_dp_err, seen_buf_only, seen_rec_only, seen_stall,
              seen_bank_err, seen_bank_drop);
+    $display("coverage: four PTP SOPs in a beat %0d, PTP SOP beat cycles held %0d, holds of 1,000 cycles or more %0d, PTP bytes in a later beat %0d, PTP misses %0d",
+             seen_ptp_four, seen_ptp_held, seen_ptp_long, seen_ptp_spill, seen_ptp_missed);
+    if (seen_ptp_four == 0 || seen_ptp_held == 0 || seen_ptp_long == 0 || seen_ptp_spill == 0 ||
+        seen_ptp_missed == 0) begin
+      $error("a required PTP case was not reached");
+      errors++;
+    end
     if (seen_four_sop == 0 || seen_pad == 0 || seen_tail1 == 0 || seen_jumbo == 0 || seen_drop == 0 ||
         seen_dp_err == 0 || seen_buf_only == 0 || seen_rec_only == 0 || seen_stall == 0 ||
         seen_bank_err == 0 || seen_bank_drop == 0) begin
