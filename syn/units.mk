@@ -11,6 +11,7 @@ UNIT_FILES_ppu_dprs           = rtl/common.f rtl/lane_dp.f rtl/lane.f rtl/rlgn.f
 UNIT_FILES_ppu_dprs_hdr       = rtl/common.f rtl/lane_dp.f rtl/lane.f rtl/dprs.f
 UNIT_FILES_ppu_dprs_eng       = rtl/common.f rtl/lane_dp.f rtl/dprs.f
 UNIT_FILES_ppu_dprs_rlgn_core = rtl/common.f rtl/rlgn.f
+UNIT_FILES_ppu_dprs_ptp       = rtl/common.f rtl/rlgn.f
 
 # Endpoint patterns whose worst path each run reports on its own: the stage
 # loop (c0 lookahead, c1 key, c2 match, c3 next offset), the checksum sums
@@ -25,3 +26,7 @@ UNIT_PATHS_ppu_top = u_parser.g_stage*.u_stage.g_lane*.u_align.la* \
     u_parser.g_stage*.u_stage.u_tcam.onehot_q* u_parser.g_stage*.u_stage.g_lane*.u_len.rec* \
     u_parser.g_stage*.u_stage.g_lane*.u_csum.early_q* u_hq.* u_phv.* u_dprs.u_hdr.* \
     u_dprs.u_rlgn.*
+
+# The PTP egress register: the stamped bytes, the values kept for the held
+# set and the time sum.
+UNIT_PATHS_ppu_dprs_ptp = data_q* field_q* csum_q* ts_sum_q*
