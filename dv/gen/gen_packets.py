@@ -7,15 +7,17 @@ import sys
 from pathlib import Path
 
 from scapy.all import (GRE, IP, UDP, TCP, VXLAN, Dot1Q, Ether, IPOption_NOP, IPOption_RR, IPv6,
-                       IPv6ExtHdrDestOpt, IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, PadN, Raw, conf)
+                       IPv6ExtHdrDestOpt, IPv6ExtHdrHopByHop, IPv6ExtHdrRouting, PadN, Raw, bind_layers, conf)
 from scapy.contrib.geneve import GENEVE
 from scapy.contrib.mpls import MPLS
+from scapy.contrib.ptp_v2 import PTP
 
 conf.verb = 0
+bind_layers(Ether, PTP, type=0x88F7)
 
 MIN_FRAME = 60
 MAX_FRAME = 9216
-LAYERS = ("Ether", "Dot1Q", "IP", "IPv6", "TCP", "UDP", "MPLS", "VXLAN", "GENEVE", "GRE")
+LAYERS = ("Ether", "Dot1Q", "IP", "IPv6", "TCP", "UDP", "MPLS", "VXLAN", "GENEVE", "GRE", "PTP")
 WINDOW = 256
 
 # Destination ports stay clear of the ones scapy binds to a further layer,
@@ -355,6 +357,117 @@ def checksum_packets(rng):
     return packets
 
 
+# PTP PACKETS
+# Event messages (Sync, Delay_Req, Pdelay_Req, Pdelay_Resp) and general ones
+# over Ethernet, over UDP on IPv4 and IPv6, and inside VXLAN, for the PTP
+# graph. scapy binds PTP to UDP only when both ports are 319 or 320. Paths
+# stay within twelve stages, so no inner tag is used.
+
+PTP_EVENT = {0x0: "sync", 0x1: "dreq", 0x2: "preq", 0x3: "presp"}
+PTP_GENERAL = {0x8: "fup", 0x9: "dresp", 0xB: "announce"}
+
+
+def correction(rng):
+    draw = rng.random()
+    if draw < 0.2:
+        return 0
+    if draw < 0.4:
+        return rng.randrange(1 << 32)
+    if draw < 0.5:
+        return (1 << 64) - 1 - rng.randrange(1 << 20)
+    if draw < 0.6:
+        return (1 << 63) - 1 - rng.randrange(1 << 20)
+    return rng.randrange(1 << 64)
+
+
+def ptp_message(rng, kind=None):
+    if kind is None:
+        kind = rng.choice(list(PTP_EVENT) * 3 + list(PTP_GENERAL))
+    name = PTP_EVENT.get(kind) or PTP_GENERAL[kind]
+    message = PTP(messageType=kind, domainNumber=rng.randrange(256), flags=rng.choice([0, 0x0200, 0x0004]),
+                  correctionField=correction(rng), clockIdentity=rng.randrange(1 << 64),
+                  portNumber=rng.randrange(1, 65536), sequenceId=rng.randrange(65536))
+    return message, name
+
+
+def ptp_udp(rng, kind):
+    port = 319 if kind in PTP_EVENT else 320
+    return UDP(sport=port, dport=port)
+
+
+def build_ptp(rng, index):
+    encap = rng.choice(["l2", "l2", "ipv4", "ipv4", "ipv6", "ipv6", "vxlan", "vxlan"])
+    message, name = ptp_message(rng)
+    kind = message.messageType
+    eth = Ether(dst=mac(rng), src=mac(rng))
+    if encap == "l2":
+        eth.type = 0x88F7
+        layers, label = [eth, message], "ptp"
+    elif encap in ("ipv4", "ipv6"):
+        version = 4 if encap == "ipv4" else 6
+        eth.type = 0x0800 if version == 4 else 0x86DD
+        layers = [eth, ip_layer(rng, version, 17), ptp_udp(rng, kind), message]
+        label = f"ipv{version}_udp_ptp"
+    else:
+        outer_version = rng.choice([4, 6])
+        inner_version = rng.choice([4, 6])
+        eth.type = 0x0800 if outer_version == 4 else 0x86DD
+        inner_l2 = rng.random() < 0.25
+        inner = [Ether(dst=mac(rng), src=mac(rng), type=0x88F7 if inner_l2 else
+                       (0x0800 if inner_version == 4 else 0x86DD))]
+        if not inner_l2:
+            inner += [ip_layer(rng, inner_version, 17), ptp_udp(rng, kind)]
+        layers = [eth, ip_layer(rng, outer_version, 17),
+                  UDP(sport=rng.randrange(PORT_LOW, PORT_HIGH), dport=4789), VXLAN(vni=rng.randrange(1 << 24))]
+        layers += inner + [message]
+        label = f"ipv{outer_version}_vxlan_eth_" + ("ptp" if inner_l2 else f"ipv{inner_version}_udp_ptp")
+    pkt = stack(layers)
+    if rng.random() < 0.5:
+        pkt = pad_to(rng, pkt, rng.randrange(MIN_FRAME, 400))
+    else:
+        pkt = pad_to(rng, pkt, MIN_FRAME)
+
+    # UDP checksums of zero, outer over IPv4 and inner over IPv4
+    if encap == "vxlan" and not isinstance(pkt.getlayer(PTP).underlayer, Ether):
+        draw = rng.random()
+        if draw < 0.15 and isinstance(pkt.getlayer(IP), IP) and pkt[Ether].type == 0x0800:
+            pkt[UDP].chksum = 0
+            label += "_udp0"
+        elif draw < 0.3 and pkt.getlayer(IP, 2) is not None and isinstance(pkt.getlayer(UDP, 2).underlayer, IP):
+            pkt.getlayer(UDP, 2).chksum = 0
+            label += "_iudp0"
+    elif encap == "ipv4" and rng.random() < 0.1:
+        pkt[UDP].chksum = 0
+        label += "_udp0"
+    return f"eth_{label}_{name}", bytes(pkt)
+
+
+# The design review's case: Sync in VXLAN over IPv6 with both UDP checksums
+# written, and with the inner UDP checksum zero, and a plain IPv6 Sync
+def ptp_fixed_packets(rng):
+    packets = []
+    for inner_zero in (False, True):
+        message, _ = ptp_message(rng, 0x0)
+        message.correctionField = 0
+        layers = [Ether(dst=mac(rng), src=mac(rng), type=0x86DD), ip_layer(rng, 6, 17),
+                  UDP(sport=rng.randrange(PORT_LOW, PORT_HIGH), dport=4789), VXLAN(vni=rng.randrange(1 << 24)),
+                  Ether(dst=mac(rng), src=mac(rng), type=0x0800), ip_layer(rng, 4, 17), UDP(sport=319, dport=319),
+                  message]
+        pkt = stack(layers)
+        if inner_zero:
+            pkt.getlayer(UDP, 2).chksum = 0
+        data = bytes(pkt)
+        if int.from_bytes(data[14 + 40 + 6:14 + 40 + 8], "big") == 0:
+            raise RuntimeError("outer UDP checksum of the review packet came out zero")
+        packets.append((f"eth_ipv6_vxlan_eth_ipv4_udp_ptp{'_iudp0' if inner_zero else ''}_sync_p1", data))
+
+    # a Sync over IPv6 that a test holds until its adjusted UDP checksum is zero
+    message, _ = ptp_message(rng, 0x0)
+    layers = [Ether(dst=mac(rng), src=mac(rng), type=0x86DD), ip_layer(rng, 6, 17), UDP(sport=319, dport=319), message]
+    packets.append(("eth_ipv6_udp_ptp_sync_zero", bytes(stack(layers))))
+    return packets
+
+
 # CORNER CASES
 # Fixed packets for the tunnel graph, with random field values.
 
@@ -464,14 +577,15 @@ def dissect(data):
 # IPv4 checksum error. <set>dissect.txt holds a block a packet: "packet N",
 # a line a layer with its offset (@=N) and field=value pairs in hex (options
 # as raw bytes, "-" when empty), and "end". The fixed set has no prefix, the
-# others are tunnel_ and corner_.
+# others are tunnel_, corner_ and ptp_.
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=300)
-    parser.add_argument("--set", choices=["fixed", "tunnel", "corner", "all"], default="all",
-                        help="packets for the fixed graph, the tunnel graph, its corner cases or all three")
+    parser.add_argument("--set", choices=["fixed", "tunnel", "corner", "ptp", "all"], default="all",
+                        help="packets for the fixed graph, the tunnel graph, its corner cases, the PTP graph"
+                             " or all four")
     parser.add_argument("--out", default=".")
     args = parser.parse_args()
 
@@ -483,8 +597,11 @@ def main():
     def tunnel_set(rng):
         return random_set(build_tunnel)(rng) + checksum_packets(rng)
 
+    def ptp_set(rng):
+        return ptp_fixed_packets(rng) + random_set(build_ptp)(rng)
+
     sets = {"fixed": ("", random_set(build)), "tunnel": ("tunnel_", tunnel_set),
-            "corner": ("corner_", corner_packets)}
+            "corner": ("corner_", corner_packets), "ptp": ("ptp_", ptp_set)}
     chosen = list(sets) if args.set == "all" else [args.set]
     for name in chosen:
         prefix, maker = sets[name]

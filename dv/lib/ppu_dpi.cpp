@@ -64,11 +64,11 @@ extern "C" {
 
 int ppu_graph_select(int graph) {
   Context &c = context();
-  if (graph < 0 || graph > 2) {
+  if (graph < 0 || graph > 3) {
     say("graph " + std::to_string(graph) + " is not defined");
     return -1;
   }
-  c.graph = graph == 0 ? fixed_graph() : graph == 1 ? tunnel_graph() : tunnel_mark_graph();
+  c.graph = graph == 0 ? fixed_graph() : graph == 1 ? tunnel_graph() : graph == 2 ? tunnel_mark_graph() : ptp_graph();
   std::string why = build_tables(c.graph, c.tables);
   if (!why.empty()) {
     say("graph " + c.graph.name + " does not load: " + why);
@@ -255,7 +255,7 @@ int ppu_meta_compare(const uint32_t *got, const uint32_t *want) {
       {"hv", 110, 64},        {"hv_parse", 174, 64},  {"pay_off", 238, 9},     {"l4len0", 247, 16},
       {"l4len1", 263, 16},    {"csum_valid", 279, 4}, {"sum0", 283, 16},       {"sum1", 299, 16},
       {"sum2", 315, 16},      {"sum3", 331, 16},      {"egr_port", 347, 8},    {"drop", 355, 1},
-      {"bank", 356, 1},
+      {"bank", 356, 1},       {"ptp", 357, 1},
   };
   int diffs = 0;
   for (const Field &f : fields) {

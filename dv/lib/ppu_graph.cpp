@@ -41,6 +41,11 @@ const Layout kInnerIpv6Layout = {{0, 16, 4, 0}, {16, 16, 5, 0}, {32, 8, 7, 0}};
 const Layout kInnerTcpLayout = {{0, 16, 11, 0}, {16, 4, 12, 0}};
 const Layout kInnerUdpLayout = {{0, 8, 10, 8}};
 const Layout kInnerVlanLayout = {{0, 4, 1, 12}};
+const Layout kPtpLayout = {{0, 16, 1, 16}};
+
+constexpr uint32_t kPtpEthertype = 0x88F7;
+constexpr uint32_t kPtpEventPort = 319;
+constexpr uint32_t kPtpGeneralPort = 320;
 
 constexpr int kVlanElements = 2;
 constexpr int kVlanStride = 4;
@@ -144,6 +149,7 @@ enum StateId {
   kInnerTcpLast,
   kInnerUdp,
   kInnerVlan,
+  kPtp,
 };
 
 State make_state(const std::string &name, int id, const KeyControl &kctl) {
@@ -155,7 +161,8 @@ State make_state(const std::string &name, int id, const KeyControl &kctl) {
 }
 
 // Ethertype and IP protocol branches shared by several states
-void ethertype_branches(State &s, const Action &a, bool tunnels) {
+void ethertype_branches(State &s, const Action &a, bool tunnels, bool ptp = false) {
+  if (ptp) s.transitions.push_back(on(kPtpEthertype, 0xFFFF, go(a, kPtp)));
   if (!tunnels) {
     s.transitions.push_back(on(0x8100, 0xFFFF, go(a, kVlan)));
     s.transitions.push_back(on(0x88A8, 0xFFFF, go(a, kVlan)));
@@ -166,10 +173,10 @@ void ethertype_branches(State &s, const Action &a, bool tunnels) {
   s.transitions.push_back(on(0, 0, done(a)));
 }
 
-void protocol_branches(State &s, const Action &a, bool tunnels) {
+void protocol_branches(State &s, const Action &a, bool tunnels, bool gre = true) {
   s.transitions.push_back(on(6, 0xFF, go(a, kTcp)));
   s.transitions.push_back(on(17, 0xFF, go(a, kUdp)));
-  if (tunnels) s.transitions.push_back(on(47, 0xFF, go(a, kGre)));
+  if (tunnels && gre) s.transitions.push_back(on(47, 0xFF, go(a, kGre)));
   s.transitions.push_back(on(0, 0, done(a)));
 }
 
@@ -215,9 +222,9 @@ void length_by_field(DeparseSlot &s, int phv_byte, int shift, int width) {
   s.len_width = width;
 }
 
-Graph make_graph(bool tunnels, bool inner_mark) {
+Graph make_graph(bool tunnels, bool inner_mark, bool ptp = false) {
   Graph g;
-  g.name = inner_mark ? "tunnel_mark" : tunnels ? "tunnel" : "fixed";
+  g.name = ptp ? "ptp" : inner_mark ? "tunnel_mark" : tunnels ? "tunnel" : "fixed";
   g.start_state = kEth;
   g.vlan_limit = tunnels ? 0 : kVlanElements;
   g.mpls_limit = tunnels ? kMplsElements : 0;
@@ -229,7 +236,7 @@ Graph make_graph(bool tunnels, bool inner_mark) {
   a.len_const = 14;
   a.hv_en = true;
   a.hv_idx = kHvEthernet;
-  ethertype_branches(eth, a, tunnels);
+  ethertype_branches(eth, a, tunnels, ptp);
   g.states.push_back(eth);
 
   // VLAN STACK
@@ -267,7 +274,7 @@ Graph make_graph(bool tunnels, bool inner_mark) {
   State ipv4_fixed = make_state("ipv4_fixed", kIpv4Fixed, protocol);
   a = last;
   extract(a, kIpv4Layout, 16, 20);
-  protocol_branches(ipv4_fixed, a, tunnels);
+  protocol_branches(ipv4_fixed, a, tunnels, !ptp);
   g.states.push_back(ipv4_fixed);
 
   State ipv4_opt1 = make_state("ipv4_opt1", kIpv4Opt1, KeyControl());
@@ -316,7 +323,7 @@ Graph make_graph(bool tunnels, bool inner_mark) {
     ext.mark_const = 40;
     ipv6_last.transitions.push_back(on(0, kExtMask, go(ext, kIpv6Ext)));
   }
-  protocol_branches(ipv6_last, a, tunnels);
+  protocol_branches(ipv6_last, a, tunnels, !ptp);
   g.states.push_back(ipv6_last);
 
   // TCP
@@ -368,7 +375,11 @@ Graph make_graph(bool tunnels, bool inner_mark) {
   a.hv_idx = kHvUdp;
   if (tunnels) {
     udp.transitions.push_back(on(4789, 0xFFFF, go(a, kVxlan)));
-    udp.transitions.push_back(on(6081, 0xFFFF, go(a, kGeneve)));
+    if (!ptp) udp.transitions.push_back(on(6081, 0xFFFF, go(a, kGeneve)));
+  }
+  if (ptp) {
+    udp.transitions.push_back(on(kPtpEventPort, 0xFFFF, go(a, kPtp)));
+    udp.transitions.push_back(on(kPtpGeneralPort, 0xFFFF, go(a, kPtp)));
   }
   udp.transitions.push_back(on(0, 0, done(a)));
   g.states.push_back(udp);
@@ -432,7 +443,7 @@ Graph make_graph(bool tunnels, bool inner_mark) {
     a.mark_en = true;
     geneve.transitions.push_back(on(0x6558, 0x3FFFFF, go(bare, kInnerEth)));
     geneve.transitions.push_back(on(0, 0, done(a)));
-    g.states.push_back(geneve);
+    if (!ptp) g.states.push_back(geneve);
 
     // GRE: key bits 15:0 protocol, bits 18:16 the S, R and C flags, which
     // must be clear. The key flag adds four bytes through the length field.
@@ -451,7 +462,7 @@ Graph make_graph(bool tunnels, bool inner_mark) {
     gre.transitions.push_back(on(0x0800, 0x7FFFF, go(a, kInnerIpv4)));
     gre.transitions.push_back(on(0x6558, 0x7FFFF, go(a, kInnerEth)));
     gre.transitions.push_back(on(0, 0, done(Action())));
-    g.states.push_back(gre);
+    if (!ptp) g.states.push_back(gre);
 
     // INNER HEADERS
     // Only option-free inner IPv4 and TCP are extracted. Others end the parse
@@ -465,6 +476,7 @@ Graph make_graph(bool tunnels, bool inner_mark) {
     inner_eth.transitions.push_back(on(0x0800, 0xFFFF, go(a, kInnerIpv4)));
     inner_eth.transitions.push_back(on(0x86DD, 0xFFFF, go(a, kInnerIpv6)));
     inner_eth.transitions.push_back(on(0x8100, 0xFFFF, go(a, kInnerVlan)));
+    if (ptp) inner_eth.transitions.push_back(on(kPtpEthertype, 0xFFFF, go(a, kPtp)));
     inner_eth.transitions.push_back(on(0, 0, done(a)));
     g.states.push_back(inner_eth);
 
@@ -541,15 +553,33 @@ Graph make_graph(bool tunnels, bool inner_mark) {
     inner_tcp_last.transitions.push_back(on(0, 0, done(a)));
     g.states.push_back(inner_tcp_last);
 
-    State inner_udp = make_state("inner_udp", kInnerUdp, KeyControl());
+    State inner_udp = make_state("inner_udp", kInnerUdp, ptp ? key_field(2, 2) : KeyControl());
     a = Action();
     extract(a, kInnerUdpLayout, 0, 8);
     a.len_const = 8;
     a.csum_kind = 7;
     a.hv_en = true;
     a.hv_idx = kHvInnerUdp;
+    if (ptp) {
+      inner_udp.transitions.push_back(on(kPtpEventPort, 0xFFFF, go(a, kPtp)));
+      inner_udp.transitions.push_back(on(kPtpGeneralPort, 0xFFFF, go(a, kPtp)));
+    }
     inner_udp.transitions.push_back(on(0, 0, done(a)));
     g.states.push_back(inner_udp);
+  }
+
+  // PTP
+  // The common header's first 16 bytes, up to the correctionField's end.
+  // The rest of the message stays in the payload.
+  if (ptp) {
+    State ptp_state = make_state("ptp", kPtp, KeyControl());
+    a = Action();
+    extract(a, kPtpLayout, 0, 16);
+    a.len_const = 16;
+    a.hv_en = true;
+    a.hv_idx = kHvPtp;
+    ptp_state.transitions.push_back(on(0, 0, done(a)));
+    g.states.push_back(ptp_state);
   }
 
   // FIELD TABLE
@@ -645,6 +675,19 @@ Graph make_graph(bool tunnels, bool inner_mark) {
     h.fields = udp_fields;
     g.headers.push_back(h);
 
+    if (ptp) {
+      std::vector<HeaderField> ptp_fields = {{"transportSpecific", 0, 4}, {"messageType", 4, 4},
+                                             {"version", 12, 4},           {"messageLength", 16, 16},
+                                             {"domainNumber", 32, 8},      {"flags", 48, 16},
+                                             {"correctionField", 64, 64}};
+      h = header("ptp", "PTP", kHvPtp, kPtpLayout, 16);
+      h.fields = ptp_fields;
+      g.headers.push_back(h);
+      h = header("inner_ptp", "PTP", kHvPtp, kPtpLayout, 16, 1);
+      h.fields = ptp_fields;
+      g.headers.push_back(h);
+    }
+
     g.tunnel_layers = {"VXLAN", "GENEVE", "GRE"};
     g.stop_layers = {"GENEVE", "IPv6ExtHdrHopByHop", "IPv6ExtHdrDestOpt"};
   }
@@ -693,6 +736,7 @@ Graph make_graph(bool tunnels, bool inner_mark) {
     length_by_field(g.deparse.slots.back(), inner_tcp_map[12], 4, 4);
     add_slot(g, kHvInnerUdp, 8, 7, phv_map(kInnerUdpLayout, 8));
   }
+  if (ptp) add_slot(g, kHvPtp, 16, 9, phv_map(kPtpLayout, 16));
   return g;
 }
 
@@ -703,5 +747,7 @@ Graph fixed_graph() { return make_graph(false, false); }
 Graph tunnel_graph() { return make_graph(true, false); }
 
 Graph tunnel_mark_graph() { return make_graph(true, true); }
+
+Graph ptp_graph() { return make_graph(true, false, true); }
 
 }  // namespace ppu

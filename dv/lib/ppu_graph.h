@@ -24,6 +24,7 @@ enum HeaderBit {
   kHvInnerTcp = 17,
   kHvInnerUdp = 18,
   kHvInnerVlan = 19,
+  kHvPtp = 20,      // outer or inner, one slot serves both
 };
 
 // Ethernet, 802.1Q and QinQ (two tags), IPv4 with options, IPv6, TCP with
@@ -46,6 +47,12 @@ Graph tunnel_graph();
 // VXLAN and at the start of GRE. GRE and the inner headers are then for
 // classification only and have no deparse slots.
 Graph tunnel_mark_graph();
+
+// The tunnel graph without GENEVE and GRE, which keeps the stages within 32
+// entries, and with PTP over Ethernet (0x88F7) and over UDP ports 319 and
+// 320, outer or inner. Bytes 0 to 15 of the PTP header are extracted and
+// emitted by a slot of checksum kind 9, the last slot of the program.
+Graph ptp_graph();
 
 }  // namespace ppu
 

@@ -33,6 +33,7 @@ void pack_meta(const Meta &m, uint32_t *w) {
   put_bits(w, 347, 8, m.egr_port);
   put_bits(w, 355, 1, m.drop);
   put_bits(w, 356, 1, m.bank);
+  put_bits(w, 357, 1, m.ptp);
 }
 
 Meta unpack_meta(const uint32_t *w) {
@@ -55,6 +56,7 @@ Meta unpack_meta(const uint32_t *w) {
   m.egr_port = static_cast<uint32_t>(get_bits(w, 347, 8));
   m.drop = get_bits(w, 355, 1);
   m.bank = static_cast<uint32_t>(get_bits(w, 356, 1));
+  m.ptp = get_bits(w, 357, 1);
   return m;
 }
 
@@ -270,6 +272,16 @@ struct Emitted {
   const DeparseSlot *slot;
   int start;
   int length;
+  int index;   // emit order
+};
+
+// An L4 checksum word as the rewrite step wrote it
+struct Written {
+  bool done = false;
+  int index = 0;
+  int at = 0;
+  uint16_t value = 0;
+  bool udp = false;
 };
 
 // Sum of region bytes [first, last) as words from first, skipping [skip, skip + 2).
@@ -326,7 +338,7 @@ void model_deparse(const DeparseProgram &program, bool loaded, const uint8_t *ph
       out.status = kCapacity;
       return;
     }
-    emitted.push_back({&s, static_cast<int>(region.size()), length});
+    emitted.push_back({&s, static_cast<int>(region.size()), length, static_cast<int>(emitted.size())});
     for (int i = 0; i < length; i++) {
       int t = s.pos + i;
       region.push_back(t < kTemplateBytes ? image[t] : 0);
@@ -367,6 +379,7 @@ void model_deparse(const DeparseProgram &program, bool loaded, const uint8_t *ph
   }
 
   // inner L4, then outer L4
+  Written written[2];
   for (int v = 1; v >= 0; v--) {
     for (const Emitted &e : first) {
       int kind = e.slot->csum_kind;
@@ -400,6 +413,31 @@ void model_deparse(const DeparseProgram &program, bool loaded, const uint8_t *ph
       region[at + 1] = static_cast<uint8_t>(c);
       uint8_t k = (pseudo_known && region_known(known, l4, h_new)) ? 1 : 0;
       known[at] = known[at + 1] = k;
+      written[v] = {true, e.index, at, c, udp};
+    }
+  }
+
+  // PTP slot and the checksum word that covers its field
+  PtpJob &job = out.ptp;
+  job.requested = meta.ptp;
+  if (meta.ptp) {
+    const Emitted *slot = nullptr;
+    for (const Emitted &e : first)
+      if (e.slot->csum_kind == 9) slot = &e;
+    if (!slot || slot->length < 16) {
+      job.miss = true;
+    } else {
+      job.update = true;
+      job.field_pos = slot->start + 8;
+      for (int i = 0; i < 8; i++) job.correction = job.correction << 8 | region[slot->start + 8 + i];
+      for (int v = 1; v >= 0 && !job.csum; v--) {
+        if (!written[v].done || written[v].index >= slot->index) continue;
+        job.csum = true;
+        job.csum_pos = written[v].at;
+        job.csum_written = written[v].value;
+        job.csum_udp = written[v].udp;
+        job.csum_level = v;
+      }
     }
   }
 
@@ -425,6 +463,47 @@ void model_deparse_paired(const DeparseProgram &program, bool loaded, int buffer
     return;
   }
   model_deparse(program, loaded, phv, meta, packet, out);
+}
+
+// PTP TRANSPARENT CLOCK
+
+uint64_t ptp_egress_time(uint64_t ts_lag, uint32_t bytes_ahead, uint32_t byte_time) {
+  return ts_lag + ((static_cast<uint64_t>(bytes_ahead) * byte_time) >> 16);
+}
+
+namespace {
+
+uint64_t field_words(uint64_t c) {
+  return (c & 0xFFFF) + ((c >> 16) & 0xFFFF) + ((c >> 32) & 0xFFFF) + (c >> 48);
+}
+
+}  // namespace
+
+uint16_t ptp_checksum(uint16_t written, uint64_t before, uint64_t after, bool udp) {
+  uint16_t m_before = fold(field_words(before));
+  uint16_t m_after = fold(field_words(after));
+  uint16_t c = inv16(fold(static_cast<uint64_t>(inv16(written)) + inv16(m_before) + m_after));
+  if (udp && c == 0) c = 0xFFFF;
+  return c;
+}
+
+uint64_t ptp_apply(const PtpJob &job, uint64_t egress_time, uint64_t ingress_time, uint64_t delay,
+                   std::vector<uint8_t> &bytes) {
+  uint64_t c = job.correction + egress_time - ingress_time + delay;
+  if (!job.update) return job.correction;
+  for (int i = 0; i < 8; i++) {
+    size_t at = static_cast<size_t>(job.field_pos + i);
+    if (at < bytes.size()) bytes[at] = static_cast<uint8_t>(c >> (56 - 8 * i));
+  }
+  if (job.csum) {
+    uint16_t word = ptp_checksum(job.csum_written, job.correction, c, job.csum_udp);
+    size_t at = static_cast<size_t>(job.csum_pos);
+    if (at + 1 < bytes.size()) {
+      bytes[at] = static_cast<uint8_t>(word >> 8);
+      bytes[at + 1] = static_cast<uint8_t>(word);
+    }
+  }
+  return c;
 }
 
 PairAction pairing_action(uint32_t return_id, uint32_t buffer_id) {

@@ -10,7 +10,7 @@
 namespace ppu {
 
 // PHV METADATA
-constexpr int kMetaBits = 357;
+constexpr int kMetaBits = 358;
 constexpr int kMetaWords = 12;
 
 struct Meta {
@@ -31,6 +31,7 @@ struct Meta {
   uint32_t egr_port = 0;
   bool drop = false;
   uint32_t bank = 0;           // configuration bank that parsed the packet
+  bool ptp = false;            // correction update asked for by match-action
 };
 
 void pack_meta(const Meta &meta, uint32_t *words);
@@ -53,8 +54,24 @@ void model_parse(const Tables &tables, const uint8_t *window, int wlen, bool tru
 // DEPARSER
 enum DeparseStatus { kSent = 0, kDropped = 1, kCapacity = 2, kNoProgram = 3, kBankMismatch = 4 };
 
+// PTP correction update of one kept packet, all but its egress time. The
+// field and the checksum word are positions in the egress packet.
+struct PtpJob {
+  bool requested = false;           // the return has ptp set
+  bool update = false;              // a usable PTP slot was emitted
+  bool miss = false;                // requested without a usable slot, counts in PTP_MISSED
+  int field_pos = 0;
+  uint64_t correction = 0;          // c as the header region holds it
+  bool csum = false;                // a checksum word is adjusted
+  int csum_pos = 0;
+  uint16_t csum_written = 0;        // C, as the rewrite step left it
+  bool csum_udp = false;
+  int csum_level = 0;               // 0 outer, 1 inner
+};
+
 struct DeparseOut {
   int status = kSent;
+  PtpJob ptp;
   std::vector<uint8_t> bytes;       // egress packet, padded to 60
   std::vector<uint8_t> known;       // 0 where the byte comes from an unmapped template byte
   uint32_t port = 0;
@@ -71,6 +88,16 @@ void model_deparse(const DeparseProgram &program, bool loaded, const uint8_t *ph
 // bank mismatch. Otherwise the program of the return's bank serves it.
 void model_deparse_paired(const DeparseProgram &program, bool loaded, int buffer_bank, const uint8_t *phv,
                           const Meta &meta, const std::vector<uint8_t> &packet, DeparseOut &out);
+
+// PTP TRANSPARENT CLOCK
+// E = ts(m - 2) + floor(B x byte_time / 2^16)
+uint64_t ptp_egress_time(uint64_t ts_lag, uint32_t bytes_ahead, uint32_t byte_time);
+
+// c' = c + E - I + D, and the checksum word by RFC 1624 with a UDP result of
+// zero sent as ffff. Writes both into the egress bytes and returns c'.
+uint64_t ptp_apply(const PtpJob &job, uint64_t egress_time, uint64_t ingress_time, uint64_t delay,
+                   std::vector<uint8_t> &bytes);
+uint16_t ptp_checksum(uint16_t written, uint64_t before, uint64_t after, bool udp);
 
 // Pairing of a return with the buffer head by ID
 enum PairAction { kPair = 0, kDiscardBuffer = 1, kDiscardReturn = 2 };

@@ -1137,6 +1137,175 @@ int ppu_selftest_tunnels(const char *packet_path, const char *dissect_path, int 
   return failures_seen;
 }
 
+// PTP CORRECTION UPDATE
+// The incremental checksum against a sum worked out afresh over random
+// words, the design review's numbers, and every PTP packet of the generator
+// updated with random times, whose checksums must then hold over the whole
+// frame.
+
+namespace {
+
+uint64_t words_of(uint64_t c) { return (c & 0xFFFF) + (c >> 16 & 0xFFFF) + (c >> 32 & 0xFFFF) + (c >> 48); }
+
+// Checksum of a body with the field, then of the body with the new field
+int incremental_identity(Rng &rng, int count) {
+  int wrong = 0;
+  for (int i = 0; i < count; i++) {
+    uint64_t rest = 17;
+    int words = static_cast<int>(rng.below(40));
+    for (int w = 0; w < words; w++) rest += rng.chance(10) ? 0xFFFF : rng.below(65536);
+    uint64_t before = rng.chance(20) ? 0 : rng.chance(10) ? ~0ull - rng.below(4) : rng.next();
+    uint64_t after = rng.chance(20) ? 0 : rng.chance(10) ? ~0ull : before + (rng.next() >> rng.below(64));
+    uint16_t c = inv16(fold(rest + words_of(before)));
+    if (c == 0) c = 0xFFFF;
+    uint16_t direct = inv16(fold(rest + words_of(after)));
+    if (direct == 0) direct = 0xFFFF;
+    if (ptp_checksum(c, before, after, true) != direct) wrong++;
+  }
+  return wrong;
+}
+
+int layer_offset(const Dissection &d, const std::string &name, int which) {
+  int seen = 0;
+  for (const Layer &layer : d)
+    if (layer.name == name && seen++ == which) return layer.offset;
+  return -1;
+}
+
+}  // namespace
+
+extern "C" {
+
+int ppu_selftest_ptp(const char *packet_path, const char *dissect_path) {
+  failures_seen = 0;
+  Rng rng(1588);
+  expect_eq(static_cast<uint64_t>(incremental_identity(rng, 200000)), 0, "RFC 1624 update against a fresh sum");
+  expect_eq(ptp_checksum(0x3213, 0, 500ull << 16, true), 0x301F, "review case, inner checksum");
+  expect_eq(ptp_checksum(0xFFFF, 0xFFFF, 0, true), 0xFFFF, "update to zero sent as ffff");
+  expect_eq(ptp_egress_time(1000, 84, 0x051EB852), 1000 + ((84ull * 0x051EB852) >> 16), "egress time");
+  expect_eq(ptp_egress_time(~0ull, 264, 0xFFFFFFFF), (264ull * 0xFFFFFFFF >> 16) - 1, "egress time wraps");
+
+  std::vector<std::vector<uint8_t>> packets;
+  std::vector<std::string> kinds;
+  std::vector<Dissection> dissections;
+  if (!read_packets(packet_path, packets, kinds) || !read_dissections(dissect_path, dissections)) {
+    fail("cannot read the PTP generator files");
+    return failures_seen;
+  }
+  expect(packets.size() > 20, "too few PTP packets");
+  expect_eq(packets.size(), dissections.size(), "PTP dissection count");
+
+  Graph g = ptp_graph();
+  Tables t;
+  std::string why = build_tables(g, t);
+  expect(why.empty(), "PTP graph does not load: " + why);
+  std::string reason;
+  expect(!deparser_writes(g.deparse, 1, reason).empty(), "PTP deparse program does not route: " + reason);
+
+  // programs without a PTP slot and with one of 12 bytes
+  DeparseProgram no_slot = g.deparse;
+  DeparseProgram short_slot = g.deparse;
+  for (DeparseSlot &slot : no_slot.slots)
+    if (slot.csum_kind == 9) slot.csum_kind = 0;
+  for (DeparseSlot &slot : short_slot.slots)
+    if (slot.csum_kind == 9) slot.len_const = 12;
+
+  int updated = 0, inner = 0, outer = 0, none = 0, refused = 0;
+  for (size_t n = 0; n < packets.size() && n < dissections.size(); n++) {
+    const std::vector<uint8_t> &p = packets[n];
+    const Dissection &d = dissections[n];
+    std::string where = "PTP packet " + std::to_string(n) + " " + kinds[n];
+    ParseOut out;
+    parse_packet(t, p, out);
+    expect_eq(out.meta.err_code, expected_error(kinds[n]), where + " err_code");
+    std::vector<std::string> report;
+    if (check_dissection(g, d, out.phv, out.meta, report))
+      for (const std::string &line : report) fail(where + " " + line);
+    int ptp_at = layer_offset(d, "PTP", 0);
+    expect(ptp_at > 0 && (out.meta.hv >> kHvPtp & 1), where + " PTP header not parsed");
+    if (ptp_at < 0) continue;
+    expect_eq(out.meta.pay_off, static_cast<uint64_t>(ptp_at + 16), where + " pay_off after 16 PTP bytes");
+
+    // ptp clear, and ptp with drop, leave the packet alone
+    DeparseOut sent;
+    model_deparse(g.deparse, true, out.phv, out.meta, p, sent);
+    expect(sent.bytes == p && !sent.ptp.update && !sent.ptp.miss, where + " without ptp");
+    Meta m = out.meta;
+    m.ptp = true;
+    m.drop = true;
+    model_deparse(g.deparse, true, out.phv, m, p, sent);
+    expect(sent.status == kDropped && !sent.ptp.miss, where + " ptp with drop");
+    m.drop = false;
+    model_deparse(no_slot, true, out.phv, m, p, sent);
+    expect(sent.bytes == p && sent.ptp.miss && !sent.ptp.update, where + " ptp without a PTP slot");
+    model_deparse(short_slot, true, out.phv, m, p, sent);
+    expect(sent.ptp.miss && !sent.ptp.update, where + " ptp with a 12-byte slot");
+
+    model_deparse(g.deparse, true, out.phv, m, p, sent);
+    const PtpJob &job = sent.ptp;
+    if (!job.update || sent.bytes != p) {
+      fail(where + " PTP update not prepared");
+      continue;
+    }
+    expect_eq(static_cast<uint64_t>(job.field_pos), static_cast<uint64_t>(ptp_at + 8), where + " field position");
+    uint64_t c = 0;
+    for (int i = 0; i < 8; i++) c = c << 8 | p[ptp_at + 8 + i];
+    expect_eq(job.correction, c, where + " correctionField");
+
+    // which word: the inner UDP checksum unless it is zero or absent
+    int outer_udp = layer_offset(d, "UDP", 0);
+    int inner_udp = layer_offset(d, "UDP", 1);
+    auto word_at = [&](int at) { return at < 0 ? -1 : (p[at + 6] << 8 | p[at + 7]) ? at + 6 : -1; };
+    int want = word_at(inner_udp) >= 0 ? word_at(inner_udp) : word_at(outer_udp);
+    expect_eq(static_cast<uint64_t>(job.csum ? job.csum_pos : -1), static_cast<uint64_t>(want),
+              where + " adjusted checksum word");
+    (job.csum ? (job.csum_level ? inner : outer) : none)++;
+
+    for (int round = 0; round < 4; round++) {
+      std::vector<uint8_t> egress = sent.bytes;
+      uint64_t e = rng.next(), i = rng.next(), delay = round == 0 ? 0 : rng.next();
+      uint64_t after = ptp_apply(job, e, i, delay, egress);
+      expect_eq(after, c + e - i + delay, where + " c'");
+      uint64_t seen = 0;
+      for (int b = 0; b < 8; b++) seen = seen << 8 | egress[ptp_at + 8 + b];
+      expect_eq(seen, after, where + " field bytes");
+      bool ok = true;
+      std::string bad;
+      std::vector<int> words = verify_checksums(egress, d, ok, bad);
+      expect(ok, where + " checksum of " + bad + " after the update");
+      for (size_t b = 0; b < p.size(); b++) {
+        bool field = static_cast<int>(b) >= ptp_at + 8 && static_cast<int>(b) < ptp_at + 16;
+        bool word = job.csum && (static_cast<int>(b) == job.csum_pos || static_cast<int>(b) == job.csum_pos + 1);
+        if (!field && !word && egress[b] != p[b]) {
+          fail(where + " byte " + std::to_string(b) + " changed by the update");
+          break;
+        }
+      }
+
+      // Both checksums adjusted, the fault of the review, must be caught.
+      if (job.csum && job.csum_level == 1 && word_at(outer_udp) >= 0 && round == 1) {
+        std::vector<uint8_t> both = egress;
+        int at = word_at(outer_udp);
+        uint16_t wrong = ptp_checksum(static_cast<uint16_t>(p[at] << 8 | p[at + 1]), c, after, true);
+        both[at] = static_cast<uint8_t>(wrong >> 8);
+        both[at + 1] = static_cast<uint8_t>(wrong);
+        bool both_ok = true;
+        verify_checksums(both, d, both_ok, bad);
+        if (wrong != (p[at] << 8 | p[at + 1])) expect(!both_ok, where + " an adjusted outer checksum went unseen");
+        else refused++;
+      }
+    }
+    updated++;
+  }
+  std::printf("selftest: %d PTP packets updated, checksum adjusted inner %d, outer %d, none %d\n", updated, inner,
+              outer, none);
+  expect(inner > 0 && outer > 0 && none > 0, "PTP set lacks an inner, outer or no adjusted checksum");
+  (void)refused;
+  return failures_seen;
+}
+
+}  // extern "C"
+
 // CONFIGURATION BANKS
 // Hand-worked cycles: windows from the request cycle plus 3 take the new
 // bank, a switch ends within 64 cycles of the finish of its last old packet
@@ -1224,6 +1393,10 @@ int ppu_selftest_banks(void) {
   pack_meta(b, words);
   expect_eq(get_bits(words, 356, 1), 1, "bank bit 356");
   expect_eq(unpack_meta(words).bank, 1, "bank unpacked");
+  b.ptp = true;
+  pack_meta(b, words);
+  expect_eq(get_bits(words, 357, 1), 1, "ptp bit 357");
+  expect(unpack_meta(words).ptp, "ptp unpacked");
 
   banks.reset();
   expect(banks.active() == 0 && banks.entries() == 0 && banks.switches() == 0, "bank model after reset");

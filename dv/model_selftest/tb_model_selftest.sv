@@ -10,6 +10,7 @@ module tb_model_selftest;
   import "DPI-C" function int ppu_selftest_packets(input string packets, input string dissect);
   import "DPI-C" function int ppu_selftest_tunnels(input string packets, input string dissect,
                                                    input int graph);
+  import "DPI-C" function int ppu_selftest_ptp(input string packets, input string dissect);
 
   // TESTBENCH API
   import "DPI-C" function int ppu_graph_select(input int graph);
@@ -26,21 +27,21 @@ module tb_model_selftest;
   import "DPI-C" function void ppu_pkt_window(input int idx, output bit [2047:0] win);
   import "DPI-C" function int ppu_model_parse(input bit [2047:0] win, input int wlen, input int trunc,
                                               input int id, input int port, input longint ts,
-                                              output bit [4095:0] phv, output bit [356:0] meta);
+                                              output bit [4095:0] phv, output bit [357:0] meta);
   import "DPI-C" function int ppu_model_parse_pkt(input int idx, input int id, input int port,
                                                   input longint ts, output bit [4095:0] phv,
-                                                  output bit [356:0] meta);
-  import "DPI-C" function int ppu_model_deparse(input bit [4095:0] phv, input bit [356:0] meta,
+                                                  output bit [357:0] meta);
+  import "DPI-C" function int ppu_model_deparse(input bit [4095:0] phv, input bit [357:0] meta,
                                                 input int idx);
   import "DPI-C" function int ppu_dp_len();
   import "DPI-C" function int ppu_dp_port();
   import "DPI-C" function void ppu_dp_segment(input int seg, output bit [511:0] data,
                                               output bit [63:0] known);
-  import "DPI-C" function int ppu_meta_compare(input bit [356:0] got, input bit [356:0] want);
+  import "DPI-C" function int ppu_meta_compare(input bit [357:0] got, input bit [357:0] want);
   import "DPI-C" function int ppu_phv_compare(input bit [4095:0] got, input bit [4095:0] want);
   import "DPI-C" function int ppu_dissect_read(input string path, input int first);
   import "DPI-C" function int ppu_dissect_check(input int idx, input bit [4095:0] phv,
-                                                input bit [356:0] meta);
+                                                input bit [357:0] meta);
 
   localparam int WATCHDOG_CYCLES = 2_000_000;
 
@@ -88,6 +89,8 @@ module tb_model_selftest;
       n = ppu_selftest_tunnels("corner_packets.txt", "corner_dissect.txt", graph);
       check(n == 0, $sformatf("corner cases, graph %0d: %0d failures", graph, n));
     end
+    n = ppu_selftest_ptp("ptp_packets.txt", "ptp_dissect.txt");
+    check(n == 0, $sformatf("PTP correction update: %0d failures", n));
   endtask
 
   // LOAD PROGRAMS
@@ -132,8 +135,8 @@ module tb_model_selftest;
     bit [2047:0] win;
     bit [4095:0] phv;
     bit [4095:0] phv_again;
-    bit [356:0] meta;
-    bit [356:0] meta_again;
+    bit [357:0] meta;
+    bit [357:0] meta_again;
     bit [511:0] want;
     bit [511:0] got;
     bit [63:0] known;
@@ -154,7 +157,7 @@ module tb_model_selftest;
       check(meta[97] == (len > 256), $sformatf("packet %0d trunc", idx));
       check(int'(meta[100:98]) == err, $sformatf("packet %0d err_code", idx));
       check(meta[173:110] == meta[237:174], $sformatf("packet %0d hv_parse", idx));
-      check(meta[356:347] == '0, $sformatf("packet %0d egr_port, drop and bank", idx));
+      check(meta[357:347] == '0, $sformatf("packet %0d egr_port, drop, bank and ptp", idx));
       check(ppu_dissect_check(idx, phv, meta) == 0, $sformatf("packet %0d differs from scapy", idx));
 
       // window entry point gives the same result
@@ -208,6 +211,8 @@ module tb_model_selftest;
       run_model(tunnel_packets, tunnel_dissect);
       run_model("corner_packets.txt", "corner_dissect.txt");
     end
+    run_loader(3);
+    run_model("ptp_packets.txt", "ptp_dissect.txt");
     @(posedge clk);
 
     if (failures == 0) $display("TEST PASSED");
