@@ -3,11 +3,13 @@
 
 #include <algorithm>
 #include <cctype>
+#include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <deque>
 #include <map>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -41,6 +43,7 @@ constexpr Field kCsum{247, 100};
 constexpr Field kEgrPort{347, 8};
 constexpr Field kDrop{355, 1};
 constexpr Field kBank{356, 1};
+constexpr Field kPtp{357, 1};
 
 uint64_t get(const uint32_t *words, Field field, int offset = 0) {
   uint64_t value = 0;
@@ -82,6 +85,7 @@ Meta meta_unpack(const uint32_t *w) {
   m.egr_port = get(w, kEgrPort);
   m.drop = get(w, kDrop);
   m.bank = get(w, kBank);
+  m.ptp = get(w, kPtp);
   return m;
 }
 
@@ -105,6 +109,7 @@ void meta_pack(const Meta &m, uint32_t *w) {
   put(w, kEgrPort, m.egr_port);
   put(w, kDrop, m.drop);
   put(w, kBank, m.bank);
+  put(w, kPtp, m.ptp);
 }
 
 namespace {
@@ -140,6 +145,8 @@ struct Bench {
   std::vector<std::vector<uint8_t>> capture;
   std::vector<std::vector<uint8_t>> model_capture;
   std::vector<bool> capture_good;
+  std::vector<bool> capture_ptp;
+  std::vector<uint64_t> capture_correction;
   Stats lane_latency;
   Stats bus_latency;
   Stats deparse_latency;
@@ -197,6 +204,36 @@ struct Bench {
   int ctrl_expect = ppu::kBankEither;
   int next_fault = kFaultNone;         // fault for the next PHV's return
   std::map<uint32_t, int> faults_at;   // faults for the returns of these sequences
+
+  // PTP REGISTERS AND COUNTS
+  // Each register keeps its values with the cycle its write was taken, so a
+  // return accepted within two cycles of a write may use either value.
+  struct Change {
+    int64_t cycle;
+    uint64_t value;
+  };
+  std::vector<Change> ptp_delay;
+  std::vector<Change> ptp_byte_time;
+  uint32_t ptp_staged_low = 0;
+  int ptp_missed = 0;                  // sent with ptp and no usable slot, counter 16
+  int ptp_review[2] = {0, 0};          // review packets with the inner word adjusted, or the outer without it
+  int ptp_updated = 0;
+  int ptp_adjusted[2] = {0, 0};        // checksum words adjusted, outer and inner
+  int ptp_csum_all_ones = 0;           // adjusted UDP results of zero sent as ffff
+  int ptp_held = 0;                    // SOP beats with an update that waited
+  int ptp_held_long = 0;               // of them, waits of 1,000 cycles or more
+  int ptp_later_beat = 0;              // fields partly in a later beat than the SOP
+  int ptp_csum_earlier = 0;            // and the checksum word in the SOP beat
+  int ptp_four_beat = 0;               // egress beats with four updated SOPs
+  int ptp_present_checks = 0;
+  int ptp_choices_used = 0;            // packets that matched a value other than the first
+  int ptp_wrapped = 0;                 // egress times past the wrap of ts from a receive time before it
+  std::set<int> holds_seen;            // cycles updated SOP beats waited
+  std::set<int> orders_seen;           // orders of receive times in beats of four starts
+  int64_t beat_order_cycle = -1;
+  std::vector<uint8_t> tx_prev;        // beat data of the previous cycle
+  bool tx_prev_valid = false;
+  int64_t tx_prev_cycle = -1;
 
   // EGRESS THROUGHPUT
   int64_t now = 0;
@@ -296,6 +333,7 @@ int compare_phv(const Phv &seen, const Phv &expected, bool report, const char *l
   field("egr_port", s.egr_port, e.egr_port);
   field("drop", s.drop, e.drop);
   field("bank", s.bank, e.bank);
+  field("ptp", s.ptp, e.ptp);
   return differences;
 }
 
@@ -426,6 +464,61 @@ void close_run() {
   }
 }
 
+// PTP REGISTERS
+constexpr uint32_t kRegPtpDelayLo = 0x0030;
+constexpr uint32_t kRegPtpDelayHi = 0x0034;
+constexpr uint32_t kRegPtpByteTime = 0x0038;
+constexpr uint32_t kPtpByteTimeReset = 0x051EB852;
+constexpr int64_t kPtpWindow = 2;      // cycles after a write in which either value is allowed
+constexpr int kPtpCounter = 16;
+
+void ptp_regs_reset(int64_t cycle) {
+  bench.ptp_delay.assign(1, {cycle, 0});
+  bench.ptp_byte_time.assign(1, {cycle, kPtpByteTimeReset});
+  bench.ptp_staged_low = 0;
+}
+
+// Values a return accepted in this cycle may use
+std::vector<uint64_t> ptp_values(const std::vector<Bench::Change> &history, int64_t accept) {
+  std::vector<uint64_t> values;
+  size_t settled = 0;
+  for (size_t i = 0; i < history.size(); i++)
+    if (history[i].cycle + kPtpWindow < accept) settled = i;
+  values.push_back(history.empty() ? 0 : history[settled].value);
+  for (size_t i = settled + 1; i < history.size(); i++)
+    if (history[i].cycle <= accept) values.push_back(history[i].value);
+  return values;
+}
+
+uint64_t ptp_current(const std::vector<Bench::Change> &history) { return history.empty() ? 0 : history.back().value; }
+
+// Bytes ahead of the SOP in segment seg: the valid bytes of the earlier
+// segments and 24 for each EOP among them
+uint32_t bytes_ahead(int valid, int eop, const int *bytes, int seg) {
+  uint32_t total = 0;
+  for (int s = 0; s < seg && ((valid >> s) & 1); s++) total += ((eop >> s) & 1) ? bytes[s] + 24 : 64;
+  return total;
+}
+
+// Egress packets a take in this cycle allows, first the one of the newest
+// register values. Every packet is the model's with the field and the
+// checksum word updated.
+void ptp_choices(const Packet &packet, uint64_t ts_lag, uint32_t ahead, std::vector<std::vector<uint8_t>> &bytes,
+                 std::vector<uint64_t> &corrections) {
+  bytes.clear();
+  corrections.clear();
+  std::vector<uint64_t> delays = ptp_values(bench.ptp_delay, packet.rtn_cycle);
+  std::vector<uint64_t> times = ptp_values(bench.ptp_byte_time, packet.rtn_cycle);
+  for (size_t d = delays.size(); d-- > 0;) {
+    for (size_t t = times.size(); t-- > 0;) {
+      std::vector<uint8_t> egress = packet.egress;
+      uint64_t e = ppu::ptp_egress_time(ts_lag, ahead, static_cast<uint32_t>(times[t]));
+      corrections.push_back(ppu::ptp_apply(packet.ptp_job, e, packet.phv.meta.ts, delays[d], egress));
+      bytes.push_back(egress);
+    }
+  }
+}
+
 }  // namespace
 
 }  // namespace tb
@@ -449,6 +542,7 @@ int tb_setup(const char *test, int seed, int count) {
   bench.seed = seed;
   bench.rng = Rng(static_cast<uint64_t>(seed) * 7919 + 17);
   bench.config.stages = stage_count;
+  ptp_regs_reset(INT64_MIN / 4);
   std::string reason;
   if (!make_config(bench.test, seed, count, bench.config, bench.packets, reason)) {
     printf("setup of %s failed: %s\n", test, reason.c_str());
@@ -692,6 +786,7 @@ int tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
   phv.meta.hv |= edit.hv_set;
   if (edit.egr_port >= 0) phv.meta.egr_port = static_cast<uint32_t>(edit.egr_port);
   if (edit.drop) phv.meta.drop = 1;
+  if (edit.ptp) phv.meta.ptp = 1;
 
   // faults a test asks for
   int requested = kFaultNone;
@@ -719,6 +814,8 @@ int tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
   int buffer_bank = bench.banks.bank_of_entry(static_cast<size_t>(std::max<int64_t>(packet->lane_index, 0)));
   bool kept = model_deparse(content_program(return_bank), bench.banks.loaded(return_bank), buffer_bank, *packet, phv,
                             *packet);
+  // A PTP slot of 12 bytes leaves the rest of the PTP header out.
+  if (packet->ptp_job.requested && bench.content[return_bank].variant == 3) packet->checksums_good = false;
   int fault = kFaultNone;
   if (requested == kFaultWithhold) {
     fault = kFaultWithhold;
@@ -852,8 +949,105 @@ void tb_egress_account(int state, svBit ready, int wire_bytes) {
   }
 }
 
+// EGRESS BEAT
+// Called every cycle a beat is on the bus, before it may be taken. While it
+// waits, only the field and checksum bytes of its updated SOPs may change,
+// and those bytes must be the model's for a take in this cycle.
+int tb_tx_present(int valid, int sop, int eop, const svBitVecVal *counts, const svBitVecVal *data, svBit held,
+                  unsigned long long ts_lag, long long cycle) {
+  int before = bench.failures;
+  uint8_t beat[256];
+  get_bytes(data, beat, 256);
+  int count[4];
+  for (int s = 0; s < 4; s++) count[s] = static_cast<int>(ppu::get_bits(counts, 7 * s, 7));
+  std::vector<uint8_t> free_byte(256, 0);
+
+  // packet and offset of each segment
+  int current = bench.tx_current;
+  size_t offset = bench.tx_bytes.size();
+  size_t queued = 0;
+  int updates = 0;
+  for (int s = 0; s < 4 && ((valid >> s) & 1); s++) {
+    int length = ((eop >> s) & 1) ? count[s] : 64;
+    if ((sop >> s) & 1) {
+      current = queued < bench.egress_queue.size() ? bench.egress_queue[queued++] : -2;
+      offset = 0;
+      if (current >= 0 && bench.packets[current].ptp_job.update) {
+        Packet &packet = bench.packets[current];
+        updates++;
+        if (held) packet.ptp_held_cycles++;
+        std::vector<std::vector<uint8_t>> choices;
+        std::vector<uint64_t> corrections;
+        ptp_choices(packet, ts_lag, bytes_ahead(valid, eop, count, s), choices, corrections);
+
+        // the packet's bytes that lie in this beat, from segment s on
+        size_t in_beat = 0;
+        for (int t = s; t < 4 && ((valid >> t) & 1); t++) {
+          in_beat += ((eop >> t) & 1) ? count[t] : 64;
+          if (((eop >> t) & 1)) break;
+        }
+        std::vector<int> positions;
+        for (int i = 0; i < 8; i++) positions.push_back(packet.ptp_job.field_pos + i);
+        if (packet.ptp_job.csum) {
+          positions.push_back(packet.ptp_job.csum_pos);
+          positions.push_back(packet.ptp_job.csum_pos + 1);
+        }
+        bool any = false;
+        for (const std::vector<uint8_t> &choice : choices) {
+          bool match = true;
+          for (int at : positions)
+            if (static_cast<size_t>(at) < in_beat && beat[64 * s + at] != choice[at]) match = false;
+          any |= match;
+        }
+        for (int at : positions)
+          if (static_cast<size_t>(at) < in_beat) free_byte[64 * s + at] = 1;
+        bench.ptp_present_checks++;
+        if (!any) {
+          std::string seen, want;
+          char text[8];
+          for (int at : positions) {
+            if (static_cast<size_t>(at) >= in_beat) continue;
+            snprintf(text, sizeof text, "%02x", beat[64 * s + at]);
+            seen += text;
+            snprintf(text, sizeof text, "%02x", choices[0][at]);
+            want += text;
+          }
+          char line[320];
+          snprintf(line, sizeof line,
+                   "egress packet %s (ID %u): field and checksum bytes %s in its SOP beat at cycle %lld, model %s"
+                   " for a take in this cycle (segment %d, %u bytes ahead, ts(m-2) %llx)\n",
+                   packet.name.c_str(), packet.seq & 0xFFFF, seen.c_str(), cycle, want.c_str(), s,
+                   bytes_ahead(valid, eop, count, s), ts_lag);
+          fail("%s", line);
+        }
+      }
+    }
+    offset += static_cast<size_t>(length);
+    if ((eop >> s) & 1) current = -1;
+  }
+  if (updates == 4) bench.ptp_four_beat++;
+
+  // every other byte holds while the beat waits
+  if (held && bench.tx_prev_valid && bench.tx_prev_cycle == cycle - 1) {
+    for (int b = 0; b < 256; b++) {
+      if (free_byte[b] || beat[b] == bench.tx_prev[b]) continue;
+      char line[160];
+      snprintf(line, sizeof line, "tx beat byte %d changed from %02x to %02x while not taken at cycle %lld\n", b,
+               bench.tx_prev[b], beat[b], cycle);
+      fail("%s", line);
+      break;
+    }
+  }
+  bench.tx_prev.assign(beat, beat + 256);
+  bench.tx_prev_valid = true;
+  bench.tx_prev_cycle = cycle;
+  fflush(stdout);
+  return bench.failures - before;
+}
+
 // Takes one egress segment. A packet is compared whole at its EOP.
-int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitVecVal *data, long long cycle) {
+int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitVecVal *data, long long cycle,
+              unsigned long long ts_lag, int ahead, int seg) {
   int before = bench.failures;
   uint8_t segment[64];
   get_bytes(data, segment, 64);
@@ -870,6 +1064,39 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
     bench.tx_sop_cycle = cycle;
     bench.tx_sop_cycles.push_back(cycle);
     Packet *packet = bench.tx_current >= 0 ? &bench.packets[bench.tx_current] : nullptr;
+    if (packet && packet->ptp_job.miss) bench.ptp_missed++;
+    if (packet && packet->ptp_job.update) {
+      std::vector<std::vector<uint8_t>> choices;
+      ptp_choices(*packet, ts_lag, static_cast<uint32_t>(ahead), choices, packet->correction_choices);
+      packet->egress = choices[0];
+      packet->egress_choices.assign(choices.begin() + 1, choices.end());
+      packet->ptp_take_cycle = cycle;
+      packet->ptp_sop_segment = seg;
+      size_t in_beat = static_cast<size_t>(64 * (4 - seg));
+      packet->ptp_later_beat = static_cast<size_t>(packet->ptp_job.field_pos + 8) > in_beat;
+      bench.ptp_updated++;
+      if (ts_lag < packet->phv.meta.ts && packet->phv.meta.ts - ts_lag > (1ull << 63)) bench.ptp_wrapped++;
+      if (packet->ptp_job.csum) bench.ptp_adjusted[packet->ptp_job.csum_level]++;
+      if (packet->ptp_job.csum && packet->name.find("_p1") != std::string::npos) {
+        bool inner_zero = packet->name.find("iudp0") != std::string::npos;
+        if (packet->ptp_job.csum_level == (inner_zero ? 0 : 1)) bench.ptp_review[inner_zero ? 1 : 0]++;
+      }
+      if (packet->ptp_held_cycles > 0) bench.ptp_held++;
+      bench.holds_seen.insert(std::min(packet->ptp_held_cycles, 1000));
+      if (packet->ptp_held_cycles >= 1000) bench.ptp_held_long++;
+      if (packet->ptp_later_beat) {
+        bench.ptp_later_beat++;
+        if (packet->ptp_job.csum && static_cast<size_t>(packet->ptp_job.csum_pos + 2) <= in_beat)
+          bench.ptp_csum_earlier++;
+      }
+      if (packet->ptp_job.csum && packet->ptp_job.csum_udp) {
+        size_t at = static_cast<size_t>(packet->ptp_job.csum_pos);
+        if (packet->egress[at] == 0xFF && packet->egress[at + 1] == 0xFF &&
+            ppu::ptp_checksum(packet->ptp_job.csum_written, packet->ptp_job.correction,
+                              packet->correction_choices[0], false) == 0)
+          bench.ptp_csum_all_ones++;
+      }
+    }
     if (packet && packet->rtn_isolated && packet->rtn_cycle >= 0) {
       bench.deparse_latency.add(cycle - packet->rtn_cycle);
       for (const auto &name : bench.config.latency_classes)
@@ -892,12 +1119,28 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
     packet.finished = true;
   }
   if (packet.program == 0 || packet.program == 1) bench.program_sent[packet.program]++;
+  auto matches = [&](const std::vector<uint8_t> &model) {
+    bool equal = bench.tx_bytes.size() == model.size();
+    for (size_t i = 0; equal && i < model.size(); i++)
+      equal = bench.tx_bytes[i] == model[i] || (i < packet.egress_known.size() && !packet.egress_known[i]);
+    return equal;
+  };
+  bool same = matches(packet.egress);
+  size_t choice = 0;
+  for (size_t k = 0; !same && k < packet.egress_choices.size(); k++) {
+    if (!matches(packet.egress_choices[k])) continue;
+    same = true;
+    choice = k + 1;
+    bench.ptp_choices_used++;
+  }
+  if (choice > 0) packet.egress = packet.egress_choices[choice - 1];
+  if (packet.ptp_job.update && choice < packet.correction_choices.size())
+    packet.correction_sent = packet.correction_choices[choice];
   bench.capture.push_back(bench.tx_bytes);
   bench.model_capture.push_back(packet.egress);
   bench.capture_good.push_back(packet.checksums_good);
-  bool same = bench.tx_bytes.size() == packet.egress.size();
-  for (size_t i = 0; same && i < packet.egress.size(); i++)
-    same = bench.tx_bytes[i] == packet.egress[i] || (i < packet.egress_known.size() && !packet.egress_known[i]);
+  bench.capture_ptp.push_back(packet.ptp_job.update);
+  bench.capture_correction.push_back(packet.correction_sent);
   if (!same || bench.tx_port != packet.egress_port || static_cast<bool>(err) != packet.egress_err) {
     printf("egress packet %s (ID %u) differs from the model: %zu bytes, model %zu; port %u, model %u;"
            " tx_err %d, model %d\n",
@@ -981,6 +1224,99 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
   return bench.failures - before;
 }
 
+// PTP
+void tb_ptp_reset(long long cycle) { ptp_regs_reset(cycle); }
+
+// Receive time of a frame starting in this segment of a beat sampled with
+// this ts. Per-frame times lie up to 50,000 units before the beat. In the
+// order mode, the four frames of a beat take four times in the order of
+// the permutation picked by the cycle. A frame held until its checksum comes
+// out as zero gets the time that puts that result at its take.
+unsigned long long tb_rx_stamp(int index, int seg, unsigned long long ts, long long cycle) {
+  Packet &packet = bench.packets[index];
+  if (packet.hold == kHoldZero) {
+    // c' must be a word whose sum cancels ~C and ~M, with nothing ahead of
+    // the SOP and the take 600 cycles after the receive beat.
+    const std::vector<uint8_t> &b = packet.bytes;
+    int field = 14 + 40 + 8 + 8;
+    uint64_t c = 0;
+    for (int i = 0; i < 8; i++) c = c << 8 | b[field + i];
+    uint16_t written = static_cast<uint16_t>(b[14 + 40 + 6] << 8 | b[14 + 40 + 7]);
+    uint64_t words = (c & 0xFFFF) + (c >> 16 & 0xFFFF) + (c >> 32 & 0xFFFF) + (c >> 48);
+    uint64_t rest = ppu::inv16(written) + ppu::inv16(ppu::fold(words));
+    uint64_t target = (65535 - rest % 65535) % 65535;
+    if (target == 0) target = 0xFFFF;
+    int64_t take = cycle + kZeroTakeAfter;
+    uint64_t egress = ts + static_cast<uint64_t>(take - 2 - cycle);
+    packet.zero_take = take;
+    return c + egress + ptp_current(bench.ptp_delay) - target;
+  }
+  if (bench.config.ptp_stamps == 2) {
+    static const int orders[24][4] = {
+        {0, 1, 2, 3}, {0, 1, 3, 2}, {0, 2, 1, 3}, {0, 2, 3, 1}, {0, 3, 1, 2}, {0, 3, 2, 1},
+        {1, 0, 2, 3}, {1, 0, 3, 2}, {1, 2, 0, 3}, {1, 2, 3, 0}, {1, 3, 0, 2}, {1, 3, 2, 0},
+        {2, 0, 1, 3}, {2, 0, 3, 1}, {2, 1, 0, 3}, {2, 1, 3, 0}, {2, 3, 0, 1}, {2, 3, 1, 0},
+        {3, 0, 1, 2}, {3, 0, 2, 1}, {3, 1, 0, 2}, {3, 1, 2, 0}, {3, 2, 0, 1}, {3, 2, 1, 0}};
+    int order = static_cast<int>(cycle % 24);
+    if (seg == 0) bench.beat_order_cycle = cycle;
+    if (seg == 3 && bench.beat_order_cycle == cycle) bench.orders_seen.insert(order);
+    return ts - 4096 + 1000 * static_cast<uint64_t>(orders[order][seg]);
+  }
+  return ts - bench.rng.below(50000);
+}
+
+// Take cycle of the zero-checksum frame of this sequence, -1 when none
+int tb_ptp_zero_take(int seq) {
+  Packet *packet = seq >= 0 ? packet_by_sequence(static_cast<uint32_t>(seq)) : nullptr;
+  return packet && packet->zero_take >= 0 ? static_cast<int>(packet->zero_take) : -1;
+}
+
+// Hold of the next packet the receive driver will send
+int tb_ptp_hold_next() {
+  if (bench.next_send >= bench.packets.size()) return kHoldNone;
+  return bench.packets[bench.next_send].hold;
+}
+
+// PTP COVER POINTS
+// Bit n is set when figure n below moved since the previous call.
+int tb_ptp_events() {
+  static int last[12] = {};
+  const int now[12] = {bench.ptp_updated,         bench.ptp_held,        bench.ptp_held_long,
+                       bench.ptp_later_beat,      bench.ptp_csum_earlier, bench.ptp_adjusted[0],
+                       bench.ptp_adjusted[1],     bench.ptp_csum_all_ones, bench.ptp_missed,
+                       bench.ptp_four_beat,       static_cast<int>(bench.orders_seen.size()), bench.ptp_wrapped};
+  int events = 0;
+  for (int i = 0; i < 12; i++) {
+    if (now[i] != last[i]) events |= 1 << i;
+    last[i] = now[i];
+  }
+  return events;
+}
+
+// Configuration values and figures of the PTP tests by name
+int tb_ptp_count(const char *what) {
+  std::string name = what;
+  if (name == "delay_lo") return static_cast<int>(static_cast<uint32_t>(bench.config.ptp_delay));
+  if (name == "delay_hi") return static_cast<int>(static_cast<uint32_t>(bench.config.ptp_delay >> 32));
+  if (name == "byte_time") return static_cast<int>(bench.config.ptp_byte_time);
+  if (name == "updated") return bench.ptp_updated;
+  if (name == "missed") return bench.ptp_missed;
+  if (name == "later_beat") return bench.ptp_later_beat;
+  if (name == "four_beat") return bench.ptp_four_beat;
+  printf("no PTP figure named %s\n", what);
+  bench.failures++;
+  return -1;
+}
+
+// Value in use of PTP_DELAY_LO, PTP_DELAY_HI or PTP_BYTE_TIME
+int tb_ptp_reg(int addr) {
+  uint32_t word = static_cast<uint32_t>(addr) & 0xFFFC;
+  uint64_t delay = ptp_current(bench.ptp_delay);
+  if (word == kRegPtpDelayLo) return static_cast<int>(static_cast<uint32_t>(delay));
+  if (word == kRegPtpDelayHi) return static_cast<int>(static_cast<uint32_t>(delay >> 32));
+  return static_cast<int>(static_cast<uint32_t>(ptp_current(bench.ptp_byte_time)));
+}
+
 // Packets that still owe a PHV or an egress packet, and those not yet sent.
 int tb_outstanding() {
   int count = 0;
@@ -1021,6 +1357,8 @@ void tb_reset_epoch() {
   for (int &count : bench.code_count) count = 0;
   bench.tx_sop_cycles.clear();
   bench.cleared.clear();
+  bench.ptp_missed = 0;
+  bench.tx_prev_valid = false;
   for (int &count : bench.bus_faults) count = 0;
 }
 
@@ -1039,6 +1377,7 @@ long long tb_expect_counter(int index) {
     case 12: return bench.dp_errors;
     case 13: return bench.mismatches;
     case 14: return bench.drops;
+    case kPtpCounter: return bench.ptp_missed;
     default: return bench.config.table_parity_expected;
   }
 }
@@ -1289,6 +1628,51 @@ int tb_final(int line_rate) {
     pcap_write("model.pcap", bench.model_capture);
     int wrong = tshark_check("egress.pcap", "model.pcap", bench.capture_good, static_cast<int>(bench.capture.size()));
     if (wrong != 0) bench.failures++;
+    if (std::count(bench.capture_ptp.begin(), bench.capture_ptp.end(), true) > 0 &&
+        tshark_ptp_check("egress.pcap", bench.capture_ptp, bench.capture_correction) != 0)
+      bench.failures++;
+  }
+
+  // PTP
+  if (bench.test.rfind("ptp_", 0) == 0) {
+    auto need = [&](bool ok, const char *what) {
+      if (ok) return;
+      printf("PTP: %s\n", what);
+      bench.failures++;
+    };
+    printf("PTP: %d packets updated, checksums adjusted outer %d inner %d, %d sent as ffff from zero,"
+           " %d missed; %d SOP beats held, %d for 1,000 cycles or more; %d fields partly in a later beat,"
+           " %d of them with the checksum word in the SOP beat; %d egress beats with four updates;"
+           " %d beat checks; %d packets on a register value other than the newest\n",
+           bench.ptp_updated, bench.ptp_adjusted[0], bench.ptp_adjusted[1], bench.ptp_csum_all_ones, bench.ptp_missed,
+           bench.ptp_held, bench.ptp_held_long, bench.ptp_later_beat, bench.ptp_csum_earlier, bench.ptp_four_beat,
+           bench.ptp_present_checks, bench.ptp_choices_used);
+    need(bench.ptp_updated > 0, "no packet was updated");
+    if (bench.test == "ptp_mix") {
+      need(bench.ptp_review[0] > 0 && bench.ptp_review[1] > 0,
+           "the review packets did not leave with the inner and with the outer checksum adjusted");
+      need(bench.ptp_adjusted[0] > 0 && bench.ptp_adjusted[1] > 0, "no outer or no inner checksum adjusted");
+    }
+    if (bench.test == "ptp_hold") {
+      for (int hold : {0, 1, 2, 1000})
+        if (!bench.holds_seen.count(hold)) {
+          printf("PTP: no SOP beat with an update held %d cycles%s\n", hold, hold == 1000 ? " or more" : "");
+          bench.failures++;
+        }
+      need(bench.ptp_csum_all_ones > 0, "no adjusted UDP checksum of zero sent as ffff");
+      need(bench.ptp_csum_earlier > 0, "no field in a later beat than its SOP with the checksum word in the SOP beat");
+    }
+    if (bench.test == "ptp_beat") {
+      printf("PTP: %zu of 24 orders of receive times seen in beats of four starts\n", bench.orders_seen.size());
+      need(bench.orders_seen.size() == 24, "not every order of receive times was sent in a beat of four starts");
+      need(bench.ptp_four_beat > 0, "no egress beat carried four updated SOPs");
+    }
+    if (bench.test == "ptp_edit") need(bench.ptp_missed > 0, "no packet was sent with ptp and no usable slot");
+    if (bench.test == "ptp_regs") need(bench.ptp_wrapped > 0, "no egress time past the wrap of ts");
+    if (bench.test == "ptp_latency") {
+      need(bench.deparse_latency.count >= bench.config.latency_total, "too few isolated packets for the latency");
+      need(bench.ptp_updated >= bench.config.latency_total / 2, "too few updated packets for the latency");
+    }
   }
   fflush(stdout);
   return bench.failures;
@@ -1384,8 +1768,10 @@ int tb_bank_load(const char *name, int variant, int bank, int whole) {
   bench.content[bank & 1].graph = graph;
   bench.content[bank & 1].variant = variant;
   if (graph == 0) bench.parity_bank = bank & 1;
+  static const char *programs[] = {"", " and the swapped-address program", " and the program without a PTP slot",
+                                   " and the program with a 12-byte PTP slot"};
   printf("bank %d loaded with graph %s%s\n", bank & 1, bench.config.graph[graph].name.c_str(),
-         variant ? " and the swapped-address program" : "");
+         programs[variant & 3]);
   fflush(stdout);
   return 0;
 }
@@ -1440,7 +1826,26 @@ int tb_bank_faults(int kind) {
 // answered. The answer must be the model's, except next to the end of a
 // switch.
 void tb_axi_write(int addr, int data, int strobe, long long cycle) {
-  if ((static_cast<uint32_t>(addr) & 0xFFFC) != PPU_REG_DP_CTRL) return;
+  uint32_t word = static_cast<uint32_t>(addr) & 0xFFFC;
+  uint32_t keep = 0;
+  for (int b = 0; b < 4; b++)
+    if (!((strobe >> b) & 1)) keep |= 0xFFu << (8 * b);
+  uint32_t value = static_cast<uint32_t>(data) & ~keep;
+  if (word == kRegPtpDelayLo) {
+    bench.ptp_staged_low = (bench.ptp_staged_low & keep) | value;
+    return;
+  }
+  if (word == kRegPtpDelayHi) {
+    uint64_t high = (static_cast<uint32_t>(ptp_current(bench.ptp_delay) >> 32) & keep) | value;
+    bench.ptp_delay.push_back({cycle, high << 32 | bench.ptp_staged_low});
+    return;
+  }
+  if (word == kRegPtpByteTime) {
+    uint32_t old_time = static_cast<uint32_t>(ptp_current(bench.ptp_byte_time));
+    bench.ptp_byte_time.push_back({cycle, (old_time & keep) | value});
+    return;
+  }
+  if (word != PPU_REG_DP_CTRL) return;
   force_sweep(cycle);
   uint32_t mask = 0;
   for (int b = 0; b < 4; b++)

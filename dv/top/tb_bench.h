@@ -5,10 +5,12 @@
 #include <string>
 #include <vector>
 
+#include "ppu_model.h"
+
 namespace tb {
 
 constexpr int PHV_BYTES = 512;
-constexpr int META_BITS = 357;
+constexpr int META_BITS = 358;
 constexpr int META_WORDS = (META_BITS + 31) / 32;
 constexpr int WINDOW_BYTES = 256;
 
@@ -31,6 +33,7 @@ struct Meta {
   uint32_t egr_port = 0;
   uint32_t drop = 0;
   uint32_t bank = 0;
+  uint32_t ptp = 0;
 };
 
 Meta meta_unpack(const uint32_t *words);
@@ -44,6 +47,7 @@ struct Phv {
 // MATCH-ACTION EDITS
 struct Edit {
   bool drop = false;
+  bool ptp = false;             // correction update asked for
   int egr_port = -1;            // -1 leaves the parser's value
   uint64_t hv_clear = 0;        // header-valid bits cleared
   uint64_t hv_set = 0;          // header-valid bits set, for inserted headers
@@ -51,6 +55,10 @@ struct Edit {
 };
 
 // PACKETS
+constexpr int kHoldNone = -1;
+constexpr int kHoldZero = -2;   // held until the adjusted UDP checksum comes out as zero
+constexpr int64_t kZeroTakeAfter = 600;   // cycles from the receive beat to that take
+
 struct Packet {
   std::vector<uint8_t> bytes;
   uint8_t port = 0;
@@ -104,6 +112,18 @@ struct Packet {
   bool egress_err = false;
   bool dp_error = false;
   bool tables_cleared = false;  // started in the first cycle after reset, before any table was loaded
+
+  // PTP
+  ppu::PtpJob ptp_job;          // from the deparse model, all but the egress time
+  std::vector<std::vector<uint8_t>> egress_choices;   // further allowed egress packets, one a register value
+  std::vector<uint64_t> correction_choices;           // c' of egress, then of each choice
+  uint64_t correction_sent = 0;
+  int64_t ptp_take_cycle = -1;  // take of its SOP beat
+  int ptp_held_cycles = 0;      // cycles its SOP beat waited
+  int ptp_sop_segment = -1;
+  bool ptp_later_beat = false;  // part of its field left in a later beat than the SOP
+  int hold = kHoldNone;         // cycles its SOP beat is held on the egress
+  int64_t zero_take = -1;       // take cycle that gives it a zero checksum, sent as ffff
 };
 
 // DIRECTED EDITS
@@ -122,6 +142,7 @@ enum EditKind {
   kEditInsert = 11,     // edit_value bytes inserted after the L4 header
   kEditRemove = 12,     // the shim of edit_value bytes after UDP removed
   kEditStrip = 13,      // edit_value bytes of VLAN tags, IPv4 and TCP options removed
+  kEditCapacity = 14,   // inner IPv4 IHL set to 6, longer than its slot
 };
 
 // RETURN FAULTS OF THE MATCH-ACTION MODEL
@@ -145,6 +166,10 @@ bool udp_checksum_all_ones(Packet &packet, int ip_offset, bool ipv6);
 void pcap_write(const std::string &path, const std::vector<std::vector<uint8_t>> &frames);
 int tshark_check(const std::string &path, const std::string &model_path, const std::vector<bool> &expect_good,
                  int frames);
+// The correctionField tshark shows for each frame, against the model's c'
+// where has_field is set. Returns the failing frames, or -1 when tshark can't run.
+int tshark_ptp_check(const std::string &path, const std::vector<bool> &has_field,
+                     const std::vector<uint64_t> &correction);
 
 }  // namespace tb
 

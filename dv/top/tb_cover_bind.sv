@@ -47,3 +47,11 @@ bind ppu_csum_upd tb_cover_csum u_cover (
     .patch_value(patch_value),
     .l4_udp     (info_q[6].l4_udp)
 );
+
+bind ppu_top tb_cover_ptp u_cover_ptp (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .rtn_valid(rtn_valid),
+    .rtn_ready(rtn_ready),
+    .rtn_meta (rtn_meta)
+);

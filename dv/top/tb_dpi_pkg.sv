@@ -20,6 +20,8 @@ package tb_dpi_pkg;
   import "DPI-C" function void tb_rx_sop(input int index, input int unsigned id, input longint unsigned ts,
                                          input longint cycle);
   import "DPI-C" function void tb_rx_cut(input int index);
+  import "DPI-C" function longint unsigned tb_rx_stamp(input int index, input int seg, input longint unsigned ts,
+                                                       input longint cycle);
   import "DPI-C" function int  tb_rx_merge(input int index);
   import "DPI-C" function void tb_bus_fault(input int kind);
 
@@ -27,8 +29,8 @@ package tb_dpi_pkg;
   import "DPI-C" function void tb_pbw_discard(input int unsigned id);
   import "DPI-C" function void tb_pbw_kept(input int unsigned id, input longint cycle);
   import "DPI-C" function void tb_lane_entry(input int unsigned id, input longint cycle);
-  import "DPI-C" function int  tb_phv_check(input bit [4095:0] data, input bit [356:0] meta, input longint cycle);
-  import "DPI-C" function int  tb_mau_edit(inout bit [4095:0] data, inout bit [356:0] meta);
+  import "DPI-C" function int  tb_phv_check(input bit [4095:0] data, input bit [357:0] meta, input longint cycle);
+  import "DPI-C" function int  tb_mau_edit(inout bit [4095:0] data, inout bit [357:0] meta);
   import "DPI-C" function void tb_rtn_accept(input int unsigned id, input longint cycle, input bit isolated);
   import "DPI-C" function void tb_rtn_offer(input int unsigned id, input longint cycle);
   import "DPI-C" function void tb_pbr_offer(input int unsigned id, input longint cycle);
@@ -38,7 +40,11 @@ package tb_dpi_pkg;
   import "DPI-C" function int  tb_egress_state(input longint cycle);
   import "DPI-C" function void tb_egress_account(input int state, input bit ready, input int wire_bytes);
   import "DPI-C" function int  tb_tx_seg(input bit sop, input bit eop, input int bytes, input bit err,
-                                         input int port, input bit [511:0] data, input longint cycle);
+                                         input int port, input bit [511:0] data, input longint cycle,
+                                         input longint unsigned ts_lag, input int ahead, input int seg);
+  import "DPI-C" function int  tb_tx_present(input int valid, input int sop, input int eop, input bit [27:0] bytes,
+                                             input bit [2047:0] data, input bit held,
+                                             input longint unsigned ts_lag, input longint cycle);
 
   // END OF RUN
   import "DPI-C" function int      tb_outstanding();
@@ -73,6 +79,14 @@ package tb_dpi_pkg;
   import "DPI-C" function int     tb_packet_bank(input int seq);
   import "DPI-C" function int     tb_last_lane_sequence();
   import "DPI-C" function int     tb_bank_faults(input int kind);
+
+  // PTP
+  import "DPI-C" function void tb_ptp_reset(input longint cycle);
+  import "DPI-C" function int  tb_ptp_reg(input int addr);
+  import "DPI-C" function int  tb_ptp_zero_take(input int seq);
+  import "DPI-C" function int  tb_ptp_count(input string what);
+  import "DPI-C" function int  tb_ptp_hold_next();
+  import "DPI-C" function int  tb_ptp_events();
 
   // SOAK
   import "DPI-C" function void     tb_soak_graph(input int graph);

@@ -965,6 +965,7 @@ int graph_by_name(Config &config, const std::string &name, std::string &reason) 
   else if (name == "tunnel_mark") graph = ppu::tunnel_mark_graph();
   else if (name == "edit") graph = edit_graph();
   else if (name == "loop") graph = loop_graph();
+  else if (name == "ptp") graph = ppu::ptp_graph();
   else {
     reason = "no graph named " + name;
     return -1;
@@ -984,6 +985,25 @@ const ppu::DeparseProgram *bank_program(Config &config, int graph, int variant, 
   }
   const ppu::DeparseProgram &program = config.graph[graph].deparse;
   if (variant == 0) return &program;
+  if (variant == 2 || variant == 3) {
+    auto key = std::make_pair(graph, variant);
+    if (!config.variants.count(key)) {
+      ppu::DeparseProgram changed = program;
+      bool found = false;
+      for (ppu::DeparseSlot &slot : changed.slots) {
+        if (slot.csum_kind != 9) continue;
+        found = true;
+        if (variant == 2) slot.csum_kind = 0;
+        else slot.len_const = 12;
+      }
+      if (!found) {
+        reason = "the program has no PTP slot";
+        return nullptr;
+      }
+      config.variants[key] = changed;
+    }
+    return &config.variants[key];
+  }
   if (!config.swapped_built[graph]) {
     if (program.slots.empty() || program.slots[0].hv_idx != ppu::kHvEthernet || program.slots[0].cap < 12) {
       reason = "the first deparse slot is not the Ethernet header";
@@ -1018,9 +1038,174 @@ bool bank_writes(Config &config, int graph, int variant, int bank, bool clear_un
 
 namespace {
 
+// PTP
+// A PTP message over Ethernet, 60 bytes on the bus
+Packet ptp_l2_packet(uint32_t serial, int type, uint64_t correction) {
+  Packet packet;
+  std::vector<uint8_t> &b = packet.bytes;
+  b.assign(60, 0);
+  const uint8_t eth[14] = {0x01, 0x1B, 0x19, 0, 0, 0, 0x02, 0x00, 0x5E, static_cast<uint8_t>(serial >> 16),
+                           static_cast<uint8_t>(serial >> 8), static_cast<uint8_t>(serial), 0x88, 0xF7};
+  std::copy(eth, eth + 14, b.begin());
+  uint8_t *ptp = &b[14];
+  ptp[0] = static_cast<uint8_t>(type & 0x0F);
+  ptp[1] = 0x02;
+  ptp[3] = 44;
+  ptp[4] = static_cast<uint8_t>(serial);
+  for (int i = 0; i < 8; i++) ptp[8 + i] = static_cast<uint8_t>(correction >> (56 - 8 * i));
+  for (int i = 20; i < 44; i++) ptp[i] = static_cast<uint8_t>(serial * 13 + i);
+  packet.name = "eth_ptp_built";
+  return packet;
+}
+
+int64_t signed_delay(Rng &rng) {
+  int64_t magnitude = static_cast<int64_t>(rng.next() >> 24);
+  return rng.chance(50) ? -magnitude : magnitude;
+}
+
+bool ptp_scenario(const std::string &test, int count, Config &config, std::vector<Packet> &packets, Rng &rng,
+                  std::string &reason) {
+  if (!load_graph(config, 0, ppu::ptp_graph(), reason)) return false;
+  config.ptp_percent = 100;
+  config.ptp_stamps = 1;
+  config.ptp_delay = static_cast<uint64_t>(signed_delay(rng));
+  auto scapy = [&]() { return scapy_packets(config, packets, reason, "ptp_", true); };
+  auto strays = [&](int total) {
+    for (int i = 0; i < total; i++) {
+      size_t at = rng.below(static_cast<uint32_t>(packets.size() + 1));
+      Packet packet = build_udp(60 + rng.below(300), 5000 + static_cast<uint32_t>(i), 0, rng.chance(30));
+      packets.insert(packets.begin() + static_cast<long>(at), packet);
+    }
+  };
+
+  if (test == "ptp_mix") {
+    // The generator's set twice over, with the review's packets, some
+    // general messages and other packets given ptp, drops among the updates
+    // and the egress ready at random
+    if (!scapy()) return false;
+    std::vector<Packet> again = packets;
+    packets.insert(packets.end(), again.begin(), again.end());
+    config.ptp_stray_percent = 20;
+    config.ptp_drop_percent = 5;
+    config.port_percent = 30;
+    strays(20);
+    return true;
+  }
+  if (test == "ptp_hold") {
+    // Event messages one at a time, their SOP beats held 0, 1, 2 and several
+    // thousand cycles, an IPv6 Sync held until its UDP checksum comes out as
+    // zero, then review packets with the inner checksum zero behind fillers
+    // that leave them starting in the last segment.
+    if (!scapy()) return false;
+    std::vector<Packet> pool;
+    Packet zero;
+    Packet review;
+    for (const Packet &packet : packets) {
+      if (packet.name == "eth_ipv6_udp_ptp_sync_zero") zero = packet;
+      else if (packet.name.find("iudp0_sync_p1") != std::string::npos) review = packet;
+      else if (kind_error(packet.name) == 0 && packet.name.find("_sync") != std::string::npos) pool.push_back(packet);
+    }
+    if (zero.bytes.empty() || review.bytes.empty() || pool.empty()) {
+      reason = "the PTP set lacks the IPv6 Sync for the zero checksum, the review packet or other Syncs";
+      return false;
+    }
+    packets.clear();
+    const int holds[] = {0, 0, 1, 1, 2, 2, 3, 3000};
+    int turn = 0;
+    for (int hold : holds) {
+      packets.push_back(pool[turn++ % pool.size()]);
+      packets.back().hold = hold;
+    }
+    packets.push_back(zero);
+    packets.back().hold = kHoldZero;
+    packets.push_back(review);
+    packets.back().hold = 2;
+    config.phase_end.push_back(packets.size());
+    for (int i = 0; i < (count > 0 ? count : 24); i++) {
+      packets.push_back(build_udp(129 + rng.below(64), 6000 + static_cast<uint32_t>(i), 0, false));
+      packets.push_back(review);
+    }
+    config.phase_end.push_back(packets.size());
+    return true;
+  }
+  if (test == "ptp_beat" || test == "ptp_rate") {
+    // Syncs of 60 bytes, four to a receive beat in every order of their
+    // receive times, or at line rate with the egress paced at 400 Gb/s
+    int total = count > 0 ? count : test == "ptp_beat" ? 1200 : 2000;
+    for (int i = 0; i < total; i++)
+      packets.push_back(ptp_l2_packet(static_cast<uint32_t>(i), static_cast<int>(rng.below(4)), rng.next()));
+    if (test == "ptp_beat") {
+      config.ptp_stamps = 2;
+    } else {
+      config.line_rate = true;
+      config.egress_rate_check = true;
+    }
+    return true;
+  }
+  if (test == "ptp_regs" || test == "ptp_reset") {
+    // Receive and egress times across the wrap of ts, a negative delay, and
+    // the registers written under traffic. The reset test holds the egress
+    // so that PTP frames wait when reset comes.
+    if (!scapy()) return false;
+    config.ptp_delay = static_cast<uint64_t>(-static_cast<int64_t>(rng.next() >> 30));
+    config.phase_end.push_back(packets.size());
+    std::vector<Packet> again = packets;
+    packets.insert(packets.end(), again.begin(), again.end());
+    config.phase_end.push_back(packets.size());
+    return true;
+  }
+  if (test == "ptp_edit") {
+    // Headers pushed ahead of the PTP header and removed by decapsulation,
+    // ptp with drop and with a capacity error, ptp on packets without a PTP
+    // header, and programs without a PTP slot and with a short one, taken in
+    // turn by bank switches under traffic
+    if (!scapy()) return false;
+    std::vector<Packet> set = packets;
+    packets.clear();
+    for (int phase = 0; phase < 4; phase++) {
+      for (Packet packet : set) {
+        bool vxlan = packet.name.find("vxlan") != std::string::npos;
+        bool inner_ipv4 = packet.name.find("vxlan_eth_ipv4") != std::string::npos;
+        if (kind_error(packet.name) == 0) {
+          int pick = static_cast<int>(rng.below(6));
+          if (pick == 0 && !vxlan) packet.edit_kind = kEditVlanPush;
+          if (pick == 0) packet.edit_value = 1 + rng.below(4094);
+          if (pick == 1 && vxlan) packet.edit_kind = kEditDecap;
+          if (pick == 2 && inner_ipv4) packet.edit_kind = kEditCapacity;
+          if (pick == 3 && !vxlan) packet.edit_kind = kEditUdpSport;
+          if (pick == 3) packet.edit_value = rng.below(65536);
+        }
+        packets.push_back(packet);
+      }
+      config.phase_end.push_back(packets.size());
+    }
+    config.ptp_stray_percent = 50;
+    config.ptp_drop_percent = 10;
+    config.required_edits = (1u << kEditVlanPush) | (1u << kEditDecap);
+    for (int i = 0; i < 24; i++) {
+      Packet packet = build_udp(60 + rng.below(300), 7000 + static_cast<uint32_t>(i), 0, false);
+      size_t at = rng.below(static_cast<uint32_t>(config.phase_end[0]));
+      packets.insert(packets.begin() + static_cast<long>(at), packet);
+    }
+    for (size_t &end : config.phase_end) end += 24;
+    return true;
+  }
+  if (test == "ptp_latency") {
+    if (!scapy()) return false;
+    config.latency_total = static_cast<int>(packets.size()) * 3 / 4;
+    return true;
+  }
+  reason = "no PTP scenario named " + test;
+  return false;
+}
+
 bool make_scenario(const std::string &test, int seed, int count, Config &config, std::vector<Packet> &packets,
                    std::string &reason) {
   if (test.rfind("bank_", 0) == 0 && bank_scenario) return bank_scenario(test, seed, count, config, packets, reason);
+  if (test.rfind("ptp_", 0) == 0) {
+    Rng rng(static_cast<uint64_t>(seed) * 1000003 + test.size());
+    return ptp_scenario(test, count, config, packets, rng, reason);
+  }
   Rng rng(static_cast<uint64_t>(seed) * 1000003 + test.size());
   bool tunnels = test == "edit_tunnel" || test == "corner";
   bool deparse = test == "insert_small" || test == "insert_uniform" || test == "remove_small" ||
@@ -1306,6 +1491,7 @@ bool model_deparse(const ppu::DeparseProgram &program, bool loaded, int buffer_b
   result.egress_port = static_cast<uint8_t>(out.port);
   result.egress_err = packet.err;
   result.dp_error = out.status == ppu::kCapacity || out.status == ppu::kNoProgram || out.status == ppu::kBankMismatch;
+  result.ptp_job = out.status == ppu::kSent ? out.ptp : ppu::PtpJob();
   return out.status == ppu::kSent;
 }
 
@@ -1517,6 +1703,12 @@ bool directed_edit(const Config &config, Packet &packet, const Phv &phv) {
     }
     case kEditInnerVlanPop:
       return pop_inner_vlan(graph, phv, edit);
+    case kEditCapacity: {
+      const ppu::HeaderInfo *inner = find_header(graph, "inner_ipv4");
+      if (!inner || !has(phv, inner->hv_idx)) return false;
+      edit.bytes.push_back({inner->phv_byte[0], 0x46});
+      return true;
+    }
     case kEditInsert64:
       return insert_64(graph, phv, packet.edit_value, edit);
     default:
@@ -1524,11 +1716,22 @@ bool directed_edit(const Config &config, Packet &packet, const Phv &phv) {
   }
 }
 
+// Match-action asks for the correction update of PTP event messages, and of
+// other packets at the stray rate.
+void ptp_mark(const Config &config, Rng &rng, const Packet &packet, const Phv &phv, Edit &edit) {
+  if (!config.ptp_percent && !config.ptp_stray_percent) return;
+  const ppu::HeaderInfo *ptp = packet.graph >= 0 ? find_header(config.graph[packet.graph], "ptp") : nullptr;
+  bool event = ptp && has(phv, ptp->hv_idx) && (phv.data[ptp->phv_byte[0]] & 0x0F) <= 3;
+  if (event ? rng.chance(config.ptp_percent) : rng.chance(config.ptp_stray_percent)) edit.ptp = true;
+  if (edit.ptp && config.ptp_drop_percent && rng.chance(config.ptp_drop_percent)) edit.drop = true;
+}
+
 }  // namespace
 
 void choose_edit(const Config &config, Rng &rng, Packet &packet, const Phv &phv) {
   Edit &edit = packet.edit;
   edit = Edit();
+  ptp_mark(config, rng, packet, phv, edit);
   if (packet.edit_kind != kEditRandom) {
     if (phv.meta.err_code == 0 && !directed_edit(config, packet, phv))
       printf("packet %s: no header for its directed edit %d\n", packet.name.c_str(), packet.edit_kind);

@@ -3,6 +3,7 @@
 
 #include <cstddef>
 #include <cstdint>
+#include <map>
 #include <string>
 #include <utility>
 #include <vector>
@@ -66,6 +67,15 @@ struct Config {
   bool fault_any = false;               // returns of dropped packets are faulted too
   bool bank_swap = false;               // a bank switch under traffic to the swapped-address program
 
+  // PTP
+  int ptp_percent = 0;                  // event messages that get ptp
+  int ptp_stray_percent = 0;            // other packets that get ptp
+  int ptp_drop_percent = 0;             // packets with ptp that are dropped too
+  int ptp_stamps = 0;                   // receive times: 1 per frame, 2 four frames of a beat in every order
+  uint64_t ptp_delay = 0;
+  uint32_t ptp_byte_time = 0x051EB852;
+  std::map<std::pair<int, int>, ppu::DeparseProgram> variants;   // programs of variants 2 and 3
+
   // SOAK
   bool soak = false;                    // graphs change at resets and bank switches, edits drawn per packet
 };
@@ -90,6 +100,8 @@ bool make_config(const std::string &test, int seed, int count, Config &config, s
 bool bank_scenario(const std::string &test, int seed, int count, Config &config, std::vector<Packet> &packets,
                    std::string &reason) __attribute__((weak));
 int graph_by_name(Config &config, const std::string &name, std::string &reason);
+// Variant 0 is the graph's program, 1 swaps the Ethernet addresses, 2 has
+// its PTP slot as a plain slot and 3 a PTP slot of 12 bytes.
 const ppu::DeparseProgram *bank_program(Config &config, int graph, int variant, std::string &reason);
 bool bank_writes(Config &config, int graph, int variant, int bank, bool clear_unused, std::string &reason);
 const WriteList &config_writes(const Config &config, int which);

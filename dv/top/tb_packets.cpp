@@ -1,5 +1,6 @@
 #include "tb_bench.h"
 
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -273,6 +274,65 @@ int tshark_check(const std::string &path, const std::string &model_path, const s
          bad_frames, malformed, wrong);
   if (static_cast<int>(seen.size()) != frames || static_cast<int>(model.size()) != frames) {
     printf("tshark: read %zu and %zu frames of %d\n", seen.size(), model.size(), frames);
+    wrong++;
+  }
+  return wrong;
+}
+
+// The correctionField as tshark's PTP dissector shows it: whole nanoseconds
+// as a signed number and the fraction below them.
+int tshark_ptp_check(const std::string &path, const std::vector<bool> &has_field,
+                     const std::vector<uint64_t> &correction) {
+  if (system("command -v tshark >/dev/null 2>&1") != 0) {
+    printf("tshark: not found on PATH\n");
+    return -1;
+  }
+  std::string out = path + ".ptp";
+  std::string command = "tshark -r " + path +
+                        " --disable-all-protocols --enable-protocol frame,eth,ethertype,ip,ipv6,udp,vxlan,ptp"
+                        " -T fields -E separator=/t -e frame.number -e ptp.v2.correction.ns"
+                        " -e ptp.v2.correction.subns > " + out + " 2> " + path + ".ptp.log";
+  if (system(command.c_str()) != 0) {
+    printf("tshark: could not read %s for the PTP fields\n", path.c_str());
+    return -1;
+  }
+  std::ifstream in(out);
+  std::string line;
+  size_t frame = 0;
+  int checked = 0;
+  int wrong = 0;
+  while (std::getline(in, line)) {
+    std::vector<std::string> fields;
+    std::stringstream split(line);
+    std::string field;
+    while (std::getline(split, field, '\t')) fields.push_back(field);
+    if (frame >= has_field.size()) break;
+    if (has_field[frame]) {
+      checked++;
+      int64_t want_ns = static_cast<int64_t>(correction[frame]) >> 16;
+      double want_sub = static_cast<double>(correction[frame] & 0xFFFF) / 65536.0;
+      bool good = fields.size() >= 3 && !fields[1].empty() && !fields[2].empty();
+      if (good) {
+        // Only the last value is compared when a frame shows several.
+        std::string ns = fields[1].substr(fields[1].rfind(',') + 1);
+        std::string sub = fields[2].substr(fields[2].rfind(',') + 1);
+        good = std::stoll(ns) == want_ns && std::abs(std::stod(sub) - want_sub) < 1e-4;
+      }
+      if (!good) {
+        if (wrong < 10)
+          printf("tshark: frame %zu correctionField %s ns %s, model %lld ns %.6f\n", frame + 1,
+                 fields.size() > 1 ? fields[1].c_str() : "-", fields.size() > 2 ? fields[2].c_str() : "-",
+                 static_cast<long long>(want_ns), want_sub);
+        wrong++;
+      }
+    }
+    frame++;
+  }
+  printf("tshark: correctionField of %d updated frames read, %d not the model's\n", checked, wrong);
+  int expected = 0;
+  for (bool field : has_field) expected += field;
+  if (checked != expected) {
+    printf("tshark: %d updated frames in the capture, %d read\n", expected, checked);
     wrong++;
   }
   return wrong;

@@ -13,6 +13,7 @@ module tb_rx
   output logic [SEGS-1:0]           rx_err,
   output logic [SEGS*PORT_W-1:0]    rx_port,
   output logic [BUS_W-1:0]          rx_data,
+  output logic [SEGS*TS_W-1:0]      rx_ts,     // receive time at SOP, driven when stamps is set
   output logic [SEGS*ID_W-1:0]      rx_id,     // expected ID of each SOP segment
   output logic [SEGS-1:0]           rx_keep,   // segments the packet buffer port must repeat
   output logic [SEGS-1:0]           rx_keep_sop
@@ -34,6 +35,7 @@ module tb_rx
   bit  align_long     = 1'b0;                  // packets over 1,024 bytes start in segment 3
   bit  enable         = 1'b0;
   bit  start_in_reset = 1'b0;                  // the last reset cycle drives a start
+  bit  stamps         = 1'b0;                  // per-frame receive times, else ts on every segment
 
   // BUS FAULTS
   localparam int FAULT_IDLE_DATA = 0;
@@ -94,6 +96,7 @@ module tb_rx
     logic [SEGS*ID_W-1:0]      ids;
     logic [SEGS-1:0]           keep;
     logic [SEGS-1:0]           keep_sop;
+    logic [SEGS*TS_W-1:0]      times;
     bit   [SEG_W-1:0]          segment;
     int                        seg;
     bit                        idle;
@@ -109,6 +112,8 @@ module tb_rx
     ids   = '0;
     keep  = '0;
     keep_sop = '0;
+    // Segments without a SOP carry noise in stamp mode, because rx_ts is read only with rx_sop.
+    for (int s = 0; s < SEGS; s++) times[s*TS_W +: TS_W] = stamps ? {$urandom, $urandom} : ts + 1;
 
     if (!rst_n && !start_in_reset) begin
       // A packet cut by reset is dropped from the expected streams
@@ -171,7 +176,8 @@ module tb_rx
           open_start = cycle;
           balance    = balance - (open_len + WIRE_EXTRA);
           // The beat is sampled one edge later, when ts and cycle have moved on by one
-          tb_rx_sop(open_index, next_id, ts + 1, cycle + 1);
+          times[seg*TS_W +: TS_W] = stamps ? tb_rx_stamp(open_index, seg, ts + 1, cycle + 1) : ts + 1;
+          tb_rx_sop(open_index, next_id, times[seg*TS_W +: TS_W], cycle + 1);
           open_merge = tb_rx_merge(open_index);
           seen_sop = 1'b1;
           sop[seg] = 1'b1;
@@ -215,6 +221,7 @@ module tb_rx
     rx_err   <= err;
     rx_port  <= port;
     rx_data  <= data;
+    rx_ts    <= times;
     rx_id    <= ids;
     rx_keep  <= keep;
     rx_keep_sop <= keep_sop;

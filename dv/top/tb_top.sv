@@ -37,6 +37,7 @@ module tb_top
   logic [SEGS-1:0]              rx_err;
   logic [SEGS*PORT_W-1:0]       rx_port;
   logic [BUS_W-1:0]             rx_data;
+  logic [SEGS*TS_W-1:0]         rx_ts;
   logic [SEGS*ID_W-1:0]         rx_id;
   logic [SEGS-1:0]              rx_keep;
   logic [SEGS-1:0]              rx_keep_sop;
@@ -104,6 +105,7 @@ module tb_top
     .rx_bytes      (rx_bytes),
     .rx_err        (rx_err),
     .rx_port       (rx_port),
+    .rx_ts         (rx_ts),
     .rx_data       (rx_data),
     .ts            (ts),
     .pbw_valid     (pbw_valid),
@@ -172,6 +174,7 @@ module tb_top
     .rx_err   (rx_err),
     .rx_port  (rx_port),
     .rx_data  (rx_data),
+    .rx_ts    (rx_ts),
     .rx_id    (rx_id),
     .rx_keep     (rx_keep),
     .rx_keep_sop (rx_keep_sop)
@@ -223,6 +226,7 @@ module tb_top
     .clk      (clk),
     .rst_n    (rst_n),
     .cycle    (cycle),
+    .ts       (ts),
     .tx_valid (tx_valid),
     .tx_sop   (tx_sop),
     .tx_eop   (tx_eop),
@@ -486,7 +490,7 @@ module tb_top
   task automatic check_counters();
     bit [31:0] value;
     longint    expected;
-    for (int i = 0; i < 16; i++) begin
+    for (int i = 0; i < 17; i++) begin
       reg_read(regs.reg_count_base + 16'(4 * i), value);
       if (tb_counter_cleared(i) != 0) begin
         if (tb_cleared_check(i, value) != 0) fail($sformatf("counter %0d after its clear under traffic", i));
@@ -779,7 +783,10 @@ module tb_top
     reg_expect(regs.reg_dp_ctrl, 32'h0);
     reg_expect(regs.reg_cnt_clear, 32'h0);
     reg_expect(regs.reg_cmd, 32'h0);
-    for (int i = 0; i < 16; i++) reg_expect(regs.reg_count_base + 16'(4 * i), 32'h0);
+    for (int i = 0; i < 17; i++) reg_expect(regs.reg_count_base + 16'(4 * i), 32'h0);
+    reg_expect(16'h0030, 32'h0);
+    reg_expect(16'h0034, 32'h0);
+    reg_expect(16'h0038, 32'h051E_B852);
     for (int w = 0; w < 64; w++) reg_expect(regs.reg_stage_base + 16'(4 * w), 32'h0);
     if (irq !== 1'b0) fail("irq set after reset");
 
@@ -797,7 +804,7 @@ module tb_top
 
     // UNMAPPED ADDRESSES
     begin
-      bit [15:0] unmapped[11] = '{16'h001C, 16'h0024, 16'h00FC, 16'h0300, 16'h0440, 16'h0800, 16'h1320,
+      bit [15:0] unmapped[12] = '{16'h001C, 16'h0024, 16'h003C, 16'h00FC, 16'h0300, 16'h0444, 16'h0800, 16'h1320,
                                   16'h17FC, 16'h1B20, 16'h2000, 16'hFFFC};
       foreach (unmapped[i]) begin
         reg_read(unmapped[i], data, SLVERR);
@@ -813,6 +820,7 @@ module tb_top
     reg_write(regs.reg_rdbk_base + 16'h00FC, 32'h7, SLVERR);
     reg_write(regs.reg_count_base, 32'h100, SLVERR);
     reg_write(regs.reg_count_base + 16'h003C, 32'h100, SLVERR);
+    reg_write(regs.reg_count_base + 16'h0040, 32'h100, SLVERR);
     reg_expect(regs.reg_id, regs.id_value);
     reg_expect(regs.reg_status, 32'h0);
     reg_expect(regs.reg_parity_info, 32'h0);
@@ -1216,6 +1224,7 @@ module tb_top
   `include "test_collide.svh"
   `include "test_soak.svh"
   `include "test_bank.svh"
+  `include "test_ptp.svh"
 
   initial begin
     rst_n          = 1'b0;
@@ -1229,6 +1238,7 @@ module tb_top
     if (!$value$plusargs("seed=%d", seed)) seed = int'($urandom & 32'h7FFF_FFFF);
     if (!$value$plusargs("packets=%d", packet_count)) packet_count = 0;
     if (!$value$plusargs("max_cycles=%d", cycle_limit)) cycle_limit = 2_000_000;
+    if (!$value$plusargs("ts_start=%h", ts)) ts = TS_BASE;
     tb_stages(STAGES);
     if (tb_setup(test_name, seed, packet_count) != 0) $fatal(1, "setup of test %s failed", test_name);
 
@@ -1257,6 +1267,8 @@ module tb_top
       "soak": test_soak();
       "bank_switch_line64", "bank_switch_mix", "bank_load_line64", "bank_c1", "bank_c2", "bank_c3", "bank_hq",
           "bank_returns", "bank_regs", "bank_reset", "bank_wrap": test_bank();
+      "ptp_mix", "ptp_hold", "ptp_beat", "ptp_regs", "ptp_edit", "ptp_reset", "ptp_latency",
+          "ptp_rate": test_ptp();
       default:  $fatal(1, "no test named %s", test_name);
     endcase
   end

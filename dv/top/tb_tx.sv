@@ -5,6 +5,7 @@ module tb_tx
   input  logic                      clk,
   input  logic                      rst_n,
   input  longint                    cycle,
+  input  logic [TS_W-1:0]           ts,
 
   input  logic [SEGS-1:0]           tx_valid,
   input  logic [SEGS-1:0]           tx_sop,
@@ -27,6 +28,7 @@ module tb_tx
   localparam int READY_HOLD   = 3;    // held low until released
 
   int     ready_mode    = READY_ALWAYS;
+  longint ready_at      = -1;           // in hold mode, the one cycle a beat may be taken
   int     stall_percent = 30;
   int     balance;
   bit     packet_open;
@@ -44,14 +46,22 @@ module tb_tx
   logic [SEGS*SEG_CNT_W-1:0] held_bytes;
   logic [SEGS*PORT_W-1:0]    held_port;
   logic [BUS_W-1:0]          held_data;
+  logic [TS_W-1:0]           ts_past[2];   // ts one and two cycles ago
+  logic [TS_W-1:0]           ts_lag;
 
   always @(posedge clk) begin
     bit taken;
     int count;
     int debit;
     int owed;
+    int ahead;
+
+    ts_lag     = ts_past[1];
+    ts_past[1] = ts_past[0];
+    ts_past[0] = ts;
 
     if (!rst_n) begin
+      tb_ptp_reset(cycle);
       tx_ready    <= 1'b0;
       balance     = 0;
       packet_open = 1'b0;
@@ -63,8 +73,10 @@ module tb_tx
         while (count < SEGS && tx_valid[count]) count++;
         if (tx_valid !== SEGS'((1 << count) - 1)) fail($sformatf("tx_valid %b is not segments 0 to n-1 at cycle %0d", tx_valid, cycle));
         if (held && (tx_valid !== held_valid || tx_sop !== held_sop || tx_eop !== held_eop ||
-                     tx_bytes !== held_bytes || tx_port !== held_port || tx_data !== held_data))
+                     tx_bytes !== held_bytes || tx_port !== held_port))
           fail($sformatf("tx beat changed while not taken at cycle %0d", cycle));
+        if (tb_tx_present(int'(tx_valid), int'(tx_sop), int'(tx_eop), tx_bytes, tx_data, held, ts_lag, cycle) != 0)
+          failures++;
       end
       taken = (|tx_valid) && tx_ready;
       if (tx_ready) ready_cycles++;
@@ -72,6 +84,7 @@ module tb_tx
 
       // BEAT TAKEN
       debit = 0;
+      ahead = 0;
       if (taken) begin
         if (first_beat < 0) first_beat = cycle;
         last_beat = cycle;
@@ -93,10 +106,11 @@ module tb_tx
           end
           debit += bytes;
           if (tb_tx_seg(tx_sop[s], tx_eop[s], bytes, tx_err[s], int'(tx_port[s*PORT_W +: PORT_W]),
-                        tx_data[s*SEG_W +: SEG_W], cycle) != 0) begin
+                        tx_data[s*SEG_W +: SEG_W], cycle, ts_lag, ahead, s) != 0) begin
             failures++;
             fail($sformatf("egress packet differs from the model at cycle %0d", cycle));
           end
+          ahead += bytes + (tx_eop[s] ? WIRE_EXTRA : 0);
         end
         wire_bytes += debit;
       end
@@ -117,7 +131,7 @@ module tb_tx
         READY_ALWAYS: tx_ready <= 1'b1;
         READY_RANDOM: tx_ready <= $urandom_range(99) >= stall_percent;
         READY_PACED:  tx_ready <= balance >= 0;
-        default:      tx_ready <= 1'b0;
+        default:      tx_ready <= ready_at == cycle + 1;
       endcase
     end
   end
