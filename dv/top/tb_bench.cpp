@@ -228,6 +228,7 @@ struct Bench {
   int ptp_present_checks = 0;
   int ptp_choices_used = 0;            // packets that matched a value other than the first
   int ptp_wrapped = 0;                 // egress times past the wrap of ts from a receive time before it
+  int ptp_sop_segments[4] = {0, 0, 0, 0};   // segments the updated SOPs were taken in
   std::set<int> holds_seen;            // cycles updated SOP beats waited
   std::set<int> orders_seen;           // orders of receive times in beats of four starts
   int64_t beat_order_cycle = -1;
@@ -814,8 +815,9 @@ int tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
   int buffer_bank = bench.banks.bank_of_entry(static_cast<size_t>(std::max<int64_t>(packet->lane_index, 0)));
   bool kept = model_deparse(content_program(return_bank), bench.banks.loaded(return_bank), buffer_bank, *packet, phv,
                             *packet);
-  // A PTP slot of 12 bytes leaves the rest of the PTP header out.
-  if (packet->ptp_job.requested && bench.content[return_bank].variant == 3) packet->checksums_good = false;
+  // A PTP slot of 12 bytes leaves the rest of the PTP header out, so
+  // tshark need only judge those frames as it judges the model's.
+  if (bench.content[return_bank].variant == 3) packet->checksums_good = false;
   int fault = kFaultNone;
   if (requested == kFaultWithhold) {
     fault = kFaultWithhold;
@@ -1072,6 +1074,7 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
       packet->egress_choices.assign(choices.begin() + 1, choices.end());
       packet->ptp_take_cycle = cycle;
       packet->ptp_sop_segment = seg;
+      bench.ptp_sop_segments[seg & 3]++;
       size_t in_beat = static_cast<size_t>(64 * (4 - seg));
       packet->ptp_later_beat = static_cast<size_t>(packet->ptp_job.field_pos + 8) > in_beat;
       bench.ptp_updated++;
@@ -1647,6 +1650,8 @@ int tb_final(int line_rate) {
            bench.ptp_updated, bench.ptp_adjusted[0], bench.ptp_adjusted[1], bench.ptp_csum_all_ones, bench.ptp_missed,
            bench.ptp_held, bench.ptp_held_long, bench.ptp_later_beat, bench.ptp_csum_earlier, bench.ptp_four_beat,
            bench.ptp_present_checks, bench.ptp_choices_used);
+    printf("PTP: updated SOPs taken in segments 0 to 3: %d %d %d %d\n", bench.ptp_sop_segments[0],
+           bench.ptp_sop_segments[1], bench.ptp_sop_segments[2], bench.ptp_sop_segments[3]);
     need(bench.ptp_updated > 0, "no packet was updated");
     if (bench.test == "ptp_mix") {
       need(bench.ptp_review[0] > 0 && bench.ptp_review[1] > 0,

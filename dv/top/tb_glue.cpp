@@ -1168,11 +1168,14 @@ bool ptp_scenario(const std::string &test, int count, Config &config, std::vecto
         bool inner_ipv4 = packet.name.find("vxlan_eth_ipv4") != std::string::npos;
         if (kind_error(packet.name) == 0) {
           int pick = static_cast<int>(rng.below(6));
-          if (pick == 0 && !vxlan) packet.edit_kind = kEditVlanPush;
+          // The zero outer UDP checksum check reads a fixed offset, so those get no tag.
+          bool fixed_offset = packet.name.find("_udp0") != std::string::npos;
+          if (pick == 0 && !vxlan && !fixed_offset) packet.edit_kind = kEditVlanPush;
           if (pick == 0) packet.edit_value = 1 + rng.below(4094);
           if (pick == 1 && vxlan) packet.edit_kind = kEditDecap;
           if (pick == 2 && inner_ipv4) packet.edit_kind = kEditCapacity;
-          if (pick == 3 && !vxlan) packet.edit_kind = kEditUdpSport;
+          bool udp = packet.name.find("_udp_") != std::string::npos;
+          if (pick == 3 && !vxlan && udp) packet.edit_kind = kEditUdpSport;
           if (pick == 3) packet.edit_value = rng.below(65536);
         }
         packets.push_back(packet);
@@ -1723,7 +1726,8 @@ void ptp_mark(const Config &config, Rng &rng, const Packet &packet, const Phv &p
   const ppu::HeaderInfo *ptp = packet.graph >= 0 ? find_header(config.graph[packet.graph], "ptp") : nullptr;
   bool event = ptp && has(phv, ptp->hv_idx) && (phv.data[ptp->phv_byte[0]] & 0x0F) <= 3;
   if (event ? rng.chance(config.ptp_percent) : rng.chance(config.ptp_stray_percent)) edit.ptp = true;
-  if (edit.ptp && config.ptp_drop_percent && rng.chance(config.ptp_drop_percent)) edit.drop = true;
+  bool review = packet.name.find("_p1") != std::string::npos;
+  if (edit.ptp && !review && config.ptp_drop_percent && rng.chance(config.ptp_drop_percent)) edit.drop = true;
 }
 
 }  // namespace
