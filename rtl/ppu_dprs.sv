@@ -54,15 +54,17 @@ module ppu_dprs
   // The unit's own counts of returns taken are left unused. DROPS and
   // DP_ERR count where pairing meets the buffer packet, in the realigner.
   ppu_dprs_hdr u_hdr (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .rtn   (rtn),
-      .hdr   (hdr.src),
-      .benes (benes),
-      .slots (slots),
-      .loaded(dcfg.loaded),
-      .dp_err(unused_take_dp_err),
-      .drops (unused_take_drops)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rtn          (rtn),
+      .hdr          (hdr.src),
+      .benes        (benes),
+      .slots        (slots),
+      .loaded       (dcfg.loaded),
+      .ptp_delay    (dcfg.ptp_delay),
+      .ptp_byte_time(dcfg.ptp_byte_time),
+      .dp_err       (unused_take_dp_err),
+      .drops        (unused_take_drops)
   );
 
   // REALIGNER
