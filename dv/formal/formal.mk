@@ -10,7 +10,10 @@ FORMAL_TASKS := $(FORMAL_DIR)/pair.sby:order $(FORMAL_DIR)/pair.sby:sops \
     $(FORMAL_DIR)/hq.sby:order $(FORMAL_DIR)/hq.sby:slot_data \
     $(FORMAL_DIR)/hq.sby:reach $(FORMAL_DIR)/rlgn.sby:reach \
     $(FORMAL_DIR)/cfg.sby:handshake $(FORMAL_DIR)/cfg.sby:progress \
-    $(FORMAL_DIR)/cfg.sby:reach $(FORMAL_DIR)/cfg_paths.ys
+    $(FORMAL_DIR)/cfg.sby:reach $(FORMAL_DIR)/cfg_paths.ys \
+    $(FORMAL_DIR)/ptp_sum.sby:fold $(FORMAL_DIR)/ptp_sum.sby:step \
+    $(FORMAL_DIR)/ptp_sum.sby:link $(FORMAL_DIR)/ptp_sum.sby:residue \
+    $(FORMAL_DIR)/ptp_sum.sby:equal $(FORMAL_DIR)/ptp_sum.sby:reach
 FORMAL_JOBS  ?= $(JOBS)
 FORMAL_TOOLS  = sby yosys yosys-abc yices-smt2 bitwuzla python3
 

@@ -147,6 +147,7 @@ and were not run again. The layout runs are older (see Layout below).
 | Register port: no combinational path from an input other than `rst_n` to an AXI output | structural check in Yosys | not applicable | holds |
 | Deparser pairing, one bank: fills and kept buffer packets follow the kept pairs of the ID rule with resynchronisation, in order, none extra or duplicated (`pair:order`, `pair:sops`), mismatches, drops, deparse errors and finishes within the rule's (`pair:events`) | smtbmc bitwuzla | bounded, 8 cycles, 2 read segments of 8 bytes | holds |
 | Deparser pairing, banks: the n-th buffer packet taken has the bank of the n-th lane entry, the counts never underflow, a pair whose banks differ is never kept, forced discards only of old-bank packets with no record queued (`pair:bank`) | smtbmc bitwuzla | bounded, 8 cycles, one bank turn a run | holds |
+| PTP field and checksum sum (`ppu_dprs_ptp_sum`): the field is `base + now` and the checksum word is the RFC 1624 value from the sum of the field's own words, the UDP zero case included, for every input with true word sums of `base` and `now` (`ptp_sum:equal`). The sum of the field words is shown equal to the shortcut form in `ptp_sum:direct` from four arithmetic laws, each proved over all its inputs (`ptp_sum:fold`, `step`, `link`, `residue`) | smtbmc yices and bitwuzla | unbounded, combinational, one step | proved |
 
 The header queue, realigner and register port properties are also
 concurrent assertions in the units' bound checkers, which run in the
