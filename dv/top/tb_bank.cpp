@@ -257,6 +257,18 @@ bool bank_scenario(const std::string &test, int seed, int count, Config &config,
     line64_frames(packets, count > 0 ? count : 4000, rng);
     config.table_parity_expected = 2;   // committed bad into both banks at bring-up
     return bad_parity_entry(config, packets, reason);
+  } else if (test == "bank_switch_end") {
+    // old-bank traffic, then the last old-bank packet and two new-bank
+    // packets whose SOPs share one buffer read beat, then new-bank traffic
+    line64_frames(packets, 40, rng);
+    uint32_t serial = static_cast<uint32_t>(packets.size());
+    for (uint32_t length : {252u, 60u, 1496u}) {
+      packets.push_back(build_udp(length, serial++, 0, false));
+      packets.back().port = static_cast<uint8_t>(rng.below(256));
+    }
+    std::vector<Packet> tail;
+    line64_frames(tail, 20, rng);
+    packets.insert(packets.end(), tail.begin(), tail.end());
   } else {
     if (test == "bank_returns") config.drop_percent = 10;
     mixed_packets(packets, count > 0 ? count : 1000, rng, 1460);

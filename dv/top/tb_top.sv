@@ -1257,6 +1257,7 @@ module tb_top
       "soak": test_soak();
       "bank_switch_line64", "bank_switch_mix", "bank_load_line64", "bank_c1", "bank_c2", "bank_c3", "bank_hq",
           "bank_returns", "bank_regs", "bank_reset", "bank_wrap": test_bank();
+      "bank_switch_end": test_bank();
       default:  $fatal(1, "no test named %s", test_name);
     endcase
   end

@@ -1078,6 +1078,180 @@
     finish_test(1'b1);
   endtask
 
+  // EDGES: SWITCH END BEHIND A HELD EGRESS
+  // The last old-bank packet and two new-bank packets meet at pairing
+  // together. Their returns are held and then released at once, and their
+  // buffer packets are held until every return is taken, so one read beat
+  // carries the three SOPs. The egress takes the old packet and is then held
+  // with the new ones on it. The switch must end within the bound of the
+  // old packet's last segment, seen as the rise of irq.
+  localparam int BANK_END_WARM   = 40;     // old-bank frames sent whole before the last one
+  localparam int BANK_END_TAIL   = 20;     // new-bank frames after the three
+  localparam int BANK_END_SETTLE = 100;    // cycles for the returns to reach pairing
+  localparam int BANK_END_HOLD   = 400;    // cycles the egress holds the new-bank packets
+  localparam int BANK_END_WAIT   = 5000;
+
+  int     bank_end_first;                  // sequence of the last old-bank packet
+  bit     bank_end_armed;
+  longint bank_end_irq;                    // first cycle irq is high after the request
+  longint bank_end_finish;                 // cycle the last old-bank packet's EOP is taken
+  longint bank_end_left;                   // cycle the last new-bank packet's EOP is taken
+  int     bank_end_eops;
+  longint bank_end_returns[3];
+  longint bank_end_read;                   // cycle the buffer beat with the three SOPs is taken
+  int     bank_end_beat_sops;
+  int     bank_end_reads;                  // buffer beats taken that hold one of the three SOPs
+
+  always @(posedge clk) begin
+    int id;
+    int sops;
+    if (!rst_n) begin
+      bank_end_eops = 0;
+    end else if (bank_watch) begin
+      if (tx_ready)
+        for (int s = 0; s < SEGS; s++) begin
+          if (!(tx_valid[s] && tx_eop[s])) continue;
+          bank_end_eops++;
+          if (bank_end_eops == bank_end_first + 1) bank_end_finish = cycle;
+          if (bank_end_eops == bank_end_first + 3) bank_end_left = cycle;
+        end
+      if (rtn_valid[0] && rtn_ready)
+        for (int k = 0; k < 2; k++) begin
+          id = int'(rtn_meta[k*META_W +: ID_W]) - bank_end_first;
+          if (rtn_valid[k] && id >= 0 && id < 3) bank_end_returns[id] = cycle;
+        end
+      if (|pbr_valid && pbr_ready) begin
+        sops = 0;
+        for (int s = 0; s < RD_SEGS; s++) begin
+          id = int'(pbr_id[s*ID_W +: ID_W]) - bank_end_first;
+          if (pbr_valid[s] && pbr_sop[s] && id >= 0 && id < 3) sops++;
+        end
+        if (sops > 0) begin
+          bank_end_reads++;
+          bank_end_read      = cycle;
+          bank_end_beat_sops = sops;
+        end
+      end
+      if (bank_end_armed && irq && bank_end_irq < 0) bank_end_irq = cycle;
+    end
+  end
+
+  // Gives the egress one ready cycle, which takes the beat that waits there
+  task automatic bank_end_take();
+    while (!(|tx_valid)) @(posedge clk);
+    @(negedge clk);
+    u_tx.ready_mode = 0;
+    @(negedge clk);
+    u_tx.ready_mode = 3;
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic test_bank_switch_end();
+    bit [31:0] status;
+    longint    end_at;
+    bit        old_bank;
+
+    bank_end_first     = BANK_END_WARM;
+    bank_end_armed     = 1'b0;
+    bank_end_irq       = -1;
+    bank_end_finish    = -1;
+    bank_end_left      = -1;
+    bank_end_returns   = '{-1, -1, -1};
+    bank_end_read      = -1;
+    bank_end_beat_sops = 0;
+    bank_end_reads     = 0;
+    if (tb_rx_pending() != BANK_END_WARM + 3 + BANK_END_TAIL)
+      $fatal(1, "switch end: %0d packets in the scenario, expected %0d", tb_rx_pending(),
+             BANK_END_WARM + 3 + BANK_END_TAIL);
+    bank_require_distinct("fixed", "tunnel_moved+swap");
+    u_mau.delay_min    = 2;
+    u_mau.delay_max    = 4;
+    u_mau.pair_percent = 100;
+    u_pbuf.full_beats  = 1'b1;
+    u_tx.ready_mode    = 0;
+    bank_bring_up("fixed", "tunnel_moved+swap");
+    reg_write(regs.reg_irq_enable, 32'(1) << BANK_IRQ_END);
+
+    // OLD-BANK TRAFFIC
+    tb_send_limit(BANK_END_WARM);
+    u_rx.enable = 1'b1;
+    while (u_tx.packets < BANK_END_WARM) @(posedge clk);
+    repeat (50) @(posedge clk);
+    if (tb_outstanding() != 0) fail("switch end: old-bank traffic still outstanding before the last packet");
+
+    // LAST OLD-BANK PACKET, REQUEST, NEW-BANK PACKETS
+    @(negedge clk);
+    u_mau.stall_percent  = 100;
+    u_pbuf.stall_percent = 100;
+    u_tx.ready_mode      = 3;
+    tb_send_limit(BANK_END_WARM + 1);
+    while (bank_lane_count < BANK_END_WARM + 1 || u_mau.phvs < BANK_END_WARM + 1) @(posedge clk);
+    reg_read(regs.reg_status, status);
+    old_bank = status[1];
+    bank_request_switch("switch end behind a held egress");
+    @(posedge clk);
+    if (bank_old_left != 1)
+      fail($sformatf("switch end: %0d old-bank packets unfinished at the request, expected 1", bank_old_left));
+    if (irq) fail("switch end: irq high at the request");
+    bank_end_armed = 1'b1;
+    tb_send_limit(BANK_END_WARM + 3);
+    while (u_mau.phvs < BANK_END_WARM + 3 || u_pbuf.kept_packets < BANK_END_WARM + 3) @(posedge clk);
+    for (int k = 0; k < 3; k++) begin
+      if (!bank_of_id.exists(BANK_END_WARM + k) || bank_of_id[BANK_END_WARM + k] !== (k == 0 ? old_bank : !old_bank))
+        fail($sformatf("switch end: packet %0d did not enter the lanes with the %s bank", BANK_END_WARM + k,
+                       k == 0 ? "old" : "new"));
+    end
+
+    // RETURNS AT ONCE, THEN THE BUFFER
+    @(negedge clk);
+    u_mau.stall_percent = 0;
+    while (u_mau.pending() != 0) @(posedge clk);
+    repeat (BANK_END_SETTLE) @(posedge clk);
+    bank_status(status, "switch end, returns taken");
+    if (!status[2]) fail("switch end: the switch ended before the old-bank packet was read from the buffer");
+    if (|tx_valid) fail("switch end: egress valid before the buffer packets were offered");
+    @(negedge clk);
+    u_pbuf.stall_percent = 0;
+    while (bank_end_reads == 0) @(posedge clk);
+    if (bank_end_reads != 1 || bank_end_beat_sops != 3)
+      fail($sformatf("switch end: the three SOPs came in %0d buffer beats (%0d in the first), expected one",
+                     bank_end_reads, bank_end_beat_sops));
+    for (int k = 0; k < 3; k++)
+      if (bank_end_returns[k] < 0 || bank_end_returns[k] >= bank_end_read)
+        fail($sformatf("switch end: return of packet %0d taken at cycle %0d, buffer beat taken at %0d",
+                       BANK_END_WARM + k, bank_end_returns[k], bank_end_read));
+
+    // OLD PACKET OUT, NEW PACKETS HELD
+    for (int i = 0; i < 8 && bank_end_finish < 0; i++) bank_end_take();
+    if (bank_end_finish < 0) $fatal(1, "switch end: the last old-bank packet never left the egress");
+    while (cycle <= bank_end_finish + BANK_END_BOUND + 1) @(posedge clk);
+    if (!(|tx_valid) || bank_end_left >= 0) fail("switch end: no new-bank packet waits on the held egress");
+    bank_status(status, "switch end, egress held");
+    while (cycle < bank_end_finish + BANK_END_HOLD) @(posedge clk);
+    if (!(|tx_valid) || bank_end_left >= 0) fail("switch end: the new-bank packets left the held egress");
+
+    // RELEASE AND MEASURE
+    @(negedge clk);
+    u_tx.ready_mode = 0;
+    while ((bank_end_irq < 0 || bank_end_left < 0) && cycle < bank_end_finish + BANK_END_WAIT) @(posedge clk);
+    if (bank_end_irq < 0) $fatal(1, "switch end: no switch end interrupt by cycle %0d", cycle);
+    end_at = bank_end_irq - 1;
+    $display("switch end: old packet finished at cycle %0d, switch ended at %0d (%0d cycles), new packets left at %0d",
+             bank_end_finish, end_at, end_at - bank_end_finish, bank_end_left);
+    if (end_at < bank_end_finish)
+      fail($sformatf("switch end: the switch ended at cycle %0d, before the old-bank packet finished at %0d", end_at,
+                     bank_end_finish));
+    if (end_at > bank_end_finish + BANK_END_BOUND)
+      fail($sformatf("switch end: the switch ended %0d cycles after the old-bank packet finished, bound %0d",
+                     end_at - bank_end_finish, BANK_END_BOUND));
+    bank_await_end("switch end behind a held egress");
+
+    tb_send_limit(-1);
+    wait_done();
+    bank_report();
+    finish_test(1'b0);
+  endtask
+
   task automatic bank_status_expect_pending(input string what);
     bit [31:0] status;
     bank_status(status, what);
@@ -1158,6 +1332,7 @@
       "bank_regs":          test_bank_regs();
       "bank_reset":         test_bank_reset();
       "bank_wrap":          test_bank_wrap();
+      "bank_switch_end":    test_bank_switch_end();
       default:              $fatal(1, "no bank test named %s", test_name);
     endcase
   endtask
