@@ -1267,6 +1267,7 @@ module tb_top
       "soak": test_soak();
       "bank_switch_line64", "bank_switch_mix", "bank_load_line64", "bank_c1", "bank_c2", "bank_c3", "bank_hq",
           "bank_returns", "bank_regs", "bank_reset", "bank_wrap": test_bank();
+      "bank_switch_end": test_bank();
       "ptp_mix", "ptp_hold", "ptp_beat", "ptp_regs", "ptp_edit", "ptp_reset", "ptp_latency",
           "ptp_rate": test_ptp();
       default:  $fatal(1, "no test named %s", test_name);
