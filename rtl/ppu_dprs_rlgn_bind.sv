@@ -119,3 +119,109 @@ bind ppu_dprs_ptp ppu_dprs_ptp_chk #(
     .stamp     (stamp),
     .ptp_missed(ptp_missed)
 );
+
+// Each sum unit of the egress register, both the one that stamps an arriving
+// beat and the one that restamps a held beat
+bind ppu_dprs_ptp ppu_dprs_ptp_sum_chk u_sum_in_chk0 (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .base    (g_unit[0].u_sum_in.base),
+    .base_sum(g_unit[0].u_sum_in.base_sum),
+    .now     (g_unit[0].u_sum_in.now),
+    .now_sum (g_unit[0].u_sum_in.now_sum),
+    .part    (g_unit[0].u_sum_in.part),
+    .udp     (g_unit[0].u_sum_in.udp),
+    .field   (g_unit[0].u_sum_in.field),
+    .csum    (g_unit[0].u_sum_in.csum)
+);
+
+bind ppu_dprs_ptp ppu_dprs_ptp_sum_chk u_sum_now_chk0 (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .base    (g_unit[0].u_sum_now.base),
+    .base_sum(g_unit[0].u_sum_now.base_sum),
+    .now     (g_unit[0].u_sum_now.now),
+    .now_sum (g_unit[0].u_sum_now.now_sum),
+    .part    (g_unit[0].u_sum_now.part),
+    .udp     (g_unit[0].u_sum_now.udp),
+    .field   (g_unit[0].u_sum_now.field),
+    .csum    (g_unit[0].u_sum_now.csum)
+);
+
+bind ppu_dprs_ptp ppu_dprs_ptp_sum_chk u_sum_in_chk1 (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .base    (g_unit[1].u_sum_in.base),
+    .base_sum(g_unit[1].u_sum_in.base_sum),
+    .now     (g_unit[1].u_sum_in.now),
+    .now_sum (g_unit[1].u_sum_in.now_sum),
+    .part    (g_unit[1].u_sum_in.part),
+    .udp     (g_unit[1].u_sum_in.udp),
+    .field   (g_unit[1].u_sum_in.field),
+    .csum    (g_unit[1].u_sum_in.csum)
+);
+
+bind ppu_dprs_ptp ppu_dprs_ptp_sum_chk u_sum_now_chk1 (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .base    (g_unit[1].u_sum_now.base),
+    .base_sum(g_unit[1].u_sum_now.base_sum),
+    .now     (g_unit[1].u_sum_now.now),
+    .now_sum (g_unit[1].u_sum_now.now_sum),
+    .part    (g_unit[1].u_sum_now.part),
+    .udp     (g_unit[1].u_sum_now.udp),
+    .field   (g_unit[1].u_sum_now.field),
+    .csum    (g_unit[1].u_sum_now.csum)
+);
+
+bind ppu_dprs_ptp ppu_dprs_ptp_sum_chk u_sum_in_chk2 (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .base    (g_unit[2].u_sum_in.base),
+    .base_sum(g_unit[2].u_sum_in.base_sum),
+    .now     (g_unit[2].u_sum_in.now),
+    .now_sum (g_unit[2].u_sum_in.now_sum),
+    .part    (g_unit[2].u_sum_in.part),
+    .udp     (g_unit[2].u_sum_in.udp),
+    .field   (g_unit[2].u_sum_in.field),
+    .csum    (g_unit[2].u_sum_in.csum)
+);
+
+bind ppu_dprs_ptp ppu_dprs_ptp_sum_chk u_sum_now_chk2 (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .base    (g_unit[2].u_sum_now.base),
+    .base_sum(g_unit[2].u_sum_now.base_sum),
+    .now     (g_unit[2].u_sum_now.now),
+    .now_sum (g_unit[2].u_sum_now.now_sum),
+    .part    (g_unit[2].u_sum_now.part),
+    .udp     (g_unit[2].u_sum_now.udp),
+    .field   (g_unit[2].u_sum_now.field),
+    .csum    (g_unit[2].u_sum_now.csum)
+);
+
+bind ppu_dprs_ptp ppu_dprs_ptp_sum_chk u_sum_in_chk3 (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .base    (g_unit[3].u_sum_in.base),
+    .base_sum(g_unit[3].u_sum_in.base_sum),
+    .now     (g_unit[3].u_sum_in.now),
+    .now_sum (g_unit[3].u_sum_in.now_sum),
+    .part    (g_unit[3].u_sum_in.part),
+    .udp     (g_unit[3].u_sum_in.udp),
+    .field   (g_unit[3].u_sum_in.field),
+    .csum    (g_unit[3].u_sum_in.csum)
+);
+
+bind ppu_dprs_ptp ppu_dprs_ptp_sum_chk u_sum_now_chk3 (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .base    (g_unit[3].u_sum_now.base),
+    .base_sum(g_unit[3].u_sum_now.base_sum),
+    .now     (g_unit[3].u_sum_now.now),
+    .now_sum (g_unit[3].u_sum_now.now_sum),
+    .part    (g_unit[3].u_sum_now.part),
+    .udp     (g_unit[3].u_sum_now.udp),
+    .field   (g_unit[3].u_sum_now.field),
+    .csum    (g_unit[3].u_sum_now.csum)
+);

@@ -2,5 +2,6 @@ rtl/ppu_dprs_rlgn_chk.sv
 rtl/ppu_dprs_rlgn_core_chk.sv
 rtl/ppu_dprs_rlgn_skid_chk.sv
 rtl/ppu_dprs_ptp_chk.sv
+rtl/ppu_dprs_ptp_sum_chk.sv
 rtl/ppu_dprs_pair_chk.sv
 rtl/ppu_dprs_rlgn_bind.sv
