@@ -263,6 +263,7 @@ module tb_dprs_hdr;
   int    read_addr;
   int    read_bank;
   bit    read_pending;
+  int    standby_until;  // a return of the standby bank may read its program
 
   // RETURN DRIVER
   int  next_id;
@@ -314,6 +315,7 @@ module tb_dprs_hdr;
     read_pending   = 1'b0;
     write_pending  = 1'b0;
     taken          = 1'b0;
+    standby_until  = 0;
     next_switch    = cycle + 20;
     no_prog_left   = 8;
     rtn.valid = '0;
@@ -529,6 +531,7 @@ module tb_dprs_hdr;
           exp_q.push_back(e);
           pair_q.push_back(s == 1);
           if (exp_loaded == 2'b11) served[e.rec.bank]++;
+          if (e.rec.bank != exp_active) standby_until = cycle + MAX_LAT;
           if (e.rec.drop) exp_drops++;
           else if (e.rec.err != DPE_NONE) exp_errs++;
           sent++;
@@ -598,8 +601,13 @@ module tb_dprs_hdr;
     dcfg.we         = 1'b0;
     dcfg.switch_req = 1'b0;
     case (load_state)
+      // A return of the standby bank held on the port or still in the
+      // engines puts off the program writes, because the engines read
+      // the program after they take the return.
       LOAD_IDLE: begin
-        if (cycle >= next_switch && !dcfg.pending) begin
+        if (cycle >= next_switch && !dcfg.pending && cycle > standby_until
+            && !(rtn.valid[0] && rtn.meta[0].bank != exp_active)
+            && !(rtn.valid[1] && rtn.meta[1].bank != exp_active)) begin
           dprs_gen_program($urandom, new_benes, new_slots);
           load_state = LOAD_WRITE;
           load_addr  = 0;
