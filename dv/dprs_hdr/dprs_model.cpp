@@ -410,23 +410,53 @@ void make_program(uint32_t seed, uint32_t *benes, uint32_t *slots) {
 
   // PTP slots ahead of every L4 slot, between the levels and after the inner
   // L4 slot. Slots are emitted at random, so the first emitted one, the PTP
-  // slot, changes from packet to packet.
+  // slot, changes from packet to packet. The protocol slots and a PTP slot
+  // after them are kept, and optional slots are dropped at random until the
+  // template holds the rest.
   std::vector<Shape> order;
-  if (rng.chance(30)) order.push_back(ptp_shape(rng));
+  std::vector<bool> optional;
+  auto add = [&](const Shape &shape, bool may_drop) {
+    order.push_back(shape);
+    optional.push_back(may_drop);
+  };
+  if (rng.chance(30)) add(ptp_shape(rng), true);
   for (int level = 0; level < 2; level++) {
     int before = rng.below(3);
-    for (int i = 0; i < before; i++) order.push_back(filler(rng));
+    for (int i = 0; i < before; i++) add(filler(rng), true);
     bool v6 = rng.chance(40);
-    order.push_back(ip_shape(v6, level));
-    if (rng.chance(30)) order.push_back(filler(rng));
-    order.push_back(l4_shape(rng.chance(65), level));
-    if (rng.chance(level == 0 ? 50 : 85)) {
-      if (rng.chance(20)) order.push_back(filler(rng));
-      order.push_back(ptp_shape(rng));
-      if (level == 1 && rng.chance(60)) order.push_back(ptp_shape(rng));
-    }
+    add(ip_shape(v6, level), false);
+    if (rng.chance(30)) add(filler(rng), true);
+    // A second L4 slot of the other protocol, as for a graph that takes
+    // either, gives packets of one program both kinds.
+    bool udp = rng.chance(level == 0 ? 75 : 50);
+    add(l4_shape(udp, level), false);
+    if (rng.chance(60)) add(l4_shape(!udp, level), true);
+    if (level == 0 && rng.chance(60)) add(ptp_shape(rng), true);
   }
-  while (order.size() < 24 && rng.chance(80)) order.push_back(filler(rng));
+  if (rng.chance(20)) add(filler(rng), true);
+  if (rng.chance(50)) {
+    add(Shape{PTP, 0, 0, 0, 34, 34 + static_cast<int>(rng.below(11))}, false);
+  } else {
+    add(Shape{PTP, 2, 0, 4, 0, 44}, false);
+  }
+  if (rng.chance(60)) add(ptp_shape(rng), true);
+
+  constexpr int kMaxGap = 7;
+  auto room = [&]() {
+    int used = 8;
+    for (const Shape &shape : order) used += shape.cap + kMaxGap;
+    return used <= kPhvBytes;
+  };
+  while (!room()) {
+    std::vector<int> can_drop;
+    for (int k = 0; k < static_cast<int>(order.size()); k++) {
+      if (optional[k]) can_drop.push_back(k);
+    }
+    int k = can_drop[rng.below(static_cast<uint32_t>(can_drop.size()))];
+    order.erase(order.begin() + k);
+    optional.erase(optional.begin() + k);
+  }
+  while (order.size() < 24 && rng.chance(80)) add(filler(rng), true);
 
   // Length bytes are distinct so that every slot sees its own length field.
   std::vector<int> len_bytes(kPhvBytes);
@@ -439,7 +469,7 @@ void make_program(uint32_t seed, uint32_t *benes, uint32_t *slots) {
     const Shape &s = order[k];
     if (pos + s.cap > kPhvBytes) break;
     Slot slot{};
-    slot.en = rng.chance(95);
+    slot.en = !optional[k] || rng.chance(95);
     slot.hv_idx = (hv_base + k) % 64;
     slot.pos = pos;
     slot.cap = s.cap;
@@ -450,7 +480,7 @@ void make_program(uint32_t seed, uint32_t *benes, uint32_t *slots) {
     slot.len_const = s.len_const;
     slot.kind = s.kind;
     write_slot(slots, k, slot);
-    pos += s.cap + (rng.chance(50) ? rng.below(16) : 0);
+    pos += s.cap + (rng.chance(30) ? rng.below(kMaxGap + 1) : 0);
   }
 }
 
@@ -514,7 +544,7 @@ void make_return(uint32_t seed, const uint32_t *benes, const uint32_t *slots, ui
   m.ts = rng.next();
 
   // length fields: mostly inside the capacity, sometimes just over it
-  bool overflow = rng.chance(4);
+  bool overflow = rng.chance(8);
   for (int k = 0; k < kSlots; k++) {
     Slot s = read_slot(slots, k);
     if (!s.en) continue;
@@ -537,6 +567,17 @@ void make_return(uint32_t seed, const uint32_t *benes, const uint32_t *slots, ui
   for (int r = 0; r < 4; r++) {
     if (rng.chance(10)) m.valid &= ~(1u << r);
   }
+  // Many PTP returns keep every L4 header, so that a checksum word is often
+  // written ahead of the PTP slot.
+  if (m.ptp && rng.chance(40)) {
+    for (int k = 0; k < kSlots; k++) {
+      Slot s = read_slot(slots, k);
+      if (s.en && s.kind >= UDP_OUT && s.kind <= TCP_IN) {
+        m.hv |= 1ull << s.hv_idx;
+        m.hv_parse |= 1ull << s.hv_idx;
+      }
+    }
+  }
   // an inner UDP checksum of zero sends the PTP adjustment to the outer one
   if (m.ptp && rng.chance(20)) m.valid &= ~8u;
 
@@ -545,7 +586,7 @@ void make_return(uint32_t seed, const uint32_t *benes, const uint32_t *slots, ui
   // two zeros of the sum apart.
   bool sum_ffff = false;
   bool forced = m.ptp && rng.chance(30) && force_field(rng, phv, m, benes, slots, &sum_ffff);
-  bool aim = mode == 1 || (m.ptp && rng.chance(15)) || (forced && sum_ffff && rng.chance(50));
+  bool aim = mode == 1 || (m.ptp && rng.chance(15)) || (forced && sum_ffff && rng.chance(80));
 
   // mode 1 aims the UDP results at zero, to see them sent as 0xFFFF
   if (aim) {
