@@ -188,6 +188,8 @@ module ppu_dprs_ptp
   // PATCHES IN THE SOP BEAT
   // A beat may end before its last segment, and its last packet then goes
   // on in segment 0 of the next beat, so only bytes of valid segments count.
+  // Patches of different packets never share a byte, so their bytes are ORed
+  // rather than chained through a priority mux.
   logic [BEAT_BYTES-1:0]      in_bytes_valid;
   logic [BEAT_BYTES-1:0]      live_in;
   logic [BEAT_BYTES-1:0][7:0] live_in_byte;
@@ -223,10 +225,10 @@ module ppu_dprs_ptp
       if (!unit_q[u].csum_en) csum_now_at = '0;
       live_in = live_in | field_in_at | csum_in_at;
       for (int j = 0; j < BEAT_BYTES; j++) begin
-        if (field_in_at[j]) live_in_byte[j] = field_in_lane[j%FIELD_BYTES];
-        if (csum_in_at[j]) live_in_byte[j] = csum_in_lane[j%CSUM_BYTES];
-        if (field_now_at[j]) live_now_byte[j] = field_now_lane[j%FIELD_BYTES];
-        if (csum_now_at[j]) live_now_byte[j] = csum_now_lane[j%CSUM_BYTES];
+        live_in_byte[j] = live_in_byte[j] | ({8{field_in_at[j]}} & field_in_lane[j%FIELD_BYTES]) |
+            ({8{csum_in_at[j]}} & csum_in_lane[j%CSUM_BYTES]);
+        live_now_byte[j] = live_now_byte[j] | ({8{field_now_at[j]}} & field_now_lane[j%FIELD_BYTES]) |
+            ({8{csum_now_at[j]}} & csum_now_lane[j%CSUM_BYTES]);
       end
     end
   end
@@ -285,8 +287,8 @@ module ppu_dprs_ptp
     at         = field_at | csum_at;
     value      = '0;
     for (int j = 0; j < BEAT_BYTES; j++) begin
-      if (field_at[j]) value[j] = field_lane[j%FIELD_BYTES];
-      if (csum_at[j]) value[j] = csum_lane[j%CSUM_BYTES];
+      value[j] = ({8{field_at[j]}} & field_lane[j%FIELD_BYTES]) |
+          ({8{csum_at[j]}} & csum_lane[j%CSUM_BYTES]);
     end
   endfunction
 

@@ -10,21 +10,38 @@ module ppu_dprs_ptp_sum (
     output logic [15:0] csum
 );
 
-  logic        carry;
-  logic        field_zero;
-  logic [17:0] total;
-  logic [17:0] total_less;
-  logic [15:0] folded;
-  logic [15:0] folded_less;
-  logic [15:0] sum_new;
-  logic [15:0] word;
+  logic              carry;
+  logic              field_zero;
+  logic [ 1:0][15:0] terms;
+  logic [ 1:0][15:0] terms_less;
+  logic [16:0]       sum_more;  // bit 16 set for a sum of 0xFFFF
+  logic [16:0]       sum_less;
+  logic [15:0]       word_zero;
+  logic [15:0]       word_more;
+  logic [15:0]       word_less;
 
-  // Ones' complement fold of up to four words. The result is zero only for
-  // an all-zero input.
-  function automatic logic [15:0] fold(logic [17:0] value);
-    logic [16:0] once;
-    once = 17'(value[15:0]) + 17'(value[17:16]);
-    return once[15:0] + 16'(once[16]);
+  // Carry-save step of a ones' complement sum. The carry out of bit 15 wraps
+  // to bit 0, because 2^16 is 1 modulo 0xFFFF.
+  function automatic logic [1:0][15:0] compress(logic [15:0] a, logic [15:0] b, logic [15:0] c);
+    logic [15:0] carries;
+    carries = (a & b) | (a & c) | (b & c);
+    return {a ^ b ^ c, carries[14:0], carries[15]};
+  endfunction
+
+  // End-around-carry add, zero only when both terms are. Bit 16 flags a sum
+  // of 0xFFFF, found from the terms without the carry chain.
+  function automatic logic [16:0] end_around(logic [1:0][15:0] term);
+    logic [16:0] plain;
+    logic [15:0] plus_one;
+    plain    = 17'(term[1]) + 17'(term[0]);
+    plus_one = term[1] + term[0] + 16'(1);
+    end_around[15:0] = plain[16] ? plus_one : plain[15:0];
+    end_around[16] = ((term[1] ^ term[0]) == 16'hFFFF) || ((term[1] & term[0]) == 16'hFFFF);
+  endfunction
+
+  // The adjusted word for a new word sum, with a UDP zero sent as 0xFFFF
+  function automatic logic [15:0] adjust(logic [15:0] sum_new, logic all_ones, logic udp_word);
+    return (udp_word && all_ones) ? 16'hFFFF : ~sum_new;
   endfunction
 
   // FIELD
@@ -37,19 +54,23 @@ module ppu_dprs_ptp_sum (
   // CANDIDATES
   // The words of the field sum to base_sum + now_sum less the add's carry
   // modulo 0xFFFF, and 0xFFFE stands for less one.
-  assign total      = 18'(part) + 18'(base_sum) + 18'(now_sum);
-  assign total_less = total + 18'hFFFE;
-  assign folded     = fold(total);
-  assign folded_less = fold(total_less);
+  assign terms      = compress(part, base_sum, now_sum);
+  assign terms_less = compress(terms[1], terms[0], 16'hFFFE);
+  assign sum_more   = end_around(terms);
+  assign sum_less   = end_around(terms_less);
 
   // WORD
   // The word sum of a zero field is 0x0000, not the 0xFFFF that the
-  // candidates give for it, and the two differ when part is zero.
+  // candidates give for it, and the two differ when part is zero. All three
+  // words are finished ahead, so the carry and the zero flag only select.
+  assign word_zero = adjust(part, part == 16'hFFFF, udp);
+  assign word_more = adjust(sum_more[15:0], sum_more[16], udp);
+  assign word_less = adjust(sum_less[15:0], sum_less[16], udp);
+
   always_comb begin
-    if (field_zero) sum_new = part;
-    else sum_new = carry ? folded_less : folded;
-    word = ~sum_new;
-    csum = (udp && word == 16'h0000) ? 16'hFFFF : word;
+    if (field_zero) csum = word_zero;
+    else if (carry) csum = word_less;
+    else csum = word_more;
   end
 
 endmodule
