@@ -38,9 +38,11 @@ module tb_rlgn;
   // About 3 ns a cycle with jitter, and now and then a jump, so that every
   // word of the time changes during a run. It starts close to the wrap.
   logic [TS_W-1:0] ts;
+  bit              ts_stop;  // time stands still, for checksum corner cases
 
   always @(posedge clk) begin
-    if ($urandom_range(999) == 0) ts <= ts + {$urandom, $urandom};
+    if (ts_stop) ts <= ts;
+    else if ($urandom_range(999) == 0) ts <= ts + {$urandom, $urandom};
     else ts <= ts + 64'(196608 + $urandom_range(4095));
   end
 
@@ -217,6 +219,9 @@ module tb_rlgn;
   int   seen_ptp_long;  // waits of 1,000 cycles or more
   int   seen_ptp_spill;  // field or checksum bytes in a later beat
   int   seen_ptp_missed;
+  int   seen_ptp_zero_udp;  // checksum result 0x0000 sent as 0xFFFF
+  int   seen_ptp_zero_tcp;  // checksum result 0x0000 sent as it is
+  int   seen_ptp_zero_field;  // new field zero, partial sum zero
   bit   seen_change[129];
   bit   seen_out_len[130];
 
@@ -282,6 +287,31 @@ module tb_rlgn;
     return r;
   endfunction
 
+  // With the time stopped and a byte time of zero the egress time is the
+  // time itself, so the correction and checksum word can be set up for the
+  // cases where a sum is zero: a result of 0x0000 with and without UDP, and
+  // a new field of zero with a partial sum of zero.
+  bit ptp_corner;
+
+  function automatic void set_corner(ptp_c p);
+    int kind = rand_range(0, 3);
+    p.byte_time = 0;
+    if (kind == 2) begin
+      p.c       = 64'hFFFF;
+      p.word    = 16'hFFFF;
+      p.ingress = p.c + ts + p.delay;
+    end else if (kind < 2) begin
+      automatic longint unsigned field = p.c + ts - p.ingress + p.delay;
+      p.udp = (kind == 0);
+      for (int w = 0; w < 65536; w++) begin
+        p.word = w;
+        if (ones_sum(64'(~w & 16'hFFFF) + 64'(~word_sum(p.c) & 16'hFFFF) + 64'(word_sum(field))) ==
+            16'hFFFF)
+          break;
+      end
+    end
+  endfunction
+
   // A PTP update on ptp_pct percent of the records whose header holds the
   // field, placed anywhere in the header region, the checksum word apart
   // from it. A few others carry miss instead.
@@ -305,6 +335,7 @@ module tb_rlgn;
       p.word      = $urandom_range(16'hFFFF);
       if (rand_range(0, 15) == 0) p.c = 0;
       if (rand_range(0, 15) == 0) p.word = 16'hFFFF;
+      if (ptp_corner) set_corner(p);
       for (int b = 0; b < 8; b++) r.hdr[p.field_pos + b] = 8'(p.c >> (56 - 8 * b));
       if (p.csum_en) begin
         r.hdr[p.csum_pos]     = 8'(p.word >> 8);
@@ -665,6 +696,15 @@ module tb_rlgn;
                 ptp_byte(e, s, e.ptp.csum_pos + 1, 8'(word), tx.ready, spill);
               end
               if (tx.ready && spill) seen_ptp_spill++;
+              if (tx.ready && e.ptp.csum_en) begin
+                automatic int unsigned raw = ones_sum(64'(~e.ptp.word & 16'hFFFF) +
+                                                      64'(~word_sum(e.ptp.c) & 16'hFFFF) +
+                                                      64'(word_sum(field)));
+                if (raw == 16'hFFFF && e.ptp.udp) seen_ptp_zero_udp++;
+                if (raw == 16'hFFFF && !e.ptp.udp) seen_ptp_zero_tcp++;
+                if (field == 0 && e.ptp.word == 16'hFFFF && word_sum(e.ptp.c) == 16'hFFFF)
+                  seen_ptp_zero_field++;
+              end
               stamped++;
             end
             if (e.ptp != null && e.ptp.miss) missed++;
@@ -1145,6 +1185,27 @@ module tb_rlgn;
     check_totals();
   endtask
 
+  // The checksum cases where a sum is zero, with the time stopped
+  task automatic corner_run(int count);
+    int pct = ptp_pct;
+    clear_lists();
+    ts_stop    = 1'b1;
+    ptp_corner = 1'b1;
+    ptp_pct    = 100;
+    for (int i = 0; i < count; i++) add_pair(rand_range(60, 300), rand_range(14, 90), rand_range(20, 120));
+    ptp_pct    = pct;
+    ptp_corner = 1'b0;
+    paced      = 1'b0;
+    ready_pct  = 60;
+    stall_pct  = 10;
+    start_phase();
+    rec_en = 1'b1;
+    buf_en = 1'b1;
+    wait_drained();
+    ts_stop = 1'b0;
+    check_totals();
+  endtask
+
   initial begin
     int pkts;
     pkts      = 3000;
@@ -1192,6 +1253,9 @@ module tb_rlgn;
     // Updated SOP beats held on tx_ready
     hold_run(pkts / 6);
 
+    // Checksum words and fields whose sums are zero
+    corner_run(200);
+
     // Line-rate shapes with the egress paced by the deficit meter, the first
     // with a PTP update in every packet
     ptp_pct = 100;
@@ -1218,10 +1282,12 @@ module tb_rlgn;
     $display("coverage: four SOPs in a beat %0d, padded %0d, one-byte tails %0d, jumbo %0d, drops %0d, deparse errors %0d, buffer-only %0d, record-only %0d, egress stalls %0d, bank mismatches %0d, with drop %0d",
              seen_four_sop, seen_pad, seen_tail1, seen_jumbo, seen_drop, seen_dp_err, seen_buf_only, seen_rec_only, seen_stall,
              seen_bank_err, seen_bank_drop);
-    $display("coverage: four PTP SOPs in a beat %0d, PTP SOP beat cycles held %0d, holds of 1,000 cycles or more %0d, PTP bytes in a later beat %0d, PTP misses %0d",
-             seen_ptp_four, seen_ptp_held, seen_ptp_long, seen_ptp_spill, seen_ptp_missed);
+    $display("coverage: four PTP SOPs in a beat %0d, PTP SOP beat cycles held %0d, holds of 1,000 cycles or more %0d, PTP bytes in a later beat %0d, PTP misses %0d, zero checksum results with UDP %0d and without %0d, zero fields over a zero partial sum %0d",
+             seen_ptp_four, seen_ptp_held, seen_ptp_long, seen_ptp_spill, seen_ptp_missed,
+             seen_ptp_zero_udp, seen_ptp_zero_tcp, seen_ptp_zero_field);
     if (seen_ptp_four == 0 || seen_ptp_held == 0 || seen_ptp_long == 0 || seen_ptp_spill == 0 ||
-        seen_ptp_missed == 0) begin
+        seen_ptp_missed == 0 || seen_ptp_zero_udp == 0 || seen_ptp_zero_tcp == 0 ||
+        seen_ptp_zero_field == 0) begin
       $error("a required PTP case was not reached");
       errors++;
     end
