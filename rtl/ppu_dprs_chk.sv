@@ -47,25 +47,6 @@ module ppu_dprs_chk
       hdr_rec
   ));
 
-  // PTP JOBS
-  // The realigner patches only inside the new header region
-  logic ptp_ok;
-
-  always_comb begin
-    ptp_ok = 1'b1;
-    for (int i = 0; i < 2; i++) begin
-      if (hdr_valid[i] && hdr_rec[i].ptp.en) begin
-        if (hdr_rec[i].ptp.miss) ptp_ok = 1'b0;
-        if (32'(hdr_rec[i].ptp.field_pos) + PTP_FIELD_OFF > 32'(hdr_rec[i].hlen_new)) ptp_ok = 1'b0;
-        if (hdr_rec[i].ptp.csum_en && 32'(hdr_rec[i].ptp.csum_pos) + 2 > 32'(hdr_rec[i].hlen_new))
-          ptp_ok = 1'b0;
-      end
-    end
-  end
-
-  a_hdr_ptp :
-  assert property (@(posedge clk) disable iff (!rst_n) ptp_ok);
-
   a_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) count <= OCCUPANCY_W'(DEPTH));
 

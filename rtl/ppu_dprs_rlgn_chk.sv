@@ -102,6 +102,24 @@ module ppu_dprs_rlgn_chk
   a_hdr_hold :
   assert property (@(posedge clk) disable iff (!rst_n) hdr_held |=> $stable({hdr_valid, hdr_rec}));
 
+  // The egress register patches only inside the new header region
+  logic ptp_ok;
+
+  always_comb begin
+    ptp_ok = 1'b1;
+    for (int i = 0; i < 2; i++) begin
+      if (hdr_valid[i] && hdr_rec[i].ptp.en) begin
+        if (hdr_rec[i].ptp.miss) ptp_ok = 1'b0;
+        if (32'(hdr_rec[i].ptp.field_pos) + PTP_FIELD_OFF > 32'(hdr_rec[i].hlen_new)) ptp_ok = 1'b0;
+        if (hdr_rec[i].ptp.csum_en && 32'(hdr_rec[i].ptp.csum_pos) + 2 > 32'(hdr_rec[i].hlen_new))
+          ptp_ok = 1'b0;
+      end
+    end
+  end
+
+  a_hdr_ptp :
+  assert property (@(posedge clk) disable iff (!rst_n) ptp_ok);
+
   a_pbr_prefix :
   assert property (@(posedge clk) disable iff (!rst_n) is_prefix(16'(pbr_valid)));
 
