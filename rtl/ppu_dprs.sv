@@ -2,15 +2,15 @@
 module ppu_dprs
   import ppu_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic [TS_W-1:0] ts,
-          ppu_lane_if.mon  lanes,
-          ppu_phv_if.dst   rtn,
-          ppu_sbus_if.dst  pbr,
-          ppu_sbus_if.src  tx,
-          ppu_dcfg_if.dprs dcfg,
-          ppu_evt_if.dprs  evt
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic            [TS_W-1:0] ts,
+          ppu_lane_if.mon             lanes,
+          ppu_phv_if.dst              rtn,
+          ppu_sbus_if.dst             pbr,
+          ppu_sbus_if.src             tx,
+          ppu_dcfg_if.dprs            dcfg,
+          ppu_evt_if.dprs             evt
 );
 
   ppu_hdr_if hdr ();

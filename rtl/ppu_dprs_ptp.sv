@@ -14,16 +14,16 @@ module ppu_dprs_ptp
     input logic [TS_W-1:0] ts,
 
     // BEAT FROM THE SKID BUFFER
-    input  logic     [        SEGMENTS-1:0]                   in_valid,
-    input  logic     [        SEGMENTS-1:0]                   in_sop,
-    input  logic     [        SEGMENTS-1:0]                   in_eop,
-    input  logic     [        SEGMENTS-1:0][BYTE_COUNT_W-1:0] in_bytes,
-    input  logic     [        SEGMENTS-1:0]                   in_err,
-    input  logic     [        SEGMENTS-1:0][      PORT_W-1:0] in_port,
-    input  logic     [    BEAT_BYTES*8-1:0]                   in_data,
-    input  ptp_job_t [        SEGMENTS-1:0]                   in_ptp,      // at SOP, base with the wire offset
-    input  logic     [        SEGMENTS-1:0][            15:0] in_ptp_sum,  // word sum of that base
-    output logic                                              in_ready,
+    input logic [SEGMENTS-1:0] in_valid,
+    input logic [SEGMENTS-1:0] in_sop,
+    input logic [SEGMENTS-1:0] in_eop,
+    input logic [SEGMENTS-1:0][BYTE_COUNT_W-1:0] in_bytes,
+    input logic [SEGMENTS-1:0] in_err,
+    input logic [SEGMENTS-1:0][PORT_W-1:0] in_port,
+    input logic [BEAT_BYTES*8-1:0] in_data,
+    input ptp_job_t [SEGMENTS-1:0] in_ptp,  // at SOP, base with the wire offset
+    input logic [SEGMENTS-1:0][15:0] in_ptp_sum,  // word sum of that base
+    output logic in_ready,
 
     // EGRESS
     output logic [    SEGMENTS-1:0]                   tx_valid,
@@ -46,48 +46,48 @@ module ppu_dprs_ptp
 
   // Update of one SOP segment
   typedef struct packed {
-    logic             en;
-    logic             miss;
-    logic [TS_W-1:0]  base;
-    logic [15:0]      base_sum;
-    logic [15:0]      part;
-    logic             udp;
-    logic             csum_en;
+    logic                    en;
+    logic                    miss;
+    logic [TS_W-1:0]         base;
+    logic [15:0]             base_sum;
+    logic [15:0]             part;
+    logic                    udp;
+    logic                    csum_en;
     logic [HEADER_LEN_W-1:0] field_pos;
     logic [HEADER_LEN_W-1:0] csum_pos;
   } unit_t;
 
   // Bytes fixed at the take of a SOP beat, for the beats after it
   typedef struct packed {
-    logic             en;
-    logic             csum_en;
-    logic [TS_W-1:0]  field;
-    logic [15:0]      csum;
+    logic                    en;
+    logic                    csum_en;
+    logic [TS_W-1:0]         field;
+    logic [15:0]             csum;
     logic [HEADER_LEN_W-1:0] field_pos;
     logic [HEADER_LEN_W-1:0] csum_pos;
   } held_t;
 
-  // Bytes rel to rel + n - 1 of a beat, rel counted from the beat start
-  function automatic logic [BEAT_BYTES-1:0] span(logic [POS_W:0] rel, int n);
+  // Beat bytes start to start + n - 1, start counted from the first byte of the beat
+  function automatic logic [BEAT_BYTES-1:0] span(logic [POS_W:0] start, int n);
     for (int j = 0; j < BEAT_BYTES; j++) begin
       span[j] = 1'b0;
       for (int i = 0; i < n; i++) begin
-        if (rel == (POS_W + 1)'(j - i)) span[j] = 1'b1;
+        if (start == (POS_W + 1)'(j - i)) span[j] = 1'b1;
       end
     end
   endfunction
 
   // Big-endian bytes of a value placed so that beat byte j reads lane j mod n
-  function automatic logic [FIELD_BYTES-1:0][7:0] lanes8(logic [63:0] value, logic [2:0] rel);
+  function automatic logic [FIELD_BYTES-1:0][7:0] lanes8(logic [63:0] value, logic [2:0] start);
     for (int l = 0; l < FIELD_BYTES; l++) begin
-      automatic logic [2:0] index = 3'(l) - rel;
+      automatic logic [2:0] index = 3'(l) - start;
       lanes8[l] = value[63-8*int'(index)-:8];
     end
   endfunction
 
-  function automatic logic [CSUM_BYTES-1:0][7:0] lanes2(logic [15:0] value, logic rel);
+  function automatic logic [CSUM_BYTES-1:0][7:0] lanes2(logic [15:0] value, logic start);
     for (int l = 0; l < CSUM_BYTES; l++) begin
-      automatic logic index = 1'(l) ^ rel;
+      automatic logic index = 1'(l) ^ start;
       lanes2[l] = value[15-8*int'(index)-:8];
     end
   endfunction
@@ -112,22 +112,22 @@ module ppu_dprs_ptp
   end
 
   // BEAT REGISTER STATE
-  logic [    SEGMENTS-1:0]                   valid_q;
-  logic [    SEGMENTS-1:0]                   sop_q;
-  logic [    SEGMENTS-1:0]                   eop_q;
-  logic [    SEGMENTS-1:0][BYTE_COUNT_W-1:0] bytes_q;
-  logic [    SEGMENTS-1:0]                   err_q;
-  logic [    SEGMENTS-1:0][      PORT_W-1:0] port_q;
-  logic [BEAT_BYTES*8-1:0]                   data_q;
-  logic [  BEAT_BYTES-1:0]                   live_q;  // bytes that follow the time until the take
-  unit_t [    SEGMENTS-1:0]                  unit_q;
-  logic [    SEGMENTS-1:0][      TS_W-1:0]   field_q;  // values presented
-  logic [    SEGMENTS-1:0][          15:0]   csum_q;
-  held_t                                     held_q;
-  logic [      SENT_W-1:0]                   sent_q;  // segments of the held packet before the next load
+  logic [SEGMENTS-1:0] valid_q;
+  logic [SEGMENTS-1:0] sop_q;
+  logic [SEGMENTS-1:0] eop_q;
+  logic [SEGMENTS-1:0][BYTE_COUNT_W-1:0] bytes_q;
+  logic [SEGMENTS-1:0] err_q;
+  logic [SEGMENTS-1:0][PORT_W-1:0] port_q;
+  logic [BEAT_BYTES*8-1:0] data_q;
+  logic [BEAT_BYTES-1:0] live_q;  // bytes that follow the time until the take
+  unit_t [SEGMENTS-1:0] unit_q;
+  logic [SEGMENTS-1:0][TS_W-1:0] field_q;  // values presented
+  logic [SEGMENTS-1:0][15:0] csum_q;
+  held_t held_q;
+  logic [SENT_W-1:0] sent_q;  // segments of the held packet before the next load
 
-  logic                presented;
-  logic                load;
+  logic presented;
+  logic load;
   logic [SEGMENTS-1:0] stamp;  // SOP segments updated in the presented beat
 
   assign presented = |valid_q;
@@ -141,21 +141,21 @@ module ppu_dprs_ptp
   // UNITS
   // Each segment has one sum unit for the beat on offer and one for the
   // beat presented, so tx_ready only picks between their results.
-  unit_t [SEGMENTS-1:0]                            unit_in;
-  logic  [SEGMENTS-1:0][      TS_W-1:0]            field_in;
-  logic  [SEGMENTS-1:0][          15:0]            csum_in;
-  logic  [SEGMENTS-1:0][      TS_W-1:0]            field_now;
-  logic  [SEGMENTS-1:0][          15:0]            csum_now;
+  unit_t [SEGMENTS-1:0]           unit_in;
+  logic  [SEGMENTS-1:0][TS_W-1:0] field_in;
+  logic  [SEGMENTS-1:0][    15:0] csum_in;
+  logic  [SEGMENTS-1:0][TS_W-1:0] field_now;
+  logic  [SEGMENTS-1:0][    15:0] csum_now;
 
   always_comb begin
     for (int u = 0; u < SEGMENTS; u++) begin
-      unit_in[u].en       = in_valid[u] && in_sop[u] && in_ptp[u].en;
-      unit_in[u].miss     = in_valid[u] && in_sop[u] && in_ptp[u].miss;
-      unit_in[u].base     = in_ptp[u].base;
-      unit_in[u].base_sum = in_ptp_sum[u];
-      unit_in[u].part     = in_ptp[u].csum_part;
-      unit_in[u].udp      = in_ptp[u].csum_udp;
-      unit_in[u].csum_en  = in_ptp[u].csum_en;
+      unit_in[u].en        = in_valid[u] && in_sop[u] && in_ptp[u].en;
+      unit_in[u].miss      = in_valid[u] && in_sop[u] && in_ptp[u].miss;
+      unit_in[u].base      = in_ptp[u].base;
+      unit_in[u].base_sum  = in_ptp_sum[u];
+      unit_in[u].part      = in_ptp[u].csum_part;
+      unit_in[u].udp       = in_ptp[u].csum_udp;
+      unit_in[u].csum_en   = in_ptp[u].csum_en;
       unit_in[u].field_pos = in_ptp[u].field_pos;
       unit_in[u].csum_pos  = in_ptp[u].csum_pos;
     end
@@ -190,45 +190,58 @@ module ppu_dprs_ptp
   // on in segment 0 of the next beat, so only bytes of valid segments count.
   // Patches of different packets never share a byte, so their bytes are ORed
   // rather than chained through a priority mux.
-  logic [BEAT_BYTES-1:0]      in_bytes_valid;
-  logic [BEAT_BYTES-1:0]      live_in;
-  logic [BEAT_BYTES-1:0][7:0] live_in_byte;
-  logic [BEAT_BYTES-1:0][7:0] live_now_byte;
+  logic [BEAT_BYTES-1:0]                       in_bytes_valid;
+  logic [  SEGMENTS-1:0][        POS_W:0]      field_in_start;
+  logic [  SEGMENTS-1:0][        POS_W:0]      csum_in_start;
+  logic [  SEGMENTS-1:0][        POS_W:0]      field_now_start;
+  logic [  SEGMENTS-1:0][        POS_W:0]      csum_now_start;
+  logic [  SEGMENTS-1:0][ BEAT_BYTES-1:0]      field_in_at;
+  logic [  SEGMENTS-1:0][ BEAT_BYTES-1:0]      csum_in_at;
+  logic [  SEGMENTS-1:0][ BEAT_BYTES-1:0]      field_now_at;
+  logic [  SEGMENTS-1:0][ BEAT_BYTES-1:0]      csum_now_at;
+  logic [  SEGMENTS-1:0][FIELD_BYTES-1:0][7:0] field_in_lane;
+  logic [  SEGMENTS-1:0][ CSUM_BYTES-1:0][7:0] csum_in_lane;
+  logic [  SEGMENTS-1:0][FIELD_BYTES-1:0][7:0] field_now_lane;
+  logic [  SEGMENTS-1:0][ CSUM_BYTES-1:0][7:0] csum_now_lane;
+  logic [BEAT_BYTES-1:0]                       live_in;
+  logic [BEAT_BYTES-1:0][            7:0]      live_in_byte;
+  logic [BEAT_BYTES-1:0][            7:0]      live_now_byte;
 
   always_comb begin
     for (int j = 0; j < BEAT_BYTES; j++) in_bytes_valid[j] = in_valid[j/SEGMENT_BYTES];
+    for (int u = 0; u < SEGMENTS; u++) begin
+      field_in_start[u]  = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_in[u].field_pos);
+      csum_in_start[u]   = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_in[u].csum_pos);
+      field_now_start[u] = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_q[u].field_pos);
+      csum_now_start[u]  = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_q[u].csum_pos);
+      field_in_at[u]     = span(field_in_start[u], FIELD_BYTES) & in_bytes_valid;
+      csum_in_at[u]      = span(csum_in_start[u], CSUM_BYTES) & in_bytes_valid;
+      field_now_at[u]    = span(field_now_start[u], FIELD_BYTES);
+      csum_now_at[u]     = span(csum_now_start[u], CSUM_BYTES);
+      if (!unit_in[u].en) field_in_at[u] = '0;
+      if (!unit_in[u].en || !unit_in[u].csum_en) csum_in_at[u] = '0;
+      if (!stamp[u]) field_now_at[u] = '0;
+      if (!stamp[u] || !unit_q[u].csum_en) csum_now_at[u] = '0;
+      field_in_lane[u]  = lanes8(field_in[u], field_in_start[u][2:0]);
+      csum_in_lane[u]   = lanes2(csum_in[u], csum_in_start[u][0]);
+      field_now_lane[u] = lanes8(field_now[u], field_now_start[u][2:0]);
+      csum_now_lane[u]  = lanes2(csum_now[u], csum_now_start[u][0]);
+    end
+  end
+
+  always_comb begin
     live_in       = '0;
     live_in_byte  = '0;
     live_now_byte = '0;
     for (int u = 0; u < SEGMENTS; u++) begin
-      automatic logic [POS_W:0] field_in_rel = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_in[u].field_pos);
-      automatic logic [POS_W:0] csum_in_rel = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_in[u].csum_pos);
-      automatic logic [POS_W:0] field_now_rel = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_q[u].field_pos);
-      automatic logic [POS_W:0] csum_now_rel = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_q[u].csum_pos);
-      automatic logic [BEAT_BYTES-1:0] field_in_at = span(field_in_rel, FIELD_BYTES) & in_bytes_valid;
-      automatic logic [BEAT_BYTES-1:0] csum_in_at = span(csum_in_rel, CSUM_BYTES) & in_bytes_valid;
-      automatic logic [BEAT_BYTES-1:0] field_now_at = span(field_now_rel, FIELD_BYTES);
-      automatic logic [BEAT_BYTES-1:0] csum_now_at = span(csum_now_rel, CSUM_BYTES);
-      automatic logic [FIELD_BYTES-1:0][7:0] field_in_lane = lanes8(field_in[u], field_in_rel[2:0]);
-      automatic logic [CSUM_BYTES-1:0][7:0] csum_in_lane = lanes2(csum_in[u], csum_in_rel[0]);
-      automatic logic [FIELD_BYTES-1:0][7:0] field_now_lane = lanes8(field_now[u], field_now_rel[2:0]);
-      automatic logic [CSUM_BYTES-1:0][7:0] csum_now_lane = lanes2(csum_now[u], csum_now_rel[0]);
-      if (!unit_in[u].en) begin
-        field_in_at = '0;
-        csum_in_at  = '0;
-      end
-      if (!unit_in[u].csum_en) csum_in_at = '0;
-      if (!stamp[u]) begin
-        field_now_at = '0;
-        csum_now_at  = '0;
-      end
-      if (!unit_q[u].csum_en) csum_now_at = '0;
-      live_in = live_in | field_in_at | csum_in_at;
+      live_in = live_in | field_in_at[u] | csum_in_at[u];
       for (int j = 0; j < BEAT_BYTES; j++) begin
-        live_in_byte[j] = live_in_byte[j] | ({8{field_in_at[j]}} & field_in_lane[j%FIELD_BYTES]) |
-            ({8{csum_in_at[j]}} & csum_in_lane[j%CSUM_BYTES]);
-        live_now_byte[j] = live_now_byte[j] | ({8{field_now_at[j]}} & field_now_lane[j%FIELD_BYTES]) |
-            ({8{csum_now_at[j]}} & csum_now_lane[j%CSUM_BYTES]);
+        live_in_byte[j] = live_in_byte[j] |
+            ({8{field_in_at[u][j]}} & field_in_lane[u][j%FIELD_BYTES]) |
+            ({8{csum_in_at[u][j]}} & csum_in_lane[u][j%CSUM_BYTES]);
+        live_now_byte[j] = live_now_byte[j] |
+            ({8{field_now_at[u][j]}} & field_now_lane[u][j%FIELD_BYTES]) |
+            ({8{csum_now_at[u][j]}} & csum_now_lane[u][j%CSUM_BYTES]);
       end
     end
   end
@@ -238,11 +251,11 @@ module ppu_dprs_ptp
   // of a beat with a SOP, its last packet's presented values become the
   // held set, and a beat loaded in that cycle already reads them. The held
   // packet's segments sent so far place its bytes in each later beat.
-  logic [SEGMENTS-1:0] last_sop;
-  held_t               held_fresh;
-  logic [  SENT_W-1:0] sent_fresh;
-  logic [  SENT_W-1:0] in_count;
-  logic                fresh;
+  logic  [SEGMENTS-1:0] last_sop;
+  held_t                held_fresh;
+  logic  [  SENT_W-1:0] sent_fresh;
+  logic  [  SENT_W-1:0] in_count;
+  logic                 fresh;
 
   always_comb begin
     last_sop   = '0;
@@ -268,24 +281,23 @@ module ppu_dprs_ptp
   end
 
   // Spill into the beat on offer, for both choices of fresh
-  function automatic void spill(input held_t held, input logic [SENT_W-1:0] sent,
-                                input logic [BEAT_BYTES-1:0] bytes_valid,
-                                output logic [BEAT_BYTES-1:0] at,
-                                output logic [BEAT_BYTES-1:0][7:0] value);
-    logic [POS_W:0] field_rel;
-    logic [POS_W:0] csum_rel;
+  function automatic void spill(
+      input held_t held, input logic [SENT_W-1:0] sent, input logic [BEAT_BYTES-1:0] bytes_valid,
+      output logic [BEAT_BYTES-1:0] at, output logic [BEAT_BYTES-1:0][7:0] value);
+    logic [POS_W:0] field_start;
+    logic [POS_W:0] csum_start;
     logic [BEAT_BYTES-1:0] field_at;
     logic [BEAT_BYTES-1:0] csum_at;
     logic [FIELD_BYTES-1:0][7:0] field_lane;
     logic [CSUM_BYTES-1:0][7:0] csum_lane;
-    field_rel  = (POS_W + 1)'(held.field_pos) - (POS_W + 1)'(sent) * (POS_W + 1)'(SEGMENT_BYTES);
-    csum_rel   = (POS_W + 1)'(held.csum_pos) - (POS_W + 1)'(sent) * (POS_W + 1)'(SEGMENT_BYTES);
-    field_at   = held.en ? span(field_rel, FIELD_BYTES) & bytes_valid : '0;
-    csum_at    = (held.en && held.csum_en) ? span(csum_rel, CSUM_BYTES) & bytes_valid : '0;
-    field_lane = lanes8(held.field, field_rel[2:0]);
-    csum_lane  = lanes2(held.csum, csum_rel[0]);
-    at         = field_at | csum_at;
-    value      = '0;
+    field_start = (POS_W + 1)'(held.field_pos) - (POS_W + 1)'(sent) * (POS_W + 1)'(SEGMENT_BYTES);
+    csum_start  = (POS_W + 1)'(held.csum_pos) - (POS_W + 1)'(sent) * (POS_W + 1)'(SEGMENT_BYTES);
+    field_at    = held.en ? span(field_start, FIELD_BYTES) & bytes_valid : '0;
+    csum_at     = (held.en && held.csum_en) ? span(csum_start, CSUM_BYTES) & bytes_valid : '0;
+    field_lane  = lanes8(held.field, field_start[2:0]);
+    csum_lane   = lanes2(held.csum, csum_start[0]);
+    at          = field_at | csum_at;
+    value       = '0;
     for (int j = 0; j < BEAT_BYTES; j++) begin
       value[j] = ({8{field_at[j]}} & field_lane[j%FIELD_BYTES]) |
           ({8{csum_at[j]}} & csum_lane[j%CSUM_BYTES]);

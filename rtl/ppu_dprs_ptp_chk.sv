@@ -7,21 +7,21 @@ module ppu_dprs_ptp_chk #(
     localparam int BEAT_BYTES = SEGMENTS * SEGMENT_BYTES,
     localparam int COUNT_W = $clog2(SEGMENTS + 1)
 ) (
-    input logic                                    clk,
-    input logic                                    rst_n,
-    input logic [    SEGMENTS-1:0]                 in_valid,
-    input logic                                    in_ready,
-    input logic [    SEGMENTS-1:0]                 tx_valid,
-    input logic [    SEGMENTS-1:0]                 tx_sop,
-    input logic [    SEGMENTS-1:0]                 tx_eop,
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic [    SEGMENTS-1:0]                   in_valid,
+    input logic                                      in_ready,
+    input logic [    SEGMENTS-1:0]                   tx_valid,
+    input logic [    SEGMENTS-1:0]                   tx_sop,
+    input logic [    SEGMENTS-1:0]                   tx_eop,
     input logic [    SEGMENTS-1:0][BYTE_COUNT_W-1:0] tx_bytes,
-    input logic [    SEGMENTS-1:0]                 tx_err,
+    input logic [    SEGMENTS-1:0]                   tx_err,
     input logic [    SEGMENTS-1:0][      PORT_W-1:0] tx_port,
-    input logic [BEAT_BYTES*8-1:0]                 tx_data,
-    input logic                                    tx_ready,
-    input logic [  BEAT_BYTES-1:0]                 tx_live,
-    input logic [    SEGMENTS-1:0]                 stamp,
-    input logic [     COUNT_W-1:0]                 ptp_missed
+    input logic [BEAT_BYTES*8-1:0]                   tx_data,
+    input logic                                      tx_ready,
+    input logic [  BEAT_BYTES-1:0]                   tx_live,
+    input logic [    SEGMENTS-1:0]                   stamp,
+    input logic [     COUNT_W-1:0]                   ptp_missed
 );
 
   logic                    held;
@@ -51,16 +51,22 @@ module ppu_dprs_ptp_chk #(
 
   a_load :
   assert property (@(posedge clk) disable iff (!rst_n)
-    in_ready && (|in_valid) |=> tx_valid == $past(in_valid));
+    in_ready && (|in_valid) |=> tx_valid == $past(
+      in_valid
+  ));
 
   // A held beat changes only in the bytes that follow the time
   a_hold_framing :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    held |=> $stable({tx_valid, tx_sop, tx_eop, tx_bytes, tx_err, tx_port, tx_live}));
+  assert property (@(posedge clk) disable iff (!rst_n) held |=> $stable(
+      {tx_valid, tx_sop, tx_eop, tx_bytes, tx_err, tx_port, tx_live}
+  ));
 
   a_hold_data :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    held |=> ((tx_data ^ $past(tx_data)) & ~$past(live_bits)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) held |=> ((tx_data ^ $past(
+      tx_data
+  )) & ~$past(
+      live_bits
+  )) == '0);
 
   // PATCH BYTES
   a_live_with_stamp :
@@ -75,7 +81,8 @@ module ppu_dprs_ptp_chk #(
 
   // PTP_MISSED
   a_missed_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    32'(ptp_missed) <= (tx_ready ? $countones(tx_valid & tx_sop) : 0));
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(ptp_missed) <= (tx_ready ? $countones(
+      tx_valid & tx_sop
+  ) : 0));
 
 endmodule

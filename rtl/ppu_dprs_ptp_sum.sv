@@ -49,23 +49,23 @@ module ppu_dprs_ptp_sum (
 
   // A sum is zero exactly when base ^ now equals (base | now) << 1, which
   // needs no carry chain.
-  assign field_zero = ((base ^ now) == {(base[62:0] | now[62:0]), 1'b0});
+  assign field_zero     = ((base ^ now) == {(base[62:0] | now[62:0]), 1'b0});
 
   // CANDIDATES
   // The words of the field sum to base_sum + now_sum less the add's carry
   // modulo 0xFFFF, and 0xFFFE stands for less one.
-  assign terms      = compress(part, base_sum, now_sum);
-  assign terms_less = compress(terms[1], terms[0], 16'hFFFE);
-  assign sum_more   = end_around(terms);
-  assign sum_less   = end_around(terms_less);
+  assign terms          = compress(part, base_sum, now_sum);
+  assign terms_less     = compress(terms[1], terms[0], 16'hFFFE);
+  assign sum_more       = end_around(terms);
+  assign sum_less       = end_around(terms_less);
 
   // WORD
   // The word sum of a zero field is 0x0000, not the 0xFFFF that the
   // candidates give for it, and the two differ when part is zero. All three
   // words are finished ahead, so the carry and the zero flag only select.
-  assign word_zero = adjust(part, part == 16'hFFFF, udp);
-  assign word_more = adjust(sum_more[15:0], sum_more[16], udp);
-  assign word_less = adjust(sum_less[15:0], sum_less[16], udp);
+  assign word_zero      = adjust(part, part == 16'hFFFF, udp);
+  assign word_more      = adjust(sum_more[15:0], sum_more[16], udp);
+  assign word_less      = adjust(sum_less[15:0], sum_less[16], udp);
 
   always_comb begin
     if (field_zero) csum = word_zero;

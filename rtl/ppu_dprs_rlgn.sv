@@ -2,24 +2,24 @@
 module ppu_dprs_rlgn
   import ppu_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic      [TS_W-1:0] ts,
-           ppu_hdr_if.dst        hdr,
-           ppu_sbus_if.dst       pbr,
-           ppu_sbus_if.src       tx,
-    input  logic           [1:0] entered,       // lane entries
-    input  logic                 entered_bank,  // their bank
-    input  logic                 force_on,      // forced switch end
-    output logic           [2:0] finished,      // packets sent or discarded
-    output logic           [7:0] jobs_made,     // kept packets paired
-    output logic           [7:0] jobs_sent,     // kept packets sent
-    output logic                 old_waiting,   // old buffer packets not yet paired
-    output logic           [2:0] pkts_out,
-    output logic           [1:0] mismatch,
-    output logic           [1:0] drops,
-    output logic           [1:0] dp_err,
-    output logic           [2:0] ptp_missed
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic           [TS_W-1:0] ts,
+           ppu_hdr_if.dst             hdr,
+           ppu_sbus_if.dst            pbr,
+           ppu_sbus_if.src            tx,
+    input  logic           [     1:0] entered,       // lane entries
+    input  logic                      entered_bank,  // their bank
+    input  logic                      force_on,      // forced switch end
+    output logic           [     2:0] finished,      // packets sent or discarded
+    output logic           [     7:0] jobs_made,     // kept packets paired
+    output logic           [     7:0] jobs_sent,     // kept packets sent
+    output logic                      old_waiting,   // old buffer packets not yet paired
+    output logic           [     2:0] pkts_out,
+    output logic           [     1:0] mismatch,
+    output logic           [     1:0] drops,
+    output logic           [     1:0] dp_err,
+    output logic           [     2:0] ptp_missed
 );
 
   // Only a packet held in one egress segment is padded, so the minimum length must fit a segment
@@ -32,15 +32,15 @@ module ppu_dprs_rlgn
   end
 
   // RECORD FIELDS
-  logic [1:0][  ID_W-1:0] rec_id;
-  logic [1:0][PORT_W-1:0] rec_port;
-  logic [1:0]             rec_drop;
-  logic [1:0]             rec_err;
-  logic [1:0]             rec_bank;
-  logic [1:0][ OFF_W-1:0] rec_hlen_old;
-  logic [1:0][HLEN_W-1:0] rec_hlen_new;
-  logic [1:0][ PHV_W-1:0] rec_hdr;
-  ptp_job_t [1:0]         rec_ptp;
+  logic     [1:0][  ID_W-1:0] rec_id;
+  logic     [1:0][PORT_W-1:0] rec_port;
+  logic     [1:0]             rec_drop;
+  logic     [1:0]             rec_err;
+  logic     [1:0]             rec_bank;
+  logic     [1:0][ OFF_W-1:0] rec_hlen_old;
+  logic     [1:0][HLEN_W-1:0] rec_hlen_new;
+  logic     [1:0][ PHV_W-1:0] rec_hdr;
+  ptp_job_t [1:0]             rec_ptp;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -59,21 +59,21 @@ module ppu_dprs_rlgn
   // CORE
   localparam int EGRESS_SEGS = tx.SEGMENTS;
 
-  logic     [EGRESS_SEGS-1:0]                   beat_valid;
-  logic     [EGRESS_SEGS-1:0]                   beat_sop;
-  logic     [EGRESS_SEGS-1:0]                   beat_eop;
-  logic     [EGRESS_SEGS-1:0][   SEG_CNT_W-1:0] beat_bytes;
-  logic     [EGRESS_SEGS-1:0]                   beat_err;
-  logic     [EGRESS_SEGS-1:0][      PORT_W-1:0] beat_port;
-  logic     [EGRESS_SEGS*SEG_W-1:0]             beat_data;
-  ptp_job_t [EGRESS_SEGS-1:0]                   beat_ptp;
-  logic     [EGRESS_SEGS-1:0][            15:0] beat_ptp_sum;
-  logic                                         beat_ready;
-  logic     [EGRESS_SEGS-1:0][      PORT_W-1:0] tx_port;
-  logic     [            2:0]                   unused_pkts_out;  // counted at the skid buffer, not at the take
-  logic     [            2:0]                   core_finished;
-  logic     [            7:0]                   core_jobs_sent;
-  logic                                         mismatch_one;
+  logic [EGRESS_SEGS-1:0] beat_valid;
+  logic [EGRESS_SEGS-1:0] beat_sop;
+  logic [EGRESS_SEGS-1:0] beat_eop;
+  logic [EGRESS_SEGS-1:0][SEG_CNT_W-1:0] beat_bytes;
+  logic [EGRESS_SEGS-1:0] beat_err;
+  logic [EGRESS_SEGS-1:0][PORT_W-1:0] beat_port;
+  logic [EGRESS_SEGS*SEG_W-1:0] beat_data;
+  ptp_job_t [EGRESS_SEGS-1:0] beat_ptp;
+  logic [EGRESS_SEGS-1:0][15:0] beat_ptp_sum;
+  logic beat_ready;
+  logic [EGRESS_SEGS-1:0][PORT_W-1:0] tx_port;
+  logic [2:0] unused_pkts_out;  // counted at the skid buffer, not at the take
+  logic [2:0] core_finished;
+  logic [7:0] core_jobs_sent;
+  logic mismatch_one;
 
   ppu_dprs_rlgn_core #(
       .READ_SEGS(pbr.SEGMENTS),

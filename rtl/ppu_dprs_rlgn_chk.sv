@@ -5,32 +5,32 @@ module ppu_dprs_rlgn_chk
     parameter int READ_SEGS   = RD_SEGS,
     parameter int EGRESS_SEGS = SEGS
 ) (
-    input logic                                            clk,
-    input logic                                            rst_n,
-    input logic     [                  1:0]                hdr_valid,
-    input hdr_rec_t [                  1:0]                hdr_rec,
-    input logic                                            hdr_ready,
-    input logic     [        READ_SEGS-1:0]                pbr_valid,
-    input logic     [        READ_SEGS-1:0]                pbr_sop,
-    input logic     [        READ_SEGS-1:0]                pbr_eop,
-    input logic     [        READ_SEGS-1:0][SEG_CNT_W-1:0] pbr_bytes,
-    input logic     [        READ_SEGS-1:0]                pbr_err,
-    input logic     [        READ_SEGS-1:0][     ID_W-1:0] pbr_tag,
-    input logic     [  READ_SEGS*SEG_W-1:0]                pbr_data,
-    input logic                                            pbr_ready,
-    input logic     [      EGRESS_SEGS-1:0]                tx_valid,
-    input logic     [      EGRESS_SEGS-1:0]                tx_sop,
-    input logic     [      EGRESS_SEGS-1:0]                tx_eop,
-    input logic     [      EGRESS_SEGS-1:0][SEG_CNT_W-1:0] tx_bytes,
-    input logic     [      EGRESS_SEGS-1:0]                tx_err,
-    input logic     [      EGRESS_SEGS-1:0][     ID_W-1:0] tx_tag,
-    input logic     [      EGRESS_SEGS-1:0]                tx_discard,
-    input logic     [EGRESS_SEGS*SEG_W-1:0]                tx_data,
-    input logic                                            tx_ready,
-    input logic     [EGRESS_SEGS*SEG_BYTES-1:0]            tx_live,   // bytes that follow ts
-    input logic     [                  1:0]                entered,
-    input logic                                            entered_bank,
-    input logic                                            force_on
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] hdr_valid,
+    input hdr_rec_t [1:0] hdr_rec,
+    input logic hdr_ready,
+    input logic [READ_SEGS-1:0] pbr_valid,
+    input logic [READ_SEGS-1:0] pbr_sop,
+    input logic [READ_SEGS-1:0] pbr_eop,
+    input logic [READ_SEGS-1:0][SEG_CNT_W-1:0] pbr_bytes,
+    input logic [READ_SEGS-1:0] pbr_err,
+    input logic [READ_SEGS-1:0][ID_W-1:0] pbr_tag,
+    input logic [READ_SEGS*SEG_W-1:0] pbr_data,
+    input logic pbr_ready,
+    input logic [EGRESS_SEGS-1:0] tx_valid,
+    input logic [EGRESS_SEGS-1:0] tx_sop,
+    input logic [EGRESS_SEGS-1:0] tx_eop,
+    input logic [EGRESS_SEGS-1:0][SEG_CNT_W-1:0] tx_bytes,
+    input logic [EGRESS_SEGS-1:0] tx_err,
+    input logic [EGRESS_SEGS-1:0][ID_W-1:0] tx_tag,
+    input logic [EGRESS_SEGS-1:0] tx_discard,
+    input logic [EGRESS_SEGS*SEG_W-1:0] tx_data,
+    input logic tx_ready,
+    input logic [EGRESS_SEGS*SEG_BYTES-1:0] tx_live,  // bytes that follow ts
+    input logic [1:0] entered,
+    input logic entered_bank,
+    input logic force_on
 );
 
   localparam int MIN_LEN = 60;
@@ -130,8 +130,11 @@ module ppu_dprs_rlgn_chk
   assert property (@(posedge clk) disable iff (!rst_n) is_prefix(16'(tx_valid)));
 
   a_tx_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    tx_held |=> ((tx_beat ^ $past(tx_beat)) & ~$past(tx_live_beat)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) tx_held |=> ((tx_beat ^ $past(
+      tx_beat
+  )) & ~$past(
+      tx_live_beat
+  )) == '0);
 
   a_tx_no_discard :
   assert property (@(posedge clk) disable iff (!rst_n) (tx_valid & tx_discard) == '0);
@@ -265,7 +268,8 @@ module ppu_dprs_rlgn_chk
               automatic int field_at = int'(hdr_rec[i].ptp.field_pos);
               automatic int csum_at = int'(hdr_rec[i].ptp.csum_pos);
               rec.hdr.push_back(hdr_rec[i].hdr[8*b+:8]);
-              rec.patched.push_back(hdr_rec[i].ptp.en && (b >= field_at && b < field_at + 8 ||
+              rec.patched.push_back(
+                  hdr_rec[i].ptp.en && (b >= field_at && b < field_at + 8 ||
                                     hdr_rec[i].ptp.csum_en && b >= csum_at && b < csum_at + 2));
             end
             rec_fifo.push_back(rec);

@@ -40,29 +40,29 @@ module ppu_dprs_rlgn_core
     output logic       old_waiting,
 
     // HEADER RECORDS
-    input  logic [1:0]                     rec_valid,
-    input  logic [1:0][          ID_W-1:0] rec_id,
-    input  logic [1:0][        PORT_W-1:0] rec_port,
-    input  logic [1:0]                     rec_drop,
-    input  logic [1:0]                     rec_err,
-    input  logic [1:0]                     rec_bank,
-    input  logic [1:0][      OFFSET_W-1:0] rec_hlen_old,
-    input  logic [1:0][  HEADER_LEN_W-1:0] rec_hlen_new,
-    input  logic [1:0][HEADER_BYTES*8-1:0] rec_hdr,
-    input  ptp_job_t [1:0]                 rec_ptp,
-    output logic                           rec_ready,
+    input  logic     [1:0]                     rec_valid,
+    input  logic     [1:0][          ID_W-1:0] rec_id,
+    input  logic     [1:0][        PORT_W-1:0] rec_port,
+    input  logic     [1:0]                     rec_drop,
+    input  logic     [1:0]                     rec_err,
+    input  logic     [1:0]                     rec_bank,
+    input  logic     [1:0][      OFFSET_W-1:0] rec_hlen_old,
+    input  logic     [1:0][  HEADER_LEN_W-1:0] rec_hlen_new,
+    input  logic     [1:0][HEADER_BYTES*8-1:0] rec_hdr,
+    input  ptp_job_t [1:0]                     rec_ptp,
+    output logic                               rec_ready,
 
     // EGRESS
-    output logic [                EGRESS_SEGS-1:0]                   tx_valid,
-    output logic [                EGRESS_SEGS-1:0]                   tx_sop,
-    output logic [                EGRESS_SEGS-1:0]                   tx_eop,
-    output logic [                EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] tx_bytes,
-    output logic [                EGRESS_SEGS-1:0]                   tx_err,
-    output logic [                EGRESS_SEGS-1:0][      PORT_W-1:0] tx_port,
-    output logic [EGRESS_SEGS*SEGMENT_BYTES*8-1:0]                   tx_data,
-    output ptp_job_t [EGRESS_SEGS-1:0]                               tx_ptp,  // at SOP, base plus the wire offset
-    output logic [EGRESS_SEGS-1:0][15:0]                             tx_ptp_sum,  // word sum of that base
-    input  logic                                                     tx_ready,
+    output logic     [                EGRESS_SEGS-1:0]                   tx_valid,
+    output logic     [                EGRESS_SEGS-1:0]                   tx_sop,
+    output logic     [                EGRESS_SEGS-1:0]                   tx_eop,
+    output logic     [                EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] tx_bytes,
+    output logic     [                EGRESS_SEGS-1:0]                   tx_err,
+    output logic     [                EGRESS_SEGS-1:0][      PORT_W-1:0] tx_port,
+    output logic     [EGRESS_SEGS*SEGMENT_BYTES*8-1:0]                   tx_data,
+    output ptp_job_t [                EGRESS_SEGS-1:0]                   tx_ptp,
+    output logic     [                EGRESS_SEGS-1:0][            15:0] tx_ptp_sum,
+    input  logic                                                         tx_ready,
 
     // EVENTS
     output logic [   EGRESS_COUNT_W-1:0] pkts_out,
@@ -682,17 +682,17 @@ module ppu_dprs_rlgn_core
   end
 
   // FUNNEL REGISTER
-  logic [EGRESS_SEGS-1:0]                   funnel_valid;
-  logic [EGRESS_SEGS-1:0]                   funnel_sop;
-  logic [EGRESS_SEGS-1:0]                   funnel_eop;
-  logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] funnel_bytes;
-  logic [EGRESS_SEGS-1:0]                   funnel_err;
-  logic [EGRESS_SEGS-1:0][      PORT_W-1:0] funnel_port;
-  ptp_job_t [EGRESS_SEGS-1:0]               funnel_ptp;
-  logic [EGRESS_SEGS-1:0][   SEGMENT_W-1:0] funnel_body;
-  logic [EGRESS_SEGS-1:0][   SEGMENT_W-1:0] funnel_head;
-  logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] funnel_head_n;
-  logic [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] funnel_data_n;
+  logic     [EGRESS_SEGS-1:0]                   funnel_valid;
+  logic     [EGRESS_SEGS-1:0]                   funnel_sop;
+  logic     [EGRESS_SEGS-1:0]                   funnel_eop;
+  logic     [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] funnel_bytes;
+  logic     [EGRESS_SEGS-1:0]                   funnel_err;
+  logic     [EGRESS_SEGS-1:0][      PORT_W-1:0] funnel_port;
+  ptp_job_t [EGRESS_SEGS-1:0]                   funnel_ptp;
+  logic     [EGRESS_SEGS-1:0][   SEGMENT_W-1:0] funnel_body;
+  logic     [EGRESS_SEGS-1:0][   SEGMENT_W-1:0] funnel_head;
+  logic     [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] funnel_head_n;
+  logic     [EGRESS_SEGS-1:0][BYTE_COUNT_W-1:0] funnel_data_n;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -813,13 +813,13 @@ module ppu_dprs_rlgn_core
   );
 
   always_comb begin
-    tx_valid = skid_valid ? skid_beat.valid : '0;
-    tx_sop   = skid_beat.sop;
-    tx_eop   = skid_beat.eop;
-    tx_bytes = skid_beat.bytes;
-    tx_err   = skid_beat.err;
-    tx_port  = skid_beat.port;
-    tx_data  = skid_beat.data;
+    tx_valid   = skid_valid ? skid_beat.valid : '0;
+    tx_sop     = skid_beat.sop;
+    tx_eop     = skid_beat.eop;
+    tx_bytes   = skid_beat.bytes;
+    tx_err     = skid_beat.err;
+    tx_port    = skid_beat.port;
+    tx_data    = skid_beat.data;
     tx_ptp     = skid_beat.ptp;
     tx_ptp_sum = skid_beat.ptp_sum;
   end
