@@ -195,6 +195,7 @@ module tb_rlgn;
   int exp_dp_err;
   int exp_discards;  // buffer packets discarded at pairing
   int exp_sent;
+  int exp_missed;
   int errors;
   real min_util;
   int max_latency;
@@ -327,7 +328,7 @@ module tb_rlgn;
         do p.csum_pos = rand_range(0, r.hnew - 2);
         while (p.csum_pos + 2 > p.field_pos && p.csum_pos < p.field_pos + 8);
       end
-      p.udp       = rand_range(0, 1);
+      p.udp       = 1'(rand_range(0, 1));
       p.c         = {$urandom, $urandom};
       p.ingress   = ts - 64'(rand_range(0, 1 << 30));
       p.delay     = (rand_range(0, 3) == 0) ? {$urandom, $urandom} : 64'(rand_range(0, 1 << 20));
@@ -599,7 +600,6 @@ module tb_rlgn;
   longint unsigned ts_d2;
   int          ptp_wait;
   int          got_missed;
-  int          exp_missed;
 
   // Hold mode: every beat waits hold_target cycles, drawn from hold_list
   bit          hold_mode;
