@@ -635,8 +635,8 @@ the four 16-bit words of ``c`` and ``M'`` that of ``c'``, the word becomes
 ``~sum(~C, ~M, M')``, as in RFC 1624 (Computation of the Internet Checksum
 via Incremental Update), section 3. A UDP result of ``0x0000`` is sent as
 ``0xFFFF``. IPv4 header checksums do not cover the field and are not
-changed. A program whose PTP field overlaps the adjusted checksum word gives
-undefined bytes there.
+changed. A program whose PTP field overlaps a checksum word that the
+rewrite step writes gives undefined bytes there.
 
 A beat on ``tx`` holds while it is not taken, with one exception. In a beat
 that holds the SOP of an updated packet, the bytes of its field and of its
