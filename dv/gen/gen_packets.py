@@ -461,6 +461,17 @@ def ptp_fixed_packets(rng):
             raise RuntimeError("outer UDP checksum of the review packet came out zero")
         packets.append((f"eth_ipv6_vxlan_eth_ipv4_udp_ptp{'_iudp0' if inner_zero else ''}_sync_p1", data))
 
+    # The same with inner IPv6, which puts the field past byte 128 and the
+    # outer checksum word in the first segment.
+    message, _ = ptp_message(rng, 0x0)
+    layers = [Ether(dst=mac(rng), src=mac(rng), type=0x86DD), ip_layer(rng, 6, 17),
+              UDP(sport=rng.randrange(PORT_LOW, PORT_HIGH), dport=4789), VXLAN(vni=rng.randrange(1 << 24)),
+              Ether(dst=mac(rng), src=mac(rng), type=0x86DD), ip_layer(rng, 6, 17), UDP(sport=319, dport=319),
+              message]
+    pkt = stack(layers)
+    pkt.getlayer(UDP, 2).chksum = 0
+    packets.append(("eth_ipv6_vxlan_eth_ipv6_udp_ptp_iudp0_sync_far", bytes(pkt)))
+
     # a Sync over IPv6 that a test holds until its adjusted UDP checksum is zero
     message, _ = ptp_message(rng, 0x0)
     layers = [Ether(dst=mac(rng), src=mac(rng), type=0x86DD), ip_layer(rng, 6, 17), UDP(sport=319, dport=319), message]

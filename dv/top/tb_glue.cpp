@@ -1094,18 +1094,20 @@ bool ptp_scenario(const std::string &test, int count, Config &config, std::vecto
   if (test == "ptp_hold") {
     // Event messages one at a time, their SOP beats held 0, 1, 2 and several
     // thousand cycles, an IPv6 Sync held until its UDP checksum comes out as
-    // zero, then review packets with the inner checksum zero behind fillers
-    // that leave them starting in the last segment.
+    // zero, then Syncs in VXLAN with the inner checksum zero behind fillers
+    // of one to three segments, so their fields reach past the SOP beat.
     if (!scapy()) return false;
     std::vector<Packet> pool;
     Packet zero;
     Packet review;
+    Packet far;
     for (const Packet &packet : packets) {
       if (packet.name == "eth_ipv6_udp_ptp_sync_zero") zero = packet;
       else if (packet.name.find("iudp0_sync_p1") != std::string::npos) review = packet;
+      else if (packet.name.find("iudp0_sync_far") != std::string::npos) far = packet;
       else if (kind_error(packet.name) == 0 && packet.name.find("_sync") != std::string::npos) pool.push_back(packet);
     }
-    if (zero.bytes.empty() || review.bytes.empty() || pool.empty()) {
+    if (zero.bytes.empty() || review.bytes.empty() || far.bytes.empty() || pool.empty()) {
       reason = "the PTP set lacks the IPv6 Sync for the zero checksum, the review packet or other Syncs";
       return false;
     }
@@ -1122,8 +1124,8 @@ bool ptp_scenario(const std::string &test, int count, Config &config, std::vecto
     packets.back().hold = 2;
     config.phase_end.push_back(packets.size());
     for (int i = 0; i < (count > 0 ? count : 24); i++) {
-      packets.push_back(build_udp(129 + rng.below(64), 6000 + static_cast<uint32_t>(i), 0, false));
-      packets.push_back(review);
+      packets.push_back(build_udp(65 + rng.below(128), 6000 + static_cast<uint32_t>(i), 0, false));
+      packets.push_back(i % 2 ? review : far);
     }
     config.phase_end.push_back(packets.size());
     return true;

@@ -65,8 +65,8 @@
 
   // Event messages held 0, 1, 2, 3 and 3,000 cycles on their SOP beats and
   // an IPv6 Sync held until its checksum comes out as zero, one at a time.
-  // Then review packets behind fillers, released at once from a held
-  // egress, so some start in the last segment of a beat.
+  // Then Syncs in VXLAN behind fillers, released at once from a held egress,
+  // so some fields reach past their SOP beats.
   task automatic ptp_hold();
     int hold;
     u_mau.delay_min    = 4;
@@ -86,7 +86,7 @@
     u_tx.ready_mode = 3;
     u_rx.pace_mode  = 0;
     tb_send_limit(tb_phase_end(1));
-    while (u_rx.busy()) @(posedge clk);
+    while (tb_sent_count() < tb_phase_end(1) || u_rx.open_index >= 0) @(posedge clk);
     repeat (3000) @(posedge clk);
     u_tx.ready_mode = 1;
     wait_done();
@@ -185,7 +185,7 @@
     tb_send_limit(tb_phase_end(0));
     u_rx.enable = 1'b1;
     writes = 0;
-    while (u_rx.busy() || tb_outstanding() != 0) begin
+    while (tb_outstanding() != 0 || u_rx.open_index >= 0) begin
       repeat ($urandom_range(120, 20)) @(posedge clk);
       delay = {$urandom, $urandom};
       if ($urandom_range(1)) delay = -(delay >> $urandom_range(40, 16));
@@ -237,7 +237,8 @@
     tb_send_limit(tb_phase_end(0));
     u_rx.enable = 1'b1;
     waited = 0;
-    while ((u_rx.busy() || !(|(tx_valid & tx_sop))) && waited < STALL_LIMIT) begin
+    while ((tb_sent_count() < tb_phase_end(0) || u_rx.open_index >= 0 || !(|(tx_valid & tx_sop))) &&
+           waited < STALL_LIMIT / 2) begin
       @(posedge clk);
       waited++;
     end
