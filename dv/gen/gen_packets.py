@@ -387,6 +387,11 @@ def ptp_message(rng, kind=None):
     message = PTP(messageType=kind, domainNumber=rng.randrange(256), flags=rng.choice([0, 0x0200, 0x0004]),
                   correctionField=correction(rng), clockIdentity=rng.randrange(1 << 64),
                   portNumber=rng.randrange(1, 65536), sequenceId=rng.randrange(65536))
+    # scapy leaves out the last ten bytes of these three, which tshark then
+    # finds malformed.
+    if kind in (0x2, 0x3, 0x9):
+        message.messageLength = 54
+        message = message / Raw(bytes(rng.randrange(256) for _ in range(10)))
     return message, name
 
 
