@@ -289,7 +289,7 @@ int tshark_ptp_check(const std::string &path, const std::vector<bool> &has_field
   }
   std::string out = path + ".ptp";
   std::string command = "tshark -r " + path +
-                        " --disable-all-protocols --enable-protocol frame,eth,ethertype,ip,ipv6,udp,vxlan,ptp"
+                        " --disable-all-protocols --enable-protocol frame,eth,ethertype,vlan,ip,ipv6,udp,vxlan,ptp"
                         " -T fields -E separator=/t -e frame.number -e ptp.v2.correction.ns"
                         " -e ptp.v2.correction.subns > " + out + " 2> " + path + ".ptp.log";
   if (system(command.c_str()) != 0) {

@@ -198,7 +198,7 @@
       ptp_expect_regs();
       writes++;
     end
-    wait_done();
+    repeat (50) @(posedge clk);
     $display("PTP register writes under traffic: %0d", writes);
     if (writes < 10) fail($sformatf("only %0d register writes under traffic", writes));
 
