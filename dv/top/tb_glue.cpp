@@ -1131,11 +1131,11 @@ bool ptp_scenario(const std::string &test, int count, Config &config, std::vecto
     return true;
   }
   if (test == "ptp_beat" || test == "ptp_rate") {
-    // Syncs of 60 bytes, four to a receive beat in every order of their
-    // receive times, or at line rate with the egress paced at 400 Gb/s
+    // Syncs and Delay_Reqs of 60 bytes, four to a receive beat in every order
+    // of their receive times, or at line rate with the egress paced at 400 Gb/s
     int total = count > 0 ? count : test == "ptp_beat" ? 1200 : 2000;
     for (int i = 0; i < total; i++)
-      packets.push_back(ptp_l2_packet(static_cast<uint32_t>(i), static_cast<int>(rng.below(4)), rng.next()));
+      packets.push_back(ptp_l2_packet(static_cast<uint32_t>(i), static_cast<int>(rng.below(2)), rng.next()));
     if (test == "ptp_beat") {
       config.ptp_stamps = 2;
     } else {

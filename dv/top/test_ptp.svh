@@ -174,11 +174,12 @@
     reg_read(PTP_BYTE_TIME, value);
     if (value !== 32'hFFFF_B852) fail($sformatf("PTP_BYTE_TIME reads %h after a write of its upper half", value));
 
+    // Sparse traffic, so that many writes land while returns are taken
     u_rx.pace_mode      = 2;
-    u_rx.idle_percent   = 20;
-    u_rx.start_percent  = 60;
+    u_rx.idle_percent   = 80;
+    u_rx.start_percent  = 20;
     u_mau.delay_min     = 2;
-    u_mau.delay_max     = 20;
+    u_mau.delay_max     = 60;
     u_mau.pair_percent  = 50;
     u_tx.ready_mode     = 1;
     ptp_setup();
@@ -186,7 +187,7 @@
     u_rx.enable = 1'b1;
     writes = 0;
     while (tb_outstanding() != 0 || u_rx.open_index >= 0) begin
-      repeat ($urandom_range(120, 20)) @(posedge clk);
+      repeat ($urandom_range(40, 2)) @(posedge clk);
       delay = {$urandom, $urandom};
       if ($urandom_range(1)) delay = -(delay >> $urandom_range(40, 16));
       ptp_delay_write(delay);
