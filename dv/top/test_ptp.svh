@@ -65,8 +65,8 @@
 
   // Event messages held 0, 1, 2, 3 and 3,000 cycles on their SOP beats and
   // an IPv6 Sync held until its checksum comes out as zero, one at a time.
-  // Then review packets behind fillers, released at once from a held
-  // egress, so some start in the last segment of a beat.
+  // Then Syncs in VXLAN behind fillers, released at once from a held egress,
+  // so some fields reach past their SOP beats.
   task automatic ptp_hold();
     int hold;
     u_mau.delay_min    = 4;
@@ -86,7 +86,7 @@
     u_tx.ready_mode = 3;
     u_rx.pace_mode  = 0;
     tb_send_limit(tb_phase_end(1));
-    while (u_rx.busy()) @(posedge clk);
+    while (tb_sent_count() < tb_phase_end(1) || u_rx.open_index >= 0) @(posedge clk);
     repeat (3000) @(posedge clk);
     u_tx.ready_mode = 1;
     wait_done();
@@ -174,19 +174,20 @@
     reg_read(PTP_BYTE_TIME, value);
     if (value !== 32'hFFFF_B852) fail($sformatf("PTP_BYTE_TIME reads %h after a write of its upper half", value));
 
+    // Sparse traffic, so that many writes land while returns are taken
     u_rx.pace_mode      = 2;
-    u_rx.idle_percent   = 20;
-    u_rx.start_percent  = 60;
+    u_rx.idle_percent   = 80;
+    u_rx.start_percent  = 20;
     u_mau.delay_min     = 2;
-    u_mau.delay_max     = 20;
+    u_mau.delay_max     = 60;
     u_mau.pair_percent  = 50;
     u_tx.ready_mode     = 1;
     ptp_setup();
     tb_send_limit(tb_phase_end(0));
     u_rx.enable = 1'b1;
     writes = 0;
-    while (u_rx.busy() || tb_outstanding() != 0) begin
-      repeat ($urandom_range(120, 20)) @(posedge clk);
+    while (tb_outstanding() != 0 || u_rx.open_index >= 0) begin
+      repeat ($urandom_range(40, 2)) @(posedge clk);
       delay = {$urandom, $urandom};
       if ($urandom_range(1)) delay = -(delay >> $urandom_range(40, 16));
       ptp_delay_write(delay);
@@ -198,7 +199,7 @@
       ptp_expect_regs();
       writes++;
     end
-    wait_done();
+    repeat (50) @(posedge clk);
     $display("PTP register writes under traffic: %0d", writes);
     if (writes < 10) fail($sformatf("only %0d register writes under traffic", writes));
 
@@ -237,7 +238,8 @@
     tb_send_limit(tb_phase_end(0));
     u_rx.enable = 1'b1;
     waited = 0;
-    while ((u_rx.busy() || !(|(tx_valid & tx_sop))) && waited < STALL_LIMIT) begin
+    while ((tb_sent_count() < tb_phase_end(0) || u_rx.open_index >= 0 || !(|(tx_valid & tx_sop))) &&
+           waited < STALL_LIMIT / 2) begin
       @(posedge clk);
       waited++;
     end
