@@ -266,34 +266,51 @@ module ppu_dprs_pair
   // BANK OF THE BUFFER PACKETS
   // The n-th buffer packet taken has the bank of the n-th lane entry. When
   // the bank of the entries turns, the packets entered and not yet taken are
-  // the old bank's, and they are the next ones taken. The counts take their
-  // next value from candidates worked out for every number taken, so the
-  // pairing decision reaches them through a multiplexer alone.
-  logic [COUNT_W-1:0]              wait_q;  // entered and not yet taken
-  logic [COUNT_W-1:0]              old_q;  // of those, the old bank's
-  logic [    PAIRS:1]              old_left_q;  // bit g: at least g old packets
-  logic                            bank_q;  // bank of the latest entries
-  logic                            bank_turn;
-  logic [    PAIRS:0][COUNT_W-1:0] wait_cand;
-  logic [    PAIRS:0][COUNT_W-1:0] old_cand;
-  logic [    PAIRS:0][    PAIRS:1] left_cand;
-  logic [    PAIRS:1]              buf_bank;
-  logic [GROUP_W-1:0]              taken_n;
+  // the old bank's, and they are the next ones taken.
+  //
+  // Only the smallest old counts reach the pairing decision, as the
+  // thermometer old_left_q. Its next value is picked by the number taken
+  // from bits worked out ahead for every number, so the decision reaches it
+  // through a multiplexer alone. The full counts take the number taken a
+  // cycle later, from a register, which keeps their adders off the
+  // decision: wait_q and old_q hold the counts of the cycle before, and
+  // wait_now and old_now the counts of this cycle.
+  logic [COUNT_W-1:0]            wait_q;  // entered and not yet taken, a cycle late
+  logic [COUNT_W-1:0]            old_q;  // of those, the old bank's, a cycle late
+  logic [        1:0]            entered_q;
+  logic [GROUP_W-1:0]            taken_q;
+  logic                          turn_q;
+  logic [COUNT_W-1:0]            wait_now;
+  logic [COUNT_W-1:0]            old_now;
+  logic [  2*PAIRS:1]            wait_ge;  // bit j: at least j entered and not taken
+  logic [  2*PAIRS:1]            old_ge;  // bit j: at least j old packets
+  logic [    PAIRS:1]            old_left_q;  // bit g: at least g old packets
+  logic                          bank_q;  // bank of the latest entries
+  logic                          bank_turn;
+  logic [    PAIRS:0][PAIRS:1]   left_cand;
+  logic [    PAIRS:1]            buf_bank;
+  logic [GROUP_W-1:0]            taken_n;
 
   assign bank_turn   = (entered_bank != bank_q);
   assign old_waiting = old_left_q[1];
 
   always_comb begin
+    wait_now = wait_q + COUNT_W'(entered_q) - COUNT_W'(taken_q);
+    if (turn_q) begin
+      old_now = wait_q - COUNT_W'(taken_q);
+    end else if (old_q < COUNT_W'(taken_q)) begin
+      old_now = '0;
+    end else begin
+      old_now = old_q - COUNT_W'(taken_q);
+    end
+    for (int j = 1; j <= 2 * PAIRS; j++) begin
+      wait_ge[j] = (wait_now >= COUNT_W'(j));
+      old_ge[j]  = (old_now >= COUNT_W'(j));
+    end
+    // After k taken, at least g old packets are left when at least k + g
+    // were there. At a turn every packet entered and not taken is old.
     for (int k = 0; k <= PAIRS; k++) begin
-      wait_cand[k] = wait_q + COUNT_W'(entered) - COUNT_W'(k);
-      if (bank_turn) begin
-        old_cand[k] = wait_q - COUNT_W'(k);
-      end else if (old_q < COUNT_W'(k)) begin
-        old_cand[k] = '0;
-      end else begin
-        old_cand[k] = old_q - COUNT_W'(k);
-      end
-      for (int g = 1; g <= PAIRS; g++) left_cand[k][g] = (old_cand[k] >= COUNT_W'(g));
+      for (int g = 1; g <= PAIRS; g++) left_cand[k][g] = bank_turn ? wait_ge[k+g] : old_ge[k+g];
     end
     for (int g = 1; g <= PAIRS; g++) buf_bank[g] = bank_q ^ old_left_q[g];
   end
@@ -302,11 +319,17 @@ module ppu_dprs_pair
     if (!rst_n) begin
       wait_q     <= '0;
       old_q      <= '0;
+      entered_q  <= '0;
+      taken_q    <= '0;
+      turn_q     <= 1'b0;
       old_left_q <= '0;
       bank_q     <= 1'b0;
     end else begin
-      wait_q     <= wait_cand[taken_n];
-      old_q      <= old_cand[taken_n];
+      wait_q     <= wait_now;
+      old_q      <= old_now;
+      entered_q  <= entered;
+      taken_q    <= taken_n;
+      turn_q     <= bank_turn;
       old_left_q <= left_cand[taken_n];
       bank_q     <= entered_bank;
     end
