@@ -46,16 +46,51 @@ module ppu_dprs_pair_chk
   default disable iff (!rst_n);
 
   // BANK COUNTS
+  // The unit updates its full counts a cycle late, so wait_count and
+  // old_count are the counts of the cycle before. The checker keeps the
+  // counts of this cycle from the entries and the packets taken, and holds
+  // the unit's to them a cycle later.
+  logic [COUNT_W-1:0] ref_wait_q;  // entered and not yet taken
+  logic [COUNT_W-1:0] ref_old_q;  // of those, the old bank's
+  logic [COUNT_W-1:0] ref_wait_d;
+  logic [COUNT_W-1:0] ref_old_d;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_wait_q <= '0;
+      ref_old_q  <= '0;
+      ref_wait_d <= '0;
+      ref_old_d  <= '0;
+    end else begin
+      ref_wait_q <= ref_wait_q + COUNT_W'(entered) - COUNT_W'(taken_n);
+      if (bank_turn) begin
+        ref_old_q <= ref_wait_q - COUNT_W'(taken_n);
+      end else if (ref_old_q < COUNT_W'(taken_n)) begin
+        ref_old_q <= '0;
+      end else begin
+        ref_old_q <= ref_old_q - COUNT_W'(taken_n);
+      end
+      ref_wait_d <= ref_wait_q;
+      ref_old_d  <= ref_old_q;
+    end
+  end
+
   a_wait_floor :
-  assert property ((COUNT_W + 1)'(taken_n) <= (COUNT_W + 1)'(wait_count) + (COUNT_W + 1)'(entered));
+  assert property ((COUNT_W + 1)'(taken_n) <= (COUNT_W + 1)'(ref_wait_q) + (COUNT_W + 1)'(entered));
+
+  a_wait_count :
+  assert property (wait_count == ref_wait_d);
+
+  a_old_count :
+  assert property (old_count == ref_old_d);
 
   a_old_within :
-  assert property (old_count <= wait_count);
+  assert property (ref_old_q <= ref_wait_q);
 
   // A turn of the entry bank comes only after the last switch ended, so
   // every packet of the bank before it has been taken.
   a_old_empty_at_turn :
-  assert property (bank_turn |-> old_count == '0);
+  assert property (bank_turn |-> ref_old_q == '0);
 
   // A pair whose banks differ is never kept
   for (genvar g = 1; g <= PAIRS; g++) begin : g_group
