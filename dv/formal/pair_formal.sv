@@ -644,10 +644,12 @@ module pair_formal
 `elsif PAIR_BANK
       // Counts of lane entries not yet paired, never below zero
       a_entry_first : assert (taken_q <= eq_count_q);
+      // The unit's counts of this cycle, which its registers hold a cycle
+      // later
       a_wait_floor :
-      assert ((COUNT_W + 1)'(taken_n) <= (COUNT_W + 1)'(u_pair.wait_q) + (COUNT_W + 1)'(entered));
-      a_wait_count : assert (u_pair.wait_q == COUNT_W'(eq_count_q - taken_q));
-      a_old_count : assert (u_pair.old_q == COUNT_W'(old_expect));
+      assert ((COUNT_W + 1)'(taken_n) <= (COUNT_W + 1)'(u_pair.wait_now) + (COUNT_W + 1)'(entered));
+      a_wait_count : assert (u_pair.wait_now == COUNT_W'(eq_count_q - taken_q));
+      a_old_count : assert (u_pair.old_now == COUNT_W'(old_expect));
       a_old_waiting : assert (old_waiting == (old_expect != '0));
 
       // Bank of each buffer packet by lane-entry order
