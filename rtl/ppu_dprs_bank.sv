@@ -54,9 +54,11 @@ module ppu_dprs_bank
   // Packets are paired in lane entry order, so the old bank's packets are
   // the first old_q to finish after the snapshot. A discard at pairing can
   // overtake kept packets that are still leaving, so the switch also waits
-  // for every kept packet paired up to the last old buffer packet. The mark
-  // follows the paired count until pairing has taken that packet, and over
-  // the first cycles, while pairing has not yet seen the switch.
+  // for every kept packet paired up to the last old buffer packet. Pairing
+  // takes no new-bank packet in a cycle that takes an old one, so these are
+  // all old, and a new-bank packet held on the egress never holds the end.
+  // The mark follows the paired count until pairing has taken that packet,
+  // and over the first cycles, while pairing has not yet seen the switch.
   logic [COUNT_W-1:0] inflight_q;
   logic [COUNT_W-1:0] inflight_next;
   logic [COUNT_W-1:0] old_q;

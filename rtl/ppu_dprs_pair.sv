@@ -342,6 +342,12 @@ module ppu_dprs_pair
   // fast path for this cycle. A record whose bank differs from its buffer
   // packet's is paired and discarded like one with a deparse error.
   //
+  // While old-bank packets are left, the fast path also ends at the first
+  // new-bank packet, so a cycle takes packets of one bank only. The kept
+  // packets paired up to the last old one are then all old, and the end of
+  // a switch waits for none of the new bank (see ppu_dprs_bank). It costs
+  // one pairing cycle at most in a switch.
+  //
   // The keep flags count only for records in the queue. A slot that was never
   // written is unknown after reset, and the job allocation selects its record
   // by these counts.
@@ -352,6 +358,7 @@ module ppu_dprs_pair
   logic [      PAIRS:1]                      group_open;
   logic [      PAIRS:1][           ID_W-1:0] group_id;
   logic [      PAIRS:1]                      group_eq;
+  logic [      PAIRS:1]                      same_bank;  // group g has the bank of group 1
   logic [      PAIRS:0]                      fast_ok;
   logic [      PAIRS:0][        GROUP_W-1:0] kept_upto;
   logic [     ID_W-1:0]                      id_diff;
@@ -393,7 +400,8 @@ module ppu_dprs_pair
       group_seg_delta[g] = record_seg_delta[rec_at[g]];
     end
 
-    assign fast_ok[g]   = fast_ok[g-1] && group_eq[g];
+    assign same_bank[g] = old_left_q[g] || !old_left_q[1];
+    assign fast_ok[g]   = fast_ok[g-1] && group_eq[g] && same_bank[g];
     assign kept_upto[g] = kept_upto[g-1] + GROUP_W'(rec_keep[g]);
   end
 
