@@ -100,28 +100,41 @@ module ppu_dprs_pair_chk
 
   // BANK OF EACH BUFFER PACKET
   // The n-th buffer packet taken has the bank of the n-th lane entry, kept
-  // here as a plain queue.
+  // here as a plain queue. The packets taken in one cycle all have one bank,
+  // so the kept packets paired up to the last old-bank packet of a switch
+  // are all old, which the end of the switch relies on (ppu_dprs_bank).
   logic entry_fifo[$];
   logic bank_ok;
   logic entry_ok;
+  logic one_bank_ok;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       entry_fifo.delete();
-      bank_ok  <= 1'b1;
-      entry_ok <= 1'b1;
+      bank_ok     <= 1'b1;
+      entry_ok    <= 1'b1;
+      one_bank_ok <= 1'b1;
     end else begin
       automatic logic ok = 1'b1;
       automatic logic present = 1'b1;
+      automatic logic one = 1'b1;
+      automatic logic first = 1'b0;
       for (int g = 1; g <= PAIRS; g++) begin
         if (g <= int'(taken_n)) begin
-          if (entry_fifo.size() == 0) present = 1'b0;
-          else if (entry_fifo.pop_front() != buf_bank[g]) ok = 1'b0;
+          if (entry_fifo.size() == 0) begin
+            present = 1'b0;
+          end else begin
+            automatic logic bank = entry_fifo.pop_front();
+            if (bank != buf_bank[g]) ok = 1'b0;
+            if (g == 1) first = bank;
+            else if (bank != first) one = 1'b0;
+          end
         end
       end
       for (int k = 0; k < int'(entered); k++) entry_fifo.push_back(entered_bank);
-      bank_ok  <= ok;
-      entry_ok <= present;
+      bank_ok     <= ok;
+      entry_ok    <= present;
+      one_bank_ok <= one;
     end
   end
 
@@ -129,6 +142,8 @@ module ppu_dprs_pair_chk
   assert property (bank_ok);
   a_entry_first :
   assert property (entry_ok);
+  a_take_one_bank :
+  assert property (one_bank_ok);
 
   // REFERENCE PAIRING
   // Records and buffer SOPs queue in arrival order, and the pairing rule of
