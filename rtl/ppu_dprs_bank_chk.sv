@@ -63,6 +63,114 @@ module ppu_dprs_bank_chk #(
   a_force_late :
   assert property (force_on |-> aged && pending);
 
+  // BOUND OF THE SWITCH END
+  // A switch ends within 64 cycles of the finish of its last old-bank
+  // packet, or of its request cycle when no old packet is left then, and
+  // not before that finish, whatever the egress does with new-bank packets.
+  // STATUS reads the pending flag as it is, and IRQ_STATUS bit 6 is set two
+  // cycles after switch_done (ppu_cfg_evt), so the end must come here by the
+  // 62nd cycle.
+  //
+  // The check works from the unit's ports alone. switch_req comes in the
+  // cycle after the request cycle, and pairing sees the switch in the third
+  // cycle after switch_req, so a packet taken then or earlier is old. From
+  // the next cycle old_waiting says that old buffer packets are left.
+  // jobs_made counts the kept packets paired a cycle late, and jobs_sent
+  // those sent, in the same order. Pairing takes packets of one bank in a
+  // cycle (ppu_dprs_pair_chk), so every kept packet paired while old packets
+  // could be taken is old. The latest possible old finish is then the last
+  // cycle that may take an old packet at pairing, or the last cycle that
+  // sends a kept packet counted so, and the request cycle before both. A
+  // packet taken by the third cycle after switch_req stands for a finish in
+  // that cycle, so a switch with no old packet left gets up to four cycles
+  // more than the specification gives it.
+  //
+  // The unit's bind connects its state, so its ports are read here by name.
+  localparam int END_LIMIT = 62;
+  localparam int TURN_SEEN = 3;  // switch_req to the cycle pairing sees the switch
+  localparam int AGE_TOP = 7;
+
+  logic       old_waiting;
+  logic [7:0] jobs_made;
+  logic [7:0] jobs_sent;
+
+  assign old_waiting = ppu_dprs_bank.old_waiting;
+  assign jobs_made   = ppu_dprs_bank.jobs_made;
+  assign jobs_sent   = ppu_dprs_bank.jobs_sent;
+
+  logic              sw_q;  // a switch is pending since switch_req
+  logic [       2:0] age_q;  // cycles since switch_req, up to AGE_TOP
+  logic              waiting_q;  // old_waiting of the cycle before
+  logic              marked_q;  // every old packet has been taken at pairing
+  logic [       7:0] mark_q;  // kept old packets paired, wrapping
+  logic [       7:0] mark_d;  // mark_q of the cycle before
+  logic [       7:0] sent_d;  // jobs_sent of the cycle before
+  logic              finished_q;  // every old packet has finished
+  int unsigned       since_q;  // cycles since the latest possible old finish
+  logic              old_take;  // pairing may take an old packet in this cycle
+  logic              old_sent;  // an old kept packet was sent in the cycle before
+  logic [       7:0] sent_ahead;  // kept packets sent past the mark
+  logic [       7:0] sent_behind;  // first packet sent in the cycle before, against its mark
+
+  assign old_take   = (age_q <= 3'(TURN_SEEN)) || old_waiting;
+  assign sent_ahead  = jobs_sent - mark_q;
+  assign sent_behind = sent_d - mark_d;
+  // The first packet sent in the cycle before was paired before the mark of
+  // that cycle, which counts every packet paired three cycles back or more
+  assign old_sent    = (age_q >= 3'd2) && (jobs_sent != sent_d) && sent_behind[7];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sw_q       <= 1'b0;
+      age_q      <= '0;
+      waiting_q  <= 1'b0;
+      marked_q   <= 1'b0;
+      mark_q     <= '0;
+      mark_d     <= '0;
+      sent_d     <= '0;
+      finished_q <= 1'b0;
+      since_q    <= 0;
+    end else begin
+      waiting_q <= old_waiting;
+      mark_d    <= mark_q;
+      sent_d    <= jobs_sent;
+      if (switch_req) begin
+        sw_q       <= 1'b1;
+        age_q      <= 3'd1;
+        marked_q   <= 1'b0;
+        mark_q     <= jobs_made;
+        finished_q <= 1'b0;
+        since_q    <= 1;
+      end else if (sw_q) begin
+        if (switch_done) sw_q <= 1'b0;
+        if (age_q != 3'(AGE_TOP)) age_q <= age_q + 3'd1;
+        // jobs_made counts the packets paired up to the cycle before, which
+        // may be old while that cycle could take old packets
+        if (!marked_q) begin
+          if (age_q <= 3'(TURN_SEEN + 1) || waiting_q) begin
+            mark_q <= jobs_made;
+          end else begin
+            marked_q <= 1'b1;
+          end
+        end
+        if (marked_q && !sent_ahead[7]) finished_q <= 1'b1;
+        if (old_take) begin
+          since_q <= 1;
+        end else if (old_sent) begin
+          since_q <= 2;
+        end else if (since_q < END_LIMIT + 8) begin
+          since_q <= since_q + 1;
+        end
+      end
+    end
+  end
+
+  a_end_bound :
+  assert property (sw_q && finished_q && since_q >= END_LIMIT |-> !pending);
+
+  a_end_after_old :
+  assert property (switch_done |-> finished_q);
+
   // LANE ENTRY BANK
   // The dispatcher tags every window with its own copy of the bank, which
   // must agree with the bank given to the entry here.
