@@ -586,6 +586,7 @@ module pair_formal
   logic [PAIRS:1]            bank_match;
   logic [PAIRS:1]            keep_expect;
   logic [PAIRS:1]            bank_ok;
+  logic [PAIRS:1]            one_bank;
   logic [PAIRS:1]            keep_ok;
   logic                      forced;
   logic [GROUP_W-1:0]        kept_n;
@@ -608,6 +609,7 @@ module pair_formal
       automatic logic [QUEUE_W-1:0] b = taken_q + QUEUE_W'(g - 1);
       paired[g]      = (GROUP_W'(g) <= taken_n) && (GROUP_W'(g) <= popped_n);
       bank_ok[g]     = (GROUP_W'(g) > taken_n) || (u_pair.buf_bank[g] == entry_bank(b));
+      one_bank[g]    = (GROUP_W'(g) > taken_n) || (entry_bank(b) == entry_bank(taken_q));
       bank_match[g]  = (r < QUEUE_W'(QUEUE)) && (rq_bank_q[r] == entry_bank(b));
       keep_expect[g] = bank_match[g] && rq_keep_q[r];
       keep_ok[g]     = !paired[g] || (u_pair.group_keep[g] == keep_expect[g]);
@@ -654,6 +656,11 @@ module pair_formal
 
       // Bank of each buffer packet by lane-entry order
       a_buffer_bank : assert (&bank_ok);
+
+      // The packets taken in a cycle have one bank, so a switch that ends
+      // after the kept packets paired up to its last old one waits for no
+      // new-bank packet
+      a_take_one_bank : assert (&one_bank);
 
       // A pair whose banks differ is discarded as a deparse error, never kept
       a_pair_keep : assert (&keep_ok);
