@@ -141,6 +141,7 @@ module tb_rlgn;
   int   seen_stall;
   int   seen_bank_err;
   int   seen_bank_drop;
+  int   seen_end_in_hold;
   bit   seen_change[129];
   bit   seen_out_len[130];
 
@@ -450,6 +451,8 @@ module tb_rlgn;
   longint      first_sop_cycle;
   longint      last_eop_cycle;
   longint      idle_ready;
+  int          hold_after_old;  // egress held this long after the last old packet
+  int          hold_left;
 
   task automatic check_packet();
     exp_c e;
@@ -487,6 +490,7 @@ module tb_rlgn;
       sop_pos       = 0;
       in_pkt        = 1'b0;
       balance       = METER_CAP;
+      hold_left     = 0;
       cycle         = 0;
       last_progress = 0;
     end else begin
@@ -560,7 +564,10 @@ module tb_rlgn;
                 $error("id %0d: switch ended before this old-bank packet left", exp_list[exp_pos].id);
                 errors++;
               end
-              if (exp_list[exp_pos].id == last_old_id) last_old_cycle = cycle;
+              if (exp_list[exp_pos].id == last_old_id) begin
+                last_old_cycle = cycle;
+                hold_left      = hold_after_old;
+              end
             end
             check_packet();
             in_pkt = 1'b0;
@@ -572,8 +579,13 @@ module tb_rlgn;
       end
       if (!tx.ready && |tx.valid) seen_stall++;
 
-      // Egress ready, random or paced by the deficit meter
-      if (paced) begin
+      // Egress ready, random or paced by the deficit meter, or held after
+      // the last old-bank packet
+      if (hold_left > 0) begin
+        if (dcfg.switch_done) seen_end_in_hold++;
+        hold_left--;
+        tx.ready <= 1'b0;
+      end else if (paced) begin
         automatic int next_balance = balance - debit + METER_RATE;
         if (next_balance > METER_CAP) next_balance = METER_CAP;
         balance   = next_balance;
@@ -868,6 +880,37 @@ module tb_rlgn;
     check_bank_state("idle switch");
   endtask
 
+  // The egress is held once the last old-bank packet has left, with kept
+  // new-bank packets paired right behind it. The switch must still end
+  // within its bound of that packet's finish. Records queue up before the
+  // buffer packets come in full beats, so pairing takes packets as fast as
+  // the beats allow across the switch. The packets from the switch entry on
+  // fill four segments, so none of them can end in the egress beat of the
+  // last old packet, and each run moves the switch by one entry, so the
+  // last old packet falls on every place of a pairing cycle.
+  task automatic held_switch_run(int runs);
+    for (int r = 0; r < runs; r++) begin
+      clear_lists();
+      for (int i = 0; i < 30; i++) add_pair((i < 4 + r) ? 60 : 250, 14, 14);
+      paced          = 1'b0;
+      full_beats     = 1'b1;
+      ready_pct      = 100;
+      stall_pct      = 0;
+      hold_after_old = 4 * SWITCH_END;
+      rec_en         = 1'b0;
+      buf_en         = 1'b0;
+      start_phase(4 + r);
+      rec_en = 1'b1;
+      repeat (12) @(posedge clk);
+      buf_en = 1'b1;
+      wait_drained();
+      hold_after_old = 0;
+      full_beats     = 1'b0;
+      check_totals();
+      check_bank_state("held egress at the switch end");
+    end
+  endtask
+
   // The last return of the old bank is lost, and the switch ends only when
   // forced. The late return then meets a newer buffer packet.
   task automatic force_run(int count);
@@ -922,6 +965,7 @@ module tb_rlgn;
     buf_en    = 1'b0;
     errors    = 0;
     first_sop_cycle = -1;
+    hold_after_old  = 0;
     lanes.lane      = '0;
     dcfg.switch_req = 1'b0;
     dcfg.force_req  = 1'b0;
@@ -949,6 +993,9 @@ module tb_rlgn;
     check_totals();
     check_bank_state("random mix");
 
+    // The egress held behind the last old-bank packet
+    held_switch_run(8);
+
     // A forced switch end after a lost return
     force_run(20);
 
@@ -971,12 +1018,12 @@ module tb_rlgn;
     check_totals();
     check_bank_state("end");
 
-    $display("coverage: four SOPs in a beat %0d, padded %0d, one-byte tails %0d, jumbo %0d, drops %0d, deparse errors %0d, buffer-only %0d, record-only %0d, egress stalls %0d, bank mismatches %0d, with drop %0d",
+    $display("coverage: four SOPs in a beat %0d, padded %0d, one-byte tails %0d, jumbo %0d, drops %0d, deparse errors %0d, buffer-only %0d, record-only %0d, egress stalls %0d, bank mismatches %0d, with drop %0d, switch ends with the egress held %0d",
              seen_four_sop, seen_pad, seen_tail1, seen_jumbo, seen_drop, seen_dp_err, seen_buf_only, seen_rec_only, seen_stall,
-             seen_bank_err, seen_bank_drop);
+             seen_bank_err, seen_bank_drop, seen_end_in_hold);
     if (seen_four_sop == 0 || seen_pad == 0 || seen_tail1 == 0 || seen_jumbo == 0 || seen_drop == 0 ||
         seen_dp_err == 0 || seen_buf_only == 0 || seen_rec_only == 0 || seen_stall == 0 ||
-        seen_bank_err == 0 || seen_bank_drop == 0) begin
+        seen_bank_err == 0 || seen_bank_drop == 0 || seen_end_in_hold == 0) begin
       $error("a required case was not reached");
       errors++;
     end
