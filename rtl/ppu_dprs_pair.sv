@@ -90,7 +90,6 @@ module ppu_dprs_pair
 
   localparam int BEAT_QUEUE_DEPTH = 2;
   localparam int RECORD_PTR_W = $clog2(RECORDS);
-  localparam int RECORD_COUNT_W = $clog2(RECORDS + 1);
   localparam int RANK_W = $clog2(READ_SEGS + 1);
   localparam int STORE_W = $clog2(STORE + 1);
 
@@ -151,6 +150,12 @@ module ppu_dprs_pair
   // The payload offset and the new header length are reduced at the write to
   // the body shift (whole segments and bytes), so the pairing cycle has no
   // subtract on them.
+  //
+  // The record count is a thermometer, bit j set while at least j records
+  // are queued. The records pushed shift it up ahead of the pairing
+  // decision, and the number popped picks the result from one shift worked
+  // out for each number, so the decision reaches the count and the ready
+  // flag through a multiplexer alone.
   logic [           ID_W-1:0]                     record_id         [RECORDS];
   logic [         PORT_W-1:0]                     record_port       [RECORDS];
   logic                                           record_keep       [RECORDS];
@@ -162,18 +167,33 @@ module ppu_dprs_pair
   logic [        RECORDS-1:0][HEADER_BYTES*8-1:0] record_hdr;
   logic [   RECORD_PTR_W-1:0]                     record_wp;
   logic [   RECORD_PTR_W-1:0]                     record_rp;
-  logic [ RECORD_COUNT_W-1:0]                     record_count;
+  logic [        RECORDS:1]                       record_have_q;  // bit j: at least j records
+  logic [  RECORDS+PAIRS:1]                       record_have_pushed;
+  logic [          PAIRS:0][RECORDS:1]            record_have_cand;
   logic                                           record_push;
   logic [                1:0]                     record_push_n;
   logic [        GROUP_W-1:0]                     record_pop_n;
-  logic [ RECORD_COUNT_W-1:0]                     record_count_next;
   logic                                           rec_ready_q;
   logic [                1:0][       DELTA_W-1:0] rec_delta;
 
   assign rec_ready = rec_ready_q;
   assign record_push = rec_ready_q && rec_valid[0];
   assign record_push_n = record_push ? (rec_valid[1] ? 2'd2 : 2'd1) : 2'd0;
-  assign record_count_next = record_count + RECORD_COUNT_W'(record_push_n) - RECORD_COUNT_W'(record_pop_n);
+
+  always_comb begin
+    for (int j = 1; j <= RECORDS + PAIRS; j++) begin
+      if (j <= int'(record_push_n)) begin
+        record_have_pushed[j] = 1'b1;
+      end else if (j - int'(record_push_n) <= RECORDS) begin
+        record_have_pushed[j] = record_have_q[j-int'(record_push_n)];
+      end else begin
+        record_have_pushed[j] = 1'b0;
+      end
+    end
+    for (int p = 0; p <= PAIRS; p++) begin
+      for (int j = 1; j <= RECORDS; j++) record_have_cand[p][j] = record_have_pushed[j+p];
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -183,15 +203,16 @@ module ppu_dprs_pair
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      record_wp    <= '0;
-      record_rp    <= '0;
-      record_count <= '0;
-      rec_ready_q  <= 1'b0;
+      record_wp     <= '0;
+      record_rp     <= '0;
+      record_have_q <= '0;
+      rec_ready_q   <= 1'b0;
     end else begin
-      record_count <= record_count_next;
-      rec_ready_q  <= (record_count_next <= RECORD_COUNT_W'(RECORDS - 2));
-      record_wp    <= rec_add(record_wp, int'(record_push_n));
-      record_rp    <= rec_add(record_rp, int'(record_pop_n));
+      // Ready while at most RECORDS - 2 records are left queued
+      record_have_q <= record_have_cand[record_pop_n];
+      rec_ready_q   <= !record_have_cand[record_pop_n][RECORDS-1];
+      record_wp     <= rec_add(record_wp, int'(record_push_n));
+      record_rp     <= rec_add(record_rp, int'(record_pop_n));
     end
   end
 
@@ -392,7 +413,7 @@ module ppu_dprs_pair
           group_id[g]   = head_id[s];
         end
       end
-      rec_here[g]    = (record_count >= RECORD_COUNT_W'(g));
+      rec_here[g]    = record_have_q[g];
       rec_bank_at[g] = record_bank[rec_at[g]];
       rec_keep[g]    = rec_here[g] && record_keep[rec_at[g]] && (rec_bank_at[g] == buf_bank[g]);
       group_eq[g]    = group_open[g] && rec_here[g] && (record_id[rec_at[g]] == group_id[g]);
@@ -411,11 +432,11 @@ module ppu_dprs_pair
 
     // Resynchronisation on the first group only
     id_diff       = record_id[rec_at[1]] - group_id[1];
-    slow          = group_open[1] && (record_count != '0) && !group_eq[1];
+    slow          = group_open[1] && record_have_q[1] && !group_eq[1];
     slow_buf      = slow && !id_diff[ID_W-1];
     slow_rec      = slow && id_diff[ID_W-1];
     // A forced switch end drops an old packet that finds no record waiting
-    force_buf     = force_on && old_left_q[1] && group_open[1] && (record_count == '0);
+    force_buf     = force_on && old_left_q[1] && group_open[1] && !record_have_q[1];
     drop_buf      = slow_buf || force_buf;
     group_keep[0] = open_keep_q;
     for (int g = 1; g <= PAIRS; g++) group_keep[g] = rec_keep[g];
