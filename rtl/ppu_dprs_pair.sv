@@ -181,15 +181,11 @@ module ppu_dprs_pair
   assign record_push_n = record_push ? (rec_valid[1] ? 2'd2 : 2'd1) : 2'd0;
 
   always_comb begin
-    for (int j = 1; j <= RECORDS + PAIRS; j++) begin
-      if (j <= int'(record_push_n)) begin
-        record_have_pushed[j] = 1'b1;
-      end else if (j - int'(record_push_n) <= RECORDS) begin
-        record_have_pushed[j] = record_have_q[j-int'(record_push_n)];
-      end else begin
-        record_have_pushed[j] = 1'b0;
-      end
-    end
+    case (record_push_n)
+      2'd0:    record_have_pushed = (RECORDS + PAIRS)'(record_have_q);
+      2'd1:    record_have_pushed = (RECORDS + PAIRS)'({record_have_q, 1'b1});
+      default: record_have_pushed = (RECORDS + PAIRS)'({record_have_q, 2'b11});
+    endcase
     for (int p = 0; p <= PAIRS; p++) begin
       for (int j = 1; j <= RECORDS; j++) record_have_cand[p][j] = record_have_pushed[j+p];
     end
