@@ -101,6 +101,10 @@ module ppu_dprs_pair
   endfunction
 
   // BEAT QUEUE
+  // The beat count is a thermometer, bit j set while at least j beats are
+  // queued. A beat pushed shifts it up ahead of the pairing decision, and a
+  // beat popped picks the value shifted down, so the decision reaches the
+  // count and the ready flag through a multiplexer alone.
   logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0]                   beat_valid;
   logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0]                   beat_sop;
   logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0]                   beat_eop;
@@ -110,25 +114,27 @@ module ppu_dprs_pair
   logic [BEAT_QUEUE_DEPTH-1:0][READ_SEGS*SEGMENT_BYTES*8-1:0]                   beat_data;
   logic                                                                         beat_wp;
   logic                                                                         beat_rp;
-  logic [                 1:0]                                                  beat_count;
+  logic [  BEAT_QUEUE_DEPTH:1]                                                  beat_have_q;
+  logic [BEAT_QUEUE_DEPTH+1:1]                                                  beat_have_pushed;
   logic                                                                         beat_push;
   logic                                                                         beat_pop;
-  logic [                 1:0]                                                  beat_count_next;
+  logic [  BEAT_QUEUE_DEPTH:1]                                                  beat_have_next;
   logic                                                                         pbr_ready_q;
 
   assign pbr_ready       = pbr_ready_q;
   assign beat_push       = pbr_ready_q && (|pbr_valid);
-  assign beat_count_next = beat_count + 2'(beat_push) - 2'(beat_pop);
+  assign beat_have_pushed = beat_push ? {beat_have_q, 1'b1} : {1'b0, beat_have_q};
+  assign beat_have_next   = beat_pop ? beat_have_pushed[BEAT_QUEUE_DEPTH+1:2] : beat_have_pushed[BEAT_QUEUE_DEPTH:1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_wp     <= 1'b0;
       beat_rp     <= 1'b0;
-      beat_count  <= '0;
+      beat_have_q <= '0;
       pbr_ready_q <= 1'b0;
     end else begin
-      beat_count  <= beat_count_next;
-      pbr_ready_q <= (beat_count_next < 2'(BEAT_QUEUE_DEPTH));
+      beat_have_q <= beat_have_next;
+      pbr_ready_q <= !beat_have_next[BEAT_QUEUE_DEPTH];
       if (beat_push) beat_wp <= ~beat_wp;
       if (beat_pop) beat_rp <= ~beat_rp;
     end
@@ -267,7 +273,7 @@ module ppu_dprs_pair
   logic [READ_SEGS-1:0][        ID_W-1:0] head_id;
 
   always_comb begin
-    head_valid  = (beat_count != '0) ? beat_valid[beat_rp] : '0;
+    head_valid  = beat_have_q[1] ? beat_valid[beat_rp] : '0;
     head_eop    = beat_eop[beat_rp];
     head_bytes  = beat_bytes[beat_rp];
     head_err    = beat_err[beat_rp];
@@ -550,7 +556,7 @@ module ppu_dprs_pair
 
   always_comb begin
     done_next = done_q | proceed;
-    beat_pop  = (beat_count != '0) && ((done_next & head_valid) == head_valid);
+    beat_pop  = beat_have_q[1] && ((done_next & head_valid) == head_valid);
   end
 
   always_ff @(posedge clk) begin
