@@ -91,7 +91,6 @@ module ppu_dprs_pair
 
   localparam int BEAT_QUEUE_DEPTH = 2;
   localparam int RECORD_PTR_W = $clog2(RECORDS);
-  localparam int RECORD_COUNT_W = $clog2(RECORDS + 1);
   localparam int RANK_W = $clog2(READ_SEGS + 1);
   localparam int STORE_W = $clog2(STORE + 1);
 
@@ -103,6 +102,10 @@ module ppu_dprs_pair
   endfunction
 
   // BEAT QUEUE
+  // The beat count is a thermometer, bit j set while at least j beats are
+  // queued. A beat pushed shifts it up ahead of the pairing decision, and a
+  // beat popped picks the value shifted down, so the decision reaches the
+  // count and the ready flag through a multiplexer alone.
   logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0]                   beat_valid;
   logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0]                   beat_sop;
   logic [BEAT_QUEUE_DEPTH-1:0][                READ_SEGS-1:0]                   beat_eop;
@@ -112,25 +115,27 @@ module ppu_dprs_pair
   logic [BEAT_QUEUE_DEPTH-1:0][READ_SEGS*SEGMENT_BYTES*8-1:0]                   beat_data;
   logic                                                                         beat_wp;
   logic                                                                         beat_rp;
-  logic [                 1:0]                                                  beat_count;
+  logic [  BEAT_QUEUE_DEPTH:1]                                                  beat_have_q;
+  logic [BEAT_QUEUE_DEPTH+1:1]                                                  beat_have_pushed;
   logic                                                                         beat_push;
   logic                                                                         beat_pop;
-  logic [                 1:0]                                                  beat_count_next;
+  logic [  BEAT_QUEUE_DEPTH:1]                                                  beat_have_next;
   logic                                                                         pbr_ready_q;
 
   assign pbr_ready       = pbr_ready_q;
   assign beat_push       = pbr_ready_q && (|pbr_valid);
-  assign beat_count_next = beat_count + 2'(beat_push) - 2'(beat_pop);
+  assign beat_have_pushed = beat_push ? {beat_have_q, 1'b1} : {1'b0, beat_have_q};
+  assign beat_have_next   = beat_pop ? beat_have_pushed[BEAT_QUEUE_DEPTH+1:2] : beat_have_pushed[BEAT_QUEUE_DEPTH:1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       beat_wp     <= 1'b0;
       beat_rp     <= 1'b0;
-      beat_count  <= '0;
+      beat_have_q <= '0;
       pbr_ready_q <= 1'b0;
     end else begin
-      beat_count  <= beat_count_next;
-      pbr_ready_q <= (beat_count_next < 2'(BEAT_QUEUE_DEPTH));
+      beat_have_q <= beat_have_next;
+      pbr_ready_q <= !beat_have_next[BEAT_QUEUE_DEPTH];
       if (beat_push) beat_wp <= ~beat_wp;
       if (beat_pop) beat_rp <= ~beat_rp;
     end
@@ -152,6 +157,12 @@ module ppu_dprs_pair
   // The payload offset and the new header length are reduced at the write to
   // the body shift (whole segments and bytes), so the pairing cycle has no
   // subtract on them.
+  //
+  // The record count is a thermometer, bit j set while at least j records
+  // are queued. The records pushed shift it up ahead of the pairing
+  // decision, and the number popped picks the result from one shift worked
+  // out for each number, so the decision reaches the count and the ready
+  // flag through a multiplexer alone.
   logic [           ID_W-1:0]                     record_id         [RECORDS];
   logic [          TAG_W-1:0]                     record_port       [RECORDS];
   logic                                           record_keep       [RECORDS];
@@ -163,18 +174,29 @@ module ppu_dprs_pair
   logic [        RECORDS-1:0][HEADER_BYTES*8-1:0] record_hdr;
   logic [   RECORD_PTR_W-1:0]                     record_wp;
   logic [   RECORD_PTR_W-1:0]                     record_rp;
-  logic [ RECORD_COUNT_W-1:0]                     record_count;
+  logic [        RECORDS:1]                       record_have_q;  // bit j: at least j records
+  logic [  RECORDS+PAIRS:1]                       record_have_pushed;
+  logic [          PAIRS:0][RECORDS:1]            record_have_cand;
   logic                                           record_push;
   logic [                1:0]                     record_push_n;
   logic [        GROUP_W-1:0]                     record_pop_n;
-  logic [ RECORD_COUNT_W-1:0]                     record_count_next;
   logic                                           rec_ready_q;
   logic [                1:0][       DELTA_W-1:0] rec_delta;
 
   assign rec_ready = rec_ready_q;
   assign record_push = rec_ready_q && rec_valid[0];
   assign record_push_n = record_push ? (rec_valid[1] ? 2'd2 : 2'd1) : 2'd0;
-  assign record_count_next = record_count + RECORD_COUNT_W'(record_push_n) - RECORD_COUNT_W'(record_pop_n);
+
+  always_comb begin
+    case (record_push_n)
+      2'd0:    record_have_pushed = (RECORDS + PAIRS)'(record_have_q);
+      2'd1:    record_have_pushed = (RECORDS + PAIRS)'({record_have_q, 1'b1});
+      default: record_have_pushed = (RECORDS + PAIRS)'({record_have_q, 2'b11});
+    endcase
+    for (int p = 0; p <= PAIRS; p++) begin
+      for (int j = 1; j <= RECORDS; j++) record_have_cand[p][j] = record_have_pushed[j+p];
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
@@ -184,15 +206,16 @@ module ppu_dprs_pair
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      record_wp    <= '0;
-      record_rp    <= '0;
-      record_count <= '0;
-      rec_ready_q  <= 1'b0;
+      record_wp     <= '0;
+      record_rp     <= '0;
+      record_have_q <= '0;
+      rec_ready_q   <= 1'b0;
     end else begin
-      record_count <= record_count_next;
-      rec_ready_q  <= (record_count_next <= RECORD_COUNT_W'(RECORDS - 2));
-      record_wp    <= rec_add(record_wp, int'(record_push_n));
-      record_rp    <= rec_add(record_rp, int'(record_pop_n));
+      // Ready while at most RECORDS - 2 records are left queued
+      record_have_q <= record_have_cand[record_pop_n];
+      rec_ready_q   <= !record_have_cand[record_pop_n][RECORDS-1];
+      record_wp     <= rec_add(record_wp, int'(record_push_n));
+      record_rp     <= rec_add(record_rp, int'(record_pop_n));
     end
   end
 
@@ -251,7 +274,7 @@ module ppu_dprs_pair
   logic [READ_SEGS-1:0][        ID_W-1:0] head_id;
 
   always_comb begin
-    head_valid  = (beat_count != '0) ? beat_valid[beat_rp] : '0;
+    head_valid  = beat_have_q[1] ? beat_valid[beat_rp] : '0;
     head_eop    = beat_eop[beat_rp];
     head_bytes  = beat_bytes[beat_rp];
     head_err    = beat_err[beat_rp];
@@ -267,34 +290,51 @@ module ppu_dprs_pair
   // BANK OF THE BUFFER PACKETS
   // The n-th buffer packet taken has the bank of the n-th lane entry. When
   // the bank of the entries turns, the packets entered and not yet taken are
-  // the old bank's, and they are the next ones taken. The counts take their
-  // next value from candidates worked out for every number taken, so the
-  // pairing decision reaches them through a multiplexer alone.
-  logic [COUNT_W-1:0]              wait_q;  // entered and not yet taken
-  logic [COUNT_W-1:0]              old_q;  // of those, the old bank's
-  logic [    PAIRS:1]              old_left_q;  // bit g: at least g old packets
-  logic                            bank_q;  // bank of the latest entries
-  logic                            bank_turn;
-  logic [    PAIRS:0][COUNT_W-1:0] wait_cand;
-  logic [    PAIRS:0][COUNT_W-1:0] old_cand;
-  logic [    PAIRS:0][    PAIRS:1] left_cand;
-  logic [    PAIRS:1]              buf_bank;
-  logic [GROUP_W-1:0]              taken_n;
+  // the old bank's, and they are the next ones taken.
+  //
+  // Only the smallest old counts reach the pairing decision, as the
+  // thermometer old_left_q. Its next value is picked by the number taken
+  // from bits worked out ahead for every number, so the decision reaches it
+  // through a multiplexer alone. The full counts take the number taken a
+  // cycle later, from a register, which keeps their adders off the
+  // decision: wait_q and old_q hold the counts of the cycle before, and
+  // wait_now and old_now the counts of this cycle.
+  logic [COUNT_W-1:0]            wait_q;  // entered and not yet taken, a cycle late
+  logic [COUNT_W-1:0]            old_q;  // of those, the old bank's, a cycle late
+  logic [        1:0]            entered_q;
+  logic [GROUP_W-1:0]            taken_q;
+  logic                          turn_q;
+  logic [COUNT_W-1:0]            wait_now;
+  logic [COUNT_W-1:0]            old_now;
+  logic [  2*PAIRS:1]            wait_ge;  // bit j: at least j entered and not taken
+  logic [  2*PAIRS:1]            old_ge;  // bit j: at least j old packets
+  logic [    PAIRS:1]            old_left_q;  // bit g: at least g old packets
+  logic                          bank_q;  // bank of the latest entries
+  logic                          bank_turn;
+  logic [    PAIRS:0][PAIRS:1]   left_cand;
+  logic [    PAIRS:1]            buf_bank;
+  logic [GROUP_W-1:0]            taken_n;
 
   assign bank_turn   = (entered_bank != bank_q);
   assign old_waiting = old_left_q[1];
 
   always_comb begin
+    wait_now = wait_q + COUNT_W'(entered_q) - COUNT_W'(taken_q);
+    if (turn_q) begin
+      old_now = wait_q - COUNT_W'(taken_q);
+    end else if (old_q < COUNT_W'(taken_q)) begin
+      old_now = '0;
+    end else begin
+      old_now = old_q - COUNT_W'(taken_q);
+    end
+    for (int j = 1; j <= 2 * PAIRS; j++) begin
+      wait_ge[j] = (wait_now >= COUNT_W'(j));
+      old_ge[j]  = (old_now >= COUNT_W'(j));
+    end
+    // After k taken, at least g old packets are left when at least k + g
+    // were there. At a turn every packet entered and not taken is old.
     for (int k = 0; k <= PAIRS; k++) begin
-      wait_cand[k] = wait_q + COUNT_W'(entered) - COUNT_W'(k);
-      if (bank_turn) begin
-        old_cand[k] = wait_q - COUNT_W'(k);
-      end else if (old_q < COUNT_W'(k)) begin
-        old_cand[k] = '0;
-      end else begin
-        old_cand[k] = old_q - COUNT_W'(k);
-      end
-      for (int g = 1; g <= PAIRS; g++) left_cand[k][g] = (old_cand[k] >= COUNT_W'(g));
+      for (int g = 1; g <= PAIRS; g++) left_cand[k][g] = bank_turn ? wait_ge[k+g] : old_ge[k+g];
     end
     for (int g = 1; g <= PAIRS; g++) buf_bank[g] = bank_q ^ old_left_q[g];
   end
@@ -303,11 +343,17 @@ module ppu_dprs_pair
     if (!rst_n) begin
       wait_q     <= '0;
       old_q      <= '0;
+      entered_q  <= '0;
+      taken_q    <= '0;
+      turn_q     <= 1'b0;
       old_left_q <= '0;
       bank_q     <= 1'b0;
     end else begin
-      wait_q     <= wait_cand[taken_n];
-      old_q      <= old_cand[taken_n];
+      wait_q     <= wait_now;
+      old_q      <= old_now;
+      entered_q  <= entered;
+      taken_q    <= taken_n;
+      turn_q     <= bank_turn;
       old_left_q <= left_cand[taken_n];
       bank_q     <= entered_bank;
     end
@@ -320,6 +366,12 @@ module ppu_dprs_pair
   // fast path for this cycle. A record whose bank differs from its buffer
   // packet's is paired and discarded like one with a deparse error.
   //
+  // While old-bank packets are left, the fast path also ends at the first
+  // new-bank packet, so a cycle takes packets of one bank only. The kept
+  // packets paired up to the last old one are then all old, and the end of
+  // a switch waits for none of the new bank (see ppu_dprs_bank). It costs
+  // one pairing cycle at most in a switch.
+  //
   // The keep flags count only for records in the queue. A slot that was never
   // written is unknown after reset, and the job allocation selects its record
   // by these counts.
@@ -330,6 +382,7 @@ module ppu_dprs_pair
   logic [      PAIRS:1]                      group_open;
   logic [      PAIRS:1][           ID_W-1:0] group_id;
   logic [      PAIRS:1]                      group_eq;
+  logic [      PAIRS:1]                      same_bank;  // group g has the bank of group 1
   logic [      PAIRS:0]                      fast_ok;
   logic [      PAIRS:0][        GROUP_W-1:0] kept_upto;
   logic [     ID_W-1:0]                      id_diff;
@@ -363,7 +416,7 @@ module ppu_dprs_pair
           group_id[g]   = head_id[s];
         end
       end
-      rec_here[g]    = (record_count >= RECORD_COUNT_W'(g));
+      rec_here[g]    = record_have_q[g];
       rec_bank_at[g] = record_bank[rec_at[g]];
       rec_keep[g]    = rec_here[g] && record_keep[rec_at[g]] && (rec_bank_at[g] == buf_bank[g]);
       group_eq[g]    = group_open[g] && rec_here[g] && (record_id[rec_at[g]] == group_id[g]);
@@ -371,7 +424,8 @@ module ppu_dprs_pair
       group_seg_delta[g] = record_seg_delta[rec_at[g]];
     end
 
-    assign fast_ok[g]   = fast_ok[g-1] && group_eq[g];
+    assign same_bank[g] = old_left_q[g] || !old_left_q[1];
+    assign fast_ok[g]   = fast_ok[g-1] && group_eq[g] && same_bank[g];
     assign kept_upto[g] = kept_upto[g-1] + GROUP_W'(rec_keep[g]);
   end
 
@@ -381,11 +435,11 @@ module ppu_dprs_pair
 
     // Resynchronisation on the first group only
     id_diff       = record_id[rec_at[1]] - group_id[1];
-    slow          = group_open[1] && (record_count != '0) && !group_eq[1];
+    slow          = group_open[1] && record_have_q[1] && !group_eq[1];
     slow_buf      = slow && !id_diff[ID_W-1];
     slow_rec      = slow && id_diff[ID_W-1];
     // A forced switch end drops an old packet that finds no record waiting
-    force_buf     = force_on && old_left_q[1] && group_open[1] && (record_count == '0);
+    force_buf     = force_on && old_left_q[1] && group_open[1] && !record_have_q[1];
     drop_buf      = slow_buf || force_buf;
     group_keep[0] = open_keep_q;
     for (int g = 1; g <= PAIRS; g++) group_keep[g] = rec_keep[g];
@@ -503,7 +557,7 @@ module ppu_dprs_pair
 
   always_comb begin
     done_next = done_q | proceed;
-    beat_pop  = (beat_count != '0) && ((done_next & head_valid) == head_valid);
+    beat_pop  = beat_have_q[1] && ((done_next & head_valid) == head_valid);
   end
 
   always_ff @(posedge clk) begin

@@ -46,16 +46,51 @@ module ppu_dprs_pair_chk
   default disable iff (!rst_n);
 
   // BANK COUNTS
+  // The unit updates its full counts a cycle late, so wait_count and
+  // old_count are the counts of the cycle before. The checker keeps the
+  // counts of this cycle from the entries and the packets taken, and holds
+  // the unit's to them a cycle later.
+  logic [COUNT_W-1:0] ref_wait_q;  // entered and not yet taken
+  logic [COUNT_W-1:0] ref_old_q;  // of those, the old bank's
+  logic [COUNT_W-1:0] ref_wait_d;
+  logic [COUNT_W-1:0] ref_old_d;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ref_wait_q <= '0;
+      ref_old_q  <= '0;
+      ref_wait_d <= '0;
+      ref_old_d  <= '0;
+    end else begin
+      ref_wait_q <= ref_wait_q + COUNT_W'(entered) - COUNT_W'(taken_n);
+      if (bank_turn) begin
+        ref_old_q <= ref_wait_q - COUNT_W'(taken_n);
+      end else if (ref_old_q < COUNT_W'(taken_n)) begin
+        ref_old_q <= '0;
+      end else begin
+        ref_old_q <= ref_old_q - COUNT_W'(taken_n);
+      end
+      ref_wait_d <= ref_wait_q;
+      ref_old_d  <= ref_old_q;
+    end
+  end
+
   a_wait_floor :
-  assert property ((COUNT_W + 1)'(taken_n) <= (COUNT_W + 1)'(wait_count) + (COUNT_W + 1)'(entered));
+  assert property ((COUNT_W + 1)'(taken_n) <= (COUNT_W + 1)'(ref_wait_q) + (COUNT_W + 1)'(entered));
+
+  a_wait_count :
+  assert property (wait_count == ref_wait_d);
+
+  a_old_count :
+  assert property (old_count == ref_old_d);
 
   a_old_within :
-  assert property (old_count <= wait_count);
+  assert property (ref_old_q <= ref_wait_q);
 
   // A turn of the entry bank comes only after the last switch ended, so
   // every packet of the bank before it has been taken.
   a_old_empty_at_turn :
-  assert property (bank_turn |-> old_count == '0);
+  assert property (bank_turn |-> ref_old_q == '0);
 
   // A pair whose banks differ is never kept
   for (genvar g = 1; g <= PAIRS; g++) begin : g_group
@@ -65,28 +100,41 @@ module ppu_dprs_pair_chk
 
   // BANK OF EACH BUFFER PACKET
   // The n-th buffer packet taken has the bank of the n-th lane entry, kept
-  // here as a plain queue.
+  // here as a plain queue. The packets taken in one cycle all have one bank,
+  // so the kept packets paired up to the last old-bank packet of a switch
+  // are all old, which the end of the switch relies on (ppu_dprs_bank).
   logic entry_fifo[$];
   logic bank_ok;
   logic entry_ok;
+  logic one_bank_ok;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       entry_fifo.delete();
-      bank_ok  <= 1'b1;
-      entry_ok <= 1'b1;
+      bank_ok     <= 1'b1;
+      entry_ok    <= 1'b1;
+      one_bank_ok <= 1'b1;
     end else begin
       automatic logic ok = 1'b1;
       automatic logic present = 1'b1;
+      automatic logic one = 1'b1;
+      automatic logic first = 1'b0;
       for (int g = 1; g <= PAIRS; g++) begin
         if (g <= int'(taken_n)) begin
-          if (entry_fifo.size() == 0) present = 1'b0;
-          else if (entry_fifo.pop_front() != buf_bank[g]) ok = 1'b0;
+          if (entry_fifo.size() == 0) begin
+            present = 1'b0;
+          end else begin
+            automatic logic bank = entry_fifo.pop_front();
+            if (bank != buf_bank[g]) ok = 1'b0;
+            if (g == 1) first = bank;
+            else if (bank != first) one = 1'b0;
+          end
         end
       end
       for (int k = 0; k < int'(entered); k++) entry_fifo.push_back(entered_bank);
-      bank_ok  <= ok;
-      entry_ok <= present;
+      bank_ok     <= ok;
+      entry_ok    <= present;
+      one_bank_ok <= one;
     end
   end
 
@@ -94,6 +142,8 @@ module ppu_dprs_pair_chk
   assert property (bank_ok);
   a_entry_first :
   assert property (entry_ok);
+  a_take_one_bank :
+  assert property (one_bank_ok);
 
   // REFERENCE PAIRING
   // Records and buffer SOPs queue in arrival order, and the pairing rule of

@@ -586,6 +586,7 @@ module pair_formal
   logic [PAIRS:1]            bank_match;
   logic [PAIRS:1]            keep_expect;
   logic [PAIRS:1]            bank_ok;
+  logic [PAIRS:1]            one_bank;
   logic [PAIRS:1]            keep_ok;
   logic                      forced;
   logic [GROUP_W-1:0]        kept_n;
@@ -608,6 +609,7 @@ module pair_formal
       automatic logic [QUEUE_W-1:0] b = taken_q + QUEUE_W'(g - 1);
       paired[g]      = (GROUP_W'(g) <= taken_n) && (GROUP_W'(g) <= popped_n);
       bank_ok[g]     = (GROUP_W'(g) > taken_n) || (u_pair.buf_bank[g] == entry_bank(b));
+      one_bank[g]    = (GROUP_W'(g) > taken_n) || (entry_bank(b) == entry_bank(taken_q));
       bank_match[g]  = (r < QUEUE_W'(QUEUE)) && (rq_bank_q[r] == entry_bank(b));
       keep_expect[g] = bank_match[g] && rq_keep_q[r];
       keep_ok[g]     = !paired[g] || (u_pair.group_keep[g] == keep_expect[g]);
@@ -644,14 +646,21 @@ module pair_formal
 `elsif PAIR_BANK
       // Counts of lane entries not yet paired, never below zero
       a_entry_first : assert (taken_q <= eq_count_q);
+      // The unit's counts of this cycle, which its registers hold a cycle
+      // later
       a_wait_floor :
-      assert ((COUNT_W + 1)'(taken_n) <= (COUNT_W + 1)'(u_pair.wait_q) + (COUNT_W + 1)'(entered));
-      a_wait_count : assert (u_pair.wait_q == COUNT_W'(eq_count_q - taken_q));
-      a_old_count : assert (u_pair.old_q == COUNT_W'(old_expect));
+      assert ((COUNT_W + 1)'(taken_n) <= (COUNT_W + 1)'(u_pair.wait_now) + (COUNT_W + 1)'(entered));
+      a_wait_count : assert (u_pair.wait_now == COUNT_W'(eq_count_q - taken_q));
+      a_old_count : assert (u_pair.old_now == COUNT_W'(old_expect));
       a_old_waiting : assert (old_waiting == (old_expect != '0));
 
       // Bank of each buffer packet by lane-entry order
       a_buffer_bank : assert (&bank_ok);
+
+      // The packets taken in a cycle have one bank, so a switch that ends
+      // after the kept packets paired up to its last old one waits for no
+      // new-bank packet
+      a_take_one_bank : assert (&one_bank);
 
       // A pair whose banks differ is discarded as a deparse error, never kept
       a_pair_keep : assert (&keep_ok);

@@ -223,6 +223,7 @@ module tb_rlgn;
   int   seen_ptp_zero_udp;  // checksum result 0x0000 sent as 0xFFFF
   int   seen_ptp_zero_tcp;  // checksum result 0x0000 sent as it is
   int   seen_ptp_zero_field;  // new field zero, partial sum zero
+  int   seen_end_in_hold;
   bit   seen_change[129];
   bit   seen_out_len[130];
 
@@ -624,6 +625,8 @@ module tb_rlgn;
     end
     if (take && at < e.len) e.data[at] = value;
   endtask
+  int          hold_after_old;  // egress held this long after the last old packet
+  int          hold_left;
 
   task automatic check_packet();
     exp_c e;
@@ -661,6 +664,7 @@ module tb_rlgn;
       sop_pos       = 0;
       in_pkt        = 1'b0;
       balance       = METER_CAP;
+      hold_left     = 0;
       cycle         = 0;
       last_progress = 0;
     end else begin
@@ -795,7 +799,10 @@ module tb_rlgn;
                 $error("id %0d: switch ended before this old-bank packet left", exp_list[exp_pos].id);
                 errors++;
               end
-              if (exp_list[exp_pos].id == last_old_id) last_old_cycle = cycle;
+              if (exp_list[exp_pos].id == last_old_id) begin
+                last_old_cycle = cycle;
+                hold_left      = hold_after_old;
+              end
             end
             check_packet();
             in_pkt = 1'b0;
@@ -807,9 +814,13 @@ module tb_rlgn;
       end
       if (!tx.ready && |tx.valid) seen_stall++;
 
-      // Egress ready, random, held for a number of cycles on every beat, or
-      // paced by the deficit meter
-      if (hold_mode) begin
+      // Egress ready, random, held for a number of cycles on every beat,
+      // paced by the deficit meter, or held after the last old-bank packet
+      if (hold_left > 0) begin
+        if (dcfg.switch_done) seen_end_in_hold++;
+        hold_left--;
+        tx.ready <= 1'b0;
+      end else if (hold_mode) begin
         if (|tx.valid && !tx.ready) begin
           hold_waited++;
         end else if (|tx.valid) begin
@@ -1119,6 +1130,37 @@ module tb_rlgn;
     check_bank_state("idle switch");
   endtask
 
+  // The egress is held once the last old-bank packet has left, with kept
+  // new-bank packets paired right behind it. The switch must still end
+  // within its bound of that packet's finish. Records queue up before the
+  // buffer packets come in full beats, so pairing takes packets as fast as
+  // the beats allow across the switch. The packets from the switch entry on
+  // fill four segments, so none of them can end in the egress beat of the
+  // last old packet, and each run moves the switch by one entry, so the
+  // last old packet falls on every place of a pairing cycle.
+  task automatic held_switch_run(int runs);
+    for (int r = 0; r < runs; r++) begin
+      clear_lists();
+      for (int i = 0; i < 30; i++) add_pair((i < 4 + r) ? 60 : 250, 14, 14);
+      paced          = 1'b0;
+      full_beats     = 1'b1;
+      ready_pct      = 100;
+      stall_pct      = 0;
+      hold_after_old = 4 * SWITCH_END;
+      rec_en         = 1'b0;
+      buf_en         = 1'b0;
+      start_phase(4 + r);
+      rec_en = 1'b1;
+      repeat (12) @(posedge clk);
+      buf_en = 1'b1;
+      wait_drained();
+      hold_after_old = 0;
+      full_beats     = 1'b0;
+      check_totals();
+      check_bank_state("held egress at the switch end");
+    end
+  endtask
+
   // The last return of the old bank is lost, and the switch ends only when
   // forced. The late return then meets a newer buffer packet.
   task automatic force_run(int count);
@@ -1220,6 +1262,7 @@ module tb_rlgn;
     buf_en    = 1'b0;
     errors    = 0;
     first_sop_cycle = -1;
+    hold_after_old  = 0;
     lanes.lane      = '0;
     dcfg.switch_req = 1'b0;
     dcfg.force_req  = 1'b0;
@@ -1246,6 +1289,9 @@ module tb_rlgn;
     $display("random mix done at id %0d", next_id);
     check_totals();
     check_bank_state("random mix");
+
+    // The egress held behind the last old-bank packet
+    held_switch_run(8);
 
     // A forced switch end after a lost return
     force_run(20);
@@ -1279,9 +1325,9 @@ module tb_rlgn;
     check_totals();
     check_bank_state("end");
 
-    $display("coverage: four SOPs in a beat %0d, padded %0d, one-byte tails %0d, jumbo %0d, drops %0d, deparse errors %0d, buffer-only %0d, record-only %0d, egress stalls %0d, bank mismatches %0d, with drop %0d",
+    $display("coverage: four SOPs in a beat %0d, padded %0d, one-byte tails %0d, jumbo %0d, drops %0d, deparse errors %0d, buffer-only %0d, record-only %0d, egress stalls %0d, bank mismatches %0d, with drop %0d, switch ends with the egress held %0d",
              seen_four_sop, seen_pad, seen_tail1, seen_jumbo, seen_drop, seen_dp_err, seen_buf_only, seen_rec_only, seen_stall,
-             seen_bank_err, seen_bank_drop);
+             seen_bank_err, seen_bank_drop, seen_end_in_hold);
     $display("coverage: four PTP SOPs in a beat %0d, PTP SOP beat cycles held %0d, holds of 1,000 cycles or more %0d, PTP bytes in a later beat %0d, PTP misses %0d, zero checksum results with UDP %0d and without %0d, zero fields over a zero partial sum %0d",
              seen_ptp_four, seen_ptp_held, seen_ptp_long, seen_ptp_spill, seen_ptp_missed,
              seen_ptp_zero_udp, seen_ptp_zero_tcp, seen_ptp_zero_field);
@@ -1293,7 +1339,7 @@ module tb_rlgn;
     end
     if (seen_four_sop == 0 || seen_pad == 0 || seen_tail1 == 0 || seen_jumbo == 0 || seen_drop == 0 ||
         seen_dp_err == 0 || seen_buf_only == 0 || seen_rec_only == 0 || seen_stall == 0 ||
-        seen_bank_err == 0 || seen_bank_drop == 0) begin
+        seen_bank_err == 0 || seen_bank_drop == 0 || seen_end_in_hold == 0) begin
       $error("a required case was not reached");
       errors++;
     end
