@@ -49,6 +49,8 @@ UNIT_TESTS = {
     "ppu_dprs_rlgn_skid": "rlgn 1",
     "ppu_dprs_pair": "rlgn 1",
     "ppu_dprs_fnl": "rlgn 1",
+    "ppu_dprs_ptp": "rlgn 1",
+    "ppu_dprs_ptp_sum": "rlgn 1",
     "ppu_dprs_prog": "dprs_hdr 1",
     "ppu_dprs_hdr": "dprs_hdr 1",
     "ppu_dprs_eng": "dprs_hdr 1",
