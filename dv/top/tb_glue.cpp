@@ -1139,8 +1139,15 @@ bool ptp_scenario(const std::string &test, int count, Config &config, std::vecto
     if (test == "ptp_beat") {
       config.ptp_stamps = 2;
     } else {
+      // A tag pushed ahead of every PTP header makes the egress the
+      // bottleneck, so the throughput rule has owed cycles to judge.
       config.line_rate = true;
       config.egress_rate_check = true;
+      config.required_edits = 1u << kEditVlanPush;
+      for (Packet &packet : packets) {
+        packet.edit_kind = kEditVlanPush;
+        packet.edit_value = 1 + rng.below(4094);
+      }
     }
     return true;
   }
