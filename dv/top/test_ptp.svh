@@ -110,13 +110,14 @@
     finish_test(1'b0);
   endtask
 
-  // Line rate in, the egress paced at 400 Gb/s, a Sync in every segment
+  // Line rate in, the egress paced at 400 Gb/s, a Sync in every segment.
+  // Returns leave in pairs, so the return port keeps up with the receive bus.
   task automatic ptp_rate();
     u_rx.pace_mode      = 0;
     u_pbuf.full_beats   = 1'b1;
     u_mau.delay_min     = 2;
     u_mau.delay_max     = 12;
-    u_mau.pair_percent  = 50;
+    u_mau.pair_percent  = 100;
     u_tx.ready_mode     = 2;
     ptp_setup();
     ptp_send_all();
