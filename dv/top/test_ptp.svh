@@ -125,11 +125,13 @@
   endtask
 
   task automatic ptp_latency();
+    int total;
     u_mau.delay_min    = 4;
     u_mau.delay_max    = 16;
     u_mau.pair_percent = 0;
     ptp_setup();
-    for (int i = 0; i < tb_rx_pending(); i++) begin
+    total = tb_rx_pending();
+    for (int i = 0; i < total; i++) begin
       ptp_send_one(i + 1);
       repeat (4) @(posedge clk);
     end
