@@ -110,13 +110,14 @@
     finish_test(1'b0);
   endtask
 
-  // Line rate in, the egress paced at 400 Gb/s, a Sync in every segment
+  // Line rate in, the egress paced at 400 Gb/s, a Sync in every segment.
+  // Returns leave in pairs, so the return port keeps up with the receive bus.
   task automatic ptp_rate();
     u_rx.pace_mode      = 0;
     u_pbuf.full_beats   = 1'b1;
     u_mau.delay_min     = 2;
     u_mau.delay_max     = 12;
-    u_mau.pair_percent  = 50;
+    u_mau.pair_percent  = 100;
     u_tx.ready_mode     = 2;
     ptp_setup();
     ptp_send_all();
@@ -124,11 +125,13 @@
   endtask
 
   task automatic ptp_latency();
+    int total;
     u_mau.delay_min    = 4;
     u_mau.delay_max    = 16;
     u_mau.pair_percent = 0;
     ptp_setup();
-    for (int i = 0; i < tb_rx_pending(); i++) begin
+    total = tb_rx_pending();
+    for (int i = 0; i < total; i++) begin
       ptp_send_one(i + 1);
       repeat (4) @(posedge clk);
     end
