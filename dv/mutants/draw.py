@@ -14,7 +14,8 @@ is how a row that does not build is replaced.
 
 With --changed-from BASE the candidates are only the lines that are new or
 changed in the tree against BASE, drawn by the same rules, and 5 control and
-5 data rows are appended to the table, their draw positions marked with c.
+5 data rows are appended to the table, their draw positions marked with c, or
+with the letter of --mark for a later draw over later changes.
 """
 
 import argparse
@@ -554,11 +555,12 @@ def write_table(path, header, rows):
     path.write_text("\n".join(out) + "\n")
 
 
-def add_changed(table, drawn, base, base_commit, tree, commit, seed):
+def add_changed(table, drawn, base, base_commit, tree, commit, seed, mark):
     """Append the first lines of each pool of a changed-line draw to the table."""
     header, rows = read_table(table)
-    if any(position(r["draw"], "c") is not None for r in rows):
-        raise SystemExit(f"{table} already holds a changed-line draw (use --add)")
+    if any(position(r["draw"], mark) is not None for r in rows):
+        raise SystemExit(f"{table} already holds a changed-line draw marked {mark} (use --add, "
+                         "or --mark for a draw over later changes)")
     kept = {"control": [], "data": []}
     skipped = 0
     for entry in drawn:
@@ -575,25 +577,28 @@ def add_changed(table, drawn, base, base_commit, tree, commit, seed):
         raise SystemExit("the draw ran out of lines")
     chosen = sorted(kept["control"] + kept["data"], key=lambda e: e["draw"])
     first = max(int(r["id"][1:]) for r in rows) + 1
-    added = [row(entry, first + n, "c") for n, entry in enumerate(chosen)]
+    added = [row(entry, first + n, mark) for n, entry in enumerate(chosen)]
     since, until = base_commit or base, commit or tree
+    # The first changed-line draw is marked c and its header line names no mark
+    label = "" if mark == "c" else " " + mark
+    mark_option = "" if mark == "c" else f" --mark {mark}"
     note = [
         f"# Rows {added[0]['id']} to {added[-1]['id']} were drawn by the same rules from only the lines that",
         "# are new or changed between the two commits below, seed " + seed + ":",
-        f"#   dv/mutants/draw.py --changed-from {since} \\",
+        f"#   dv/mutants/draw.py --changed-from {since}{mark_option} \\",
         f"#     --tree {until} \\",
         f"#     --candidates | {DRAW_CMD.format(seed=seed)}",
-        f"# changed draw: base {base}, tree {tree}",
-        "# Their draw positions are those of that draw, marked with c. Drawn lines",
+        f"# changed draw{label}: base {base}, tree {tree}",
+        f"# Their draw positions are those of that draw, marked with {mark}. Drawn lines",
         f"# passed over because no operator fits: {skipped}. With --changed-from, draw.py",
-        "# --add POOL appends the next line of a pool of that draw.",
+        f"# --add POOL{mark_option} appends the next line of a pool of that draw.",
     ]
     at = next(i for i, h in enumerate(header) if h.startswith("# Columns:"))
     at -= 1 if header[at - 1] == "#" else 0
     header[at:at] = note
     write_table(table, header, rows + added)
     print(f"added {added[0]['id']} to {added[-1]['id']} to {table} "
-          f"(draw positions c0 to c{chosen[-1]['draw']}, {skipped} passed over)")
+          f"(draw positions {mark}0 to {mark}{chosen[-1]['draw']}, {skipped} passed over)")
     return 0
 
 
@@ -609,6 +614,9 @@ def main():
     parser.add_argument("--changed-from", metavar="BASE",
                         help="draw only from lines new or changed against this commit or "
                         "rtl/ tree (--tree names the other one, or the table does with --add)")
+    parser.add_argument("--mark", default="c", choices=list("cdefghijklmnopqrstuvwxyz"),
+                        help="letter that marks the draw positions of a changed-line draw "
+                        "(each changed-line draw has its own)")
     parser.add_argument("--candidates", action="store_true",
                         help="print the candidate lines in the order given to shuf")
     parser.add_argument("--list", action="store_true",
@@ -618,10 +626,11 @@ def main():
 
     tree = args.tree
     base = args.changed_from
-    mark = "c" if base else ""
+    mark = args.mark if base else ""
     if args.add and not tree:
         header, _ = read_table(table)
-        pattern = r"changed draw: base ([0-9a-f]{40}), tree ([0-9a-f]{40})" if base else \
+        label = "" if mark == "c" else " " + mark
+        pattern = rf"changed draw{label}: base ([0-9a-f]{{40}}), tree ([0-9a-f]{{40}})" if base else \
             r"rtl/ tree ([0-9a-f]{40})"
         found = [re.search(pattern, h) for h in header]
         found = [f for f in found if f]
@@ -656,7 +665,7 @@ def main():
     if args.add:
         header, rows = read_table(table)
         removed = [position(m.group(1), mark) for h in header
-                   for m in [re.match(r"# removed: draw (c?\d+)", h)] if m]
+                   for m in [re.match(r"# removed: draw ([a-z]?\d+)", h)] if m]
         taken = [position(r["draw"], mark) for r in rows if r["pool"] == args.add]
         taken = [d for d in taken if d is not None]
         taken += [d for d in removed if d is not None and drawn[d]["pool"] == args.add]
@@ -672,7 +681,7 @@ def main():
         raise SystemExit(f"the {args.add} pool has no line left")
 
     if base:
-        return add_changed(table, drawn, base, base_commit, tree, commit, args.seed)
+        return add_changed(table, drawn, base, base_commit, tree, commit, args.seed, mark)
 
     if table.exists():
         raise SystemExit(f"{table} exists: later draws only add rows (use --add)")
