@@ -261,3 +261,69 @@ request cycle be replaced rather than kept beside the new one.
        64-byte traffic, every bank-0 PHV with the parity code, no bank-1 PHV
        with it), ``lane`` (a parity fault in one bank reaches only that
        bank's packets).
+
+PTP transparent clock
+---------------------
+
+One reviewer who had no part in the plan read the requirements, the plan
+and the released specification, looking for faults of the PTP
+correction-field update across the whole design. Each finding was fixed in
+the plan before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - Both L4 checksums were adjusted. Eth / IPv6 / UDP 4789 (checksum
+       0xE500) / VXLAN / Eth / IPv4 / UDP 319 (0x3213) / Sync, correction 0,
+       residence plus delay 500 ns: the inner checksum becomes 0x301F, which
+       is right, but the outer becomes 0xE30C where a fresh computation gives
+       0xE500, because the change of the inner checksum word cancels the
+       field's modulo 0xFFFF. The far end drops the frame.
+     - High
+     - Only the innermost L4 checksum that the rewrite wrote ahead of the PTP
+       slot is adjusted, and the outer one only when no inner one was
+       written.
+     - ``top_ptp_mix`` (this packet, and the same with the inner UDP
+       checksum zero, tshark checksum validation and the model's
+       correctionField), ``model_selftest`` (the update against a fresh
+       sum, 0x301F, and the fault of adjusting both caught), ``dprs_hdr``
+       (the checksum word chosen at unit level).
+   * - P2
+     - The egress time was the first presentation of the SOP beat, so a
+       wait for ``tx_ready`` was not counted. Under the egress meter a Sync
+       behind four 60-byte frames waits 2 cycles and is 6 ns short, and
+       under a PAUSE the error reaches 84 us.
+     - High
+     - The field is stamped at the take. While a beat that carries an update
+       waits, its field and checksum bytes follow the time every cycle and
+       every other byte holds, the one exception to beat stability, stated
+       in the specification.
+     - ``top_ptp_hold`` (``tx_ready`` held low for 0, 1, 2, 3 and 3,000
+       cycles on a Sync's SOP beat, the bytes checked in every held cycle,
+       fields partly in a later beat with the checksum word in the SOP
+       beat), ``rlgn`` (the same at unit level), the egress register's
+       checker (nothing else changes while a beat waits).
+   * - P3
+     - Timestamps were per beat at both ends. Four frames in one beat are
+       5.04 ns apart on the wire but shared one ingress and one egress time,
+       so two Syncs with the same residence differed by about 10 ns.
+     - Medium
+     - Per-segment receive times (``rx_ts``) into the metadata, and at the
+       egress the wire time of the bytes ahead of each SOP in the taken beat
+       at the byte time of a register.
+     - ``top_ptp_beat`` (four Syncs in one receive beat and in one egress
+       beat, every order of receive times), ``top_ptp_rate`` (an update in
+       every segment at 400 Gb/s), ``seg_hq`` (a receive time per segment).
+
+The reviewer also noted that four 64-byte PTP frames in one beat can only be
+L2 PTP, since a Sync over UDP and IPv4 is 86 bytes, so four patch units are
+still needed, and that the checksum shortcut must be proved. The shortcut
+is proved equal to the direct RFC 1624 result for every input in
+``make formal`` (the ``ptp_sum`` tasks).
