@@ -206,11 +206,16 @@ span more than half the ID space when the egress is held off.
   it takes the unfinished count as the old bank's packets and counts them
   down. A discard at pairing can finish a new packet before an old kept one
   has left, so the switch also waits until the realigner has sent every
-  kept packet paired up to the last old buffer packet. The pairing stage
-  keeps a second count, of old buffer packets not yet taken, which gives
-  each buffer packet its bank. The counts take their next values from
-  candidates worked out for every number of packets taken in a cycle, so
-  the pairing decision reaches them through a multiplexer alone.
+  kept packet paired up to the last old buffer packet. While old buffer
+  packets are left, a pairing cycle takes packets of one bank only, so
+  those kept packets are all old and the end never waits for a new-bank
+  packet held on the egress. This costs at most one pairing cycle a
+  switch. The pairing stage keeps a second count, of old buffer packets
+  not yet taken, which gives each buffer packet its bank. Only the
+  smallest values of the counts reach the pairing decision, as
+  thermometers picked by the number taken through a multiplexer alone.
+  The full counts take the number taken a cycle later from a register, so
+  their adders stay off the decision.
 - Force-complete arms a discard of old buffer packets that find no record
   waiting. It starts 64 cycles after the request, when no old packet is
   left in the lanes.
