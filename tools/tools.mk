@@ -6,6 +6,17 @@ POPPY     ?= poppy
 
 SIM ?= poppy
 
+# JOB COUNTS
+# Every runner takes its job count from the cores this process may use
+# (nproc honours taskset and CPU sets), never a fixed number, and the large
+# model builds also from the memory available when make starts.
+NPROC         := $(shell nproc)
+MEM_AVAIL_MB  := $(shell awk '/^MemAvailable:/ { print int($$2 / 1024) }' /proc/meminfo)
+# $(call fit_jobs,jobs wanted,MB kept aside,MB a job): the jobs wanted, or as
+# many as the memory holds, and at least one
+fit_jobs = $(shell want=$(1); fit=$$(( ($(MEM_AVAIL_MB) - $(2)) / $(3) )); \
+    [ $$fit -lt $$want ] && want=$$fit; [ $$want -lt 1 ] && want=1; echo $$want)
+
 # The runner reads known issues of one simulator by this name
 export TEST_SIM = $(SIM)
 
@@ -45,7 +56,9 @@ TEST_BUILD_CMD   = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-initia
     --top {top} {params} -f {files} {cxx} {cxx_includes} -Mdir {build_dir} -j $(TEST_BUILD_JOBS) \
     --output-split $(TEST_SPLIT) --output-split-cfuncs $(TEST_SPLIT_CFUNCS) --output-groups 0 \
     -MAKEFLAGS OPT_FAST=$(TEST_CXX_OPT) -MAKEFLAGS OPT_GLOBAL=$(TEST_CXX_OPT) \
-    -MAKEFLAGS OPT_SLOW=$(TEST_CXX_OPT_SLOW) $(TEST_VERILATOR_FLAGS)
+    -MAKEFLAGS OPT_SLOW=$(TEST_CXX_OPT_SLOW) \
+    -MAKEFLAGS --eval=V{top}_{top}__0.o:CXXFLAGS+=$(TEST_CXX_OPT_TB) \
+    -MAKEFLAGS --eval=V{top}_{top}__0.o:VK_PCH_I_FAST= $(TEST_VERILATOR_FLAGS)
 TEST_RUN_CMD     = {build_dir}/V{top} +verilator+seed+{seed} {randinit} {plusargs}
 TEST_CXX_INCLUDE = -CFLAGS -I{dir}
 TEST_PARAM       = -G{name}={value}
@@ -67,11 +80,29 @@ COVERAGE_VERILATOR_FLAGS ?= --coverage-line --coverage-user
 # The set-up code of a coverage build registers every point of every
 # instance, and gcc spends most of the build optimising it. Never
 # -march=native, which gcc 12 miscompiles on some hosts.
-TEST_BUILD_JOBS   ?= 3
+# A coverage build of the top level holds about 1.7 GB in Verilator itself
+# while its compile jobs run, and a compile job 0.2 to 0.8 GB, counted here
+# at 0.6 GB (and one file, the testbench's initial process, 1.6 GB and about
+# 9 CPU minutes at -O1).
+# TEST_BUILD_JOBS compile jobs run in each build, and the runner starts at
+# most TEST_BUILDS builds at a time, so the builds fit in memory.
+# Each is worked out once, when make starts.
+TEST_BUILD_JOBS   ?= $(call fit_jobs,$(NPROC),2500,600)
+TEST_BUILD_JOBS   := $(TEST_BUILD_JOBS)
+TEST_BUILDS       ?= $(call fit_jobs,$(NPROC),0,$(shell echo $$(( 2500 + 600 * $(TEST_BUILD_JOBS) ))))
+TEST_BUILDS       := $(TEST_BUILDS)
+export TEST_BUILDS
 TEST_SPLIT        ?= 20000
 TEST_SPLIT_CFUNCS ?= 2000
 TEST_CXX_OPT      ?= -O1
 TEST_CXX_OPT_SLOW ?= -O0
+# The first file of the top module, V<top>_<top>__0.cpp, holds the
+# testbench's initial processes, which Verilator cannot split: in the
+# top-level coverage build one 11 MB function that takes gcc 520 CPU seconds
+# at -O1 and 44 at -O0, with no change in the run times (2026-12-21). It is
+# compiled at TEST_CXX_OPT_TB, without the precompiled header of the -O1
+# files.
+TEST_CXX_OPT_TB   ?= -O0
 
 # SYNTHESIS
 # Slow corner (SS, 0.63 V, 100 C) of the PDK's RVT cells, in the file order
