@@ -15,12 +15,15 @@ export TEST_BUILD_CMD TEST_RUN_CMD TEST_CXX_INCLUDE TEST_RANDINIT
 require_tools = for tool in $(1); do \
     command -v $$tool >/dev/null || { echo "$$tool not found on PATH" >&2; exit 1; }; done
 
-.PHONY: help lint lint-verilator lint-slang test elab check-tools clean rtl-list checker-lists
+.PHONY: help lint lint-verilator lint-slang test regress elab check-tools clean rtl-list checker-lists
 
 help:
 	@echo "make lint         lint the design ($(RTL_LIST), top $(TOP)) with Verilator and slang,"
 	@echo "                  then the simulation build, the design with every rtl/*_chk.f"
-	@echo "make test         run dv/tests.list on every seed (TESTS=\"a b\", JOBS=N, SIM=$(SIM))"
+	@echo "make test         run the CI seeds of dv/tests.list (ci= of each line) under SIM=$(SIM)"
+	@echo "                  (TESTS=\"a b\" or \"a:1,2\" runs those tests instead, JOBS=N)"
+	@echo "make regress      run every test of dv/tests.list that make test leaves out on a seed,"
+	@echo "                  on every seed, under SIM=$(SIM): run by hand and before a release"
 	@echo "make elab         read the whole design in synthesis and refuse latches, loops,"
 	@echo "                  undriven and multiply driven nets"
 	@echo "make coverage     line, branch and cover-point coverage under Verilator"
@@ -64,9 +67,17 @@ lint-slang: rtl-list checker-lists
 include tools/gates.mk
 
 # TEST
+# make test runs the seeds that CI runs under the simulator, make regress the
+# rest of dv/tests.list on every seed, through the same runner. Tests marked
+# ci=coverage run in CI under Verilator in make coverage, where each run is
+# judged as a test too (dv/coverage.mk).
 test:
 	@$(call require_tools,$(TEST_TOOLS) python3)
-	python3 dv/run_tests.py -j $(JOBS) $(TESTS)
+	python3 dv/run_tests.py -j $(JOBS) --set ci $(TESTS)
+
+regress:
+	@$(call require_tools,$(TEST_TOOLS) python3)
+	python3 dv/run_tests.py -j $(JOBS) --set regress --build $(BUILD)/regress $(TESTS)
 
 include dv/top/load.mk
 

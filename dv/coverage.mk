@@ -1,16 +1,25 @@
 # COVERAGE
 # Line and branch coverage of rtl/ and the test plan's cover points, over
-# the unit tests and the top-level tests under Verilator. One seed a test
-# keeps the run near ten minutes on eight cores. The top-level model takes
-# longest to build, so a top-level test comes first and its build starts at
-# once.
-COVERAGE_RUNS ?= bank_c1_short:1 top_smoke:1 benes:1 xtr:1 csum_parse:1 phv:1 seg_hq:1 cfg:1 rlgn:1 \
-    rlgn_randinit:5 lane:1 lane4:1 dprs_hdr:1 top_line64:1 top_edit:1 top_cfg:1 top_reset:1 \
-    top_errors:1 top_edit_tunnel:1 top_ingress:1 top_corner:1 top_errors_bounds:1 \
-    top_uniform_short:1 top_insert_small:1 top_insert_uniform:1 top_remove_small:1 \
-    top_remove_uniform:1 top_dp_latency:1 top_mismatch:1 bank_c2:1 bank_c3:1 bank_returns:1 \
-    bank_regs:1 bank_reset:1
-COVERAGE_JOBS ?= 3
+# one seed of the top-level tests under Verilator. Each run is judged as a
+# test as well, and these are the CI runs of the tests marked ci=coverage in
+# dv/tests.list (coverage.py fails when one of those is missing here). The
+# unit tests run under the simulator in make test: a coverage build of each
+# unit bench costs 5 to 17 CPU minutes, against the one top-level build
+# that all these runs share. The longest runs come first (CPU seconds under
+# Verilator, 2026-12-21: bank_c1_short 398, top_soak 188, bank_switch_line64
+# 143, top_dp_latency 102, the rest 10 to 86). On 2026-12-21 these runs gave
+# 98.7% of lines (1,140 of 1,155), 91.8% of branches (1,268 of 1,382) and
+# all 54 cover points.
+COVERAGE_RUNS ?= bank_c1_short:1 top_soak:1 bank_switch_line64:1 top_dp_latency:1 bank_reset:1 \
+    bank_load_line64:1 top_cfg:1 bank_regs:1 bank_c3:1 bank_c2:1 bank_hq:1 bank_returns:1 \
+    top_uniform_short:1 top_collide_wait:1 top_remove_uniform:1 top_corner:1 top_edit_tunnel:1 \
+    top_insert_uniform:1 top_reset:1 top_collide_bank:1 top_ingress:1 \
+    top_collide_parity_short:1 top_collide_parity_wide:1 top_smoke:1 top_collide_regs:1 \
+    top_insert_small:1 top_remove_small:1 top_collide_drop:1 top_mismatch:1 top_edit:1 \
+    top_errors:1 top_errors_bounds:1
+# Runs at a time: a top-level run holds about 0.4 GB, and the builds are
+# held to memory by TEST_BUILD_JOBS and TEST_BUILDS (tools/tools.mk)
+COVERAGE_JOBS ?= $(call fit_jobs,$(NPROC),0,400)
 
 .PHONY: coverage coverage-run
 

@@ -145,6 +145,16 @@ def coverage_files(build, runs):
     return found, missing
 
 
+def ci_runs_missing(runs):
+    """Tests that dv/tests.list leaves to make coverage in CI (ci=coverage)
+    and that the run set does not hold: CI would run them nowhere."""
+    sys.path.insert(0, str(ROOT / "dv"))
+    import run_tests as runner
+    names = {word.partition(":")[0] for word in runs}
+    return [t["name"] for t in runner.read_tests(ROOT / "dv" / "tests.list")
+            if t["ci"] == "coverage" and t["name"] not in names]
+
+
 def summary(tool, data, annotate):
     words = [tool, "--annotate", str(annotate), str(data)]
     result = subprocess.run(words, capture_output=True, text=True)
@@ -167,7 +177,8 @@ def summary(tool, data, annotate):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("runs", nargs="+", help="tests of dv/tests.list, each as name or name:seeds")
-    parser.add_argument("-j", "--jobs", type=int, default=3)
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="runs at a time (default: the cores this process may use)")
     parser.add_argument("--build", default=str(ROOT / "build" / "coverage"))
     parser.add_argument("--exclude", default=str(ROOT / "dv" / "coverage_exclude.txt"))
     parser.add_argument("--covers", nargs="*",
@@ -183,6 +194,8 @@ def main():
     problems = []
     try:
         rules = read_exclusions(Path(args.exclude))
+        for name in ci_runs_missing(args.runs):
+            problems.append(f"{name} is marked ci=coverage in dv/tests.list but is not in the run set")
         known = set()
         if not args.report_only:
             code, known = run_tests(args)

@@ -28,8 +28,13 @@ FAIL_LINES = [
 PATH_OPTIONS = {"-I", "-y", "-v", "-incdir", "-isystem"}
 VALUE_OPTIONS = {"-D", "-U", "-G", "-top", "--top", "-timescale", "--timescale", "-libext"}
 
+# Where CI runs a test besides make test (ci= of dv/tests.list)
+CI_PLACES = ("coverage", "regress")
+
 running = set()
 running_lock = threading.Lock()
+stopping = threading.Event()
+print_lock = threading.Lock()
 
 
 class ListError(Exception):
@@ -60,6 +65,7 @@ def read_tests(path):
             "timeout": None,
             "pre": None,
             "params": {},
+            "ci": None,
         }
         for option in words[4:]:
             if option.startswith("+"):
@@ -70,6 +76,14 @@ def read_tests(path):
                 test["timeout"] = float(option.split("=", 1)[1])
             elif option.startswith("pre="):
                 test["pre"] = option.split("=", 1)[1]
+            elif option.startswith("ci="):
+                value = option.split("=", 1)[1]
+                if value in CI_PLACES:
+                    test["ci"] = value
+                else:
+                    test["ci"] = parse_seeds(value, path, number)
+                    if not set(test["ci"]) <= set(test["seeds"]):
+                        raise ListError(f"{path}:{number}: ci seeds {value} not among the seeds {seeds}")
             elif option.startswith("param="):
                 match = re.fullmatch(r"param=([A-Za-z_]\w*)=([+-]?\d+)", option)
                 if not match:
@@ -83,6 +97,33 @@ def read_tests(path):
             raise ListError(f"{path}:{number}: test '{name}' is listed twice")
         tests.append(test)
     return tests
+
+
+def ci_seeds(test):
+    """The seeds make test runs in CI: every seed unless ci= names some,
+    none for a test that CI runs only under make coverage or not at all."""
+    if test["ci"] is None:
+        return list(test["seeds"])
+    if test["ci"] in CI_PLACES:
+        return []
+    return list(test["ci"])
+
+
+def select(tests, chosen_set):
+    """The tests of a set, each with the seeds that set runs. ci: what make
+    test runs in CI. regress: every test with a seed that make test leaves
+    out, on every seed. all: everything."""
+    picked = []
+    for test in tests:
+        if chosen_set == "ci":
+            seeds = ci_seeds(test)
+        elif chosen_set == "regress":
+            seeds = test["seeds"] if ci_seeds(test) != test["seeds"] else []
+        else:
+            seeds = test["seeds"]
+        if seeds:
+            picked.append(dict(test, seeds=seeds))
+    return picked
 
 
 def parse_seeds(text, path, number):
@@ -205,8 +246,43 @@ def command_fields(test, seed, env):
     return fields
 
 
-def execute(words, cwd, log, timeout, env):
+class Usage:
+    """Wall and CPU seconds of the runs of one test run or build, and the
+    largest resident set of any one of their processes."""
+
+    def __init__(self, wall=0.0, cpu=0.0, rss=0):
+        self.wall, self.cpu, self.rss = wall, cpu, rss
+
+    def add(self, other):
+        self.wall += other.wall
+        self.cpu += other.cpu
+        self.rss = max(self.rss, other.rss)
+
+    def text(self):
+        return f"wall {self.wall:.0f} s  cpu {self.cpu:.0f} s  rss {self.rss / 1024:.0f} MB"
+
+
+def reap(process, timeout):
+    """Waits for the process like Popen.wait, and returns its exit code with
+    the resource usage of the process and of every descendant it waited for."""
+    deadline = None if timeout is None else time.monotonic() + timeout
+    pause = 0.01
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            break
+        if deadline is not None and time.monotonic() >= deadline:
+            raise subprocess.TimeoutExpired(process.args, timeout)
+        time.sleep(pause)
+        pause = min(pause * 2, 0.5)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage
+
+
+def execute(words, cwd, log, timeout, env, usage=None):
+    """Runs one command into its log. Its wall and CPU time go into usage."""
     (cwd / (log.stem + ".cmd")).write_text(shlex.join(words) + "\n")
+    started = time.monotonic()
     with open(log, "w") as out:
         try:
             process = subprocess.Popen(words, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
@@ -216,17 +292,28 @@ def execute(words, cwd, log, timeout, env):
             return None, f"cannot start {words[0]}"
         with running_lock:
             running.add(process)
+            if stopping.is_set():
+                kill(process)
+        rusage = None
         try:
-            code = process.wait(timeout=timeout)
+            code, rusage = reap(process, timeout)
             return code, None
         except subprocess.TimeoutExpired:
             kill(process)
-            process.wait()
+            code, rusage = reap(process, None)
             out.write(f"\nkilled after {timeout:g} s\n")
             return None, f"timed out after {timeout:g} s"
         finally:
             with running_lock:
                 running.discard(process)
+            if usage is not None:
+                usage.add(Usage(time.monotonic() - started,
+                                rusage.ru_utime + rusage.ru_stime if rusage else 0.0,
+                                rusage.ru_maxrss if rusage else 0))
+
+
+def interrupt(signum, frame):
+    raise KeyboardInterrupt
 
 
 def kill(process):
@@ -254,6 +341,8 @@ class Builds:
     def __init__(self, env, timeout):
         self.env = env
         self.timeout = timeout
+        # At most TEST_BUILDS builds at a time, so that they fit in memory (tools/tools.mk)
+        self.slots = threading.Semaphore(max(1, int(env.get("TEST_BUILDS") or 1)))
         self.locks = {}
         self.results = {}
         self.lock = threading.Lock()
@@ -269,11 +358,15 @@ class Builds:
             if key not in self.results:
                 fields = command_fields(test, 0, self.env)
                 log = test["build_dir"] / "build.log"
-                code, problem = execute(render(template, fields), test["build_dir"], log,
-                                        self.timeout, run_env(test, 0))
+                usage = Usage()
+                with self.slots:
+                    code, problem = execute(render(template, fields), test["build_dir"], log,
+                                            self.timeout, run_env(test, 0), usage)
                 if problem is None and code != 0:
                     problem = f"build exit {code}"
                 self.results[key] = (problem, log)
+                say(f"{'BUILD' if problem is None else 'FAIL':<5}  {test['build_dir'].name}  "
+                    f"{rel(log)}  {usage.text()}")
             return self.results[key]
 
 
@@ -284,7 +377,15 @@ def run_env(test, seed):
     return env
 
 
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
 def run_one(test, seed, env, builds, default_timeout, build_root):
+    """Verdict, reason, log and usage of one run. The usage is that of the
+    pre-run step and the run, not of the build they share."""
+    usage = Usage()
     run_dir = build_root / f"{test['name']}_{seed}"
     run_dir.mkdir(parents=True, exist_ok=True)
     log = run_dir / "sim.log"
@@ -293,29 +394,39 @@ def run_one(test, seed, env, builds, default_timeout, build_root):
             stale.unlink()
     if test.get("error"):
         log.write_text(test["error"] + "\n")
-        return "FAIL", test["error"], log
+        return "FAIL", test["error"], log, usage
 
     built = builds.get(test)
     if built and built[0]:
-        return "FAIL", built[0], built[1]
+        return "FAIL", built[0], built[1], usage
 
     timeout = test["timeout"] or default_timeout
     fields = command_fields(test, seed, env)
     if test["pre"]:
         pre_log = run_dir / "pre.log"
         words = render(test["pre"], fields)
-        code, problem = execute(words, run_dir, pre_log, timeout, run_env(test, seed))
+        code, problem = execute(words, run_dir, pre_log, timeout, run_env(test, seed), usage)
         if problem or code != 0:
-            return "FAIL", problem or f"pre-run step exit {code}", pre_log
+            return "FAIL", problem or f"pre-run step exit {code}", pre_log, usage
 
     code, problem = execute(render(env["TEST_RUN_CMD"], fields), run_dir, log, timeout,
-                            run_env(test, seed))
+                            run_env(test, seed), usage)
     if problem:
-        return "FAIL", problem, log
+        return "FAIL", problem, log, usage
     if code != 0:
-        return "FAIL", f"exit {code}", log
+        return "FAIL", f"exit {code}", log, usage
     reason = judge(log)
-    return ("FAIL", reason, log) if reason else ("PASS", None, log)
+    return ("FAIL", reason, log, usage) if reason else ("PASS", None, log, usage)
+
+
+def write_times(path, results):
+    """The runs of this call with their times, for planning the lists."""
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with open(path, "w") as out:
+        out.write("test\tseed\tverdict\twall_s\tcpu_s\trss_mb\n")
+        for test, seed, verdict, usage in results:
+            out.write(f"{test['name']}\t{seed}\t{verdict}\t{usage.wall:.1f}\t"
+                      f"{usage.cpu:.1f}\t{usage.rss / 1024:.0f}\n")
 
 
 def rel(path):
@@ -327,8 +438,15 @@ def rel(path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("names", nargs="*", help="run only these tests (name or name:seeds)")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("names", nargs="*",
+                        help="run only these tests (name or name:seeds), on every seed unless "
+                             "seeds are given, whatever --set says")
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="runs at a time (default: the cores this process may use)")
+    parser.add_argument("--set", choices=("all", "ci", "regress"), default="all",
+                        help="ci: the seeds make test runs in CI (ci= of the list); regress: "
+                             "every test with a seed that ci leaves out, on every seed; "
+                             "all: every test on every seed (default)")
     parser.add_argument("--list", default=str(ROOT / "dv" / "tests.list"))
     parser.add_argument("--known-issues", default=str(ROOT / "dv" / "known_issues.list"))
     parser.add_argument("--build", default=str(ROOT / "build" / "test"))
@@ -375,6 +493,19 @@ def main():
         tests = sorted((t for t in tests if t["name"] in chosen), key=lambda t: order.index(t["name"]))
         for test in tests:
             test["seeds"] = chosen[test["name"]] or test["seeds"]
+    else:
+        everything = tests
+        tests = select(tests, args.set)
+        if args.set != "all":
+            # The longest time limits first, so that a long run does not end the set alone
+            tests.sort(key=lambda t: -(t["timeout"] or 0))
+            if args.set == "ci":
+                coverage = [t["name"] for t in everything if t["ci"] == "coverage"]
+                regress = [t["name"] for t in everything if t["ci"] == "regress"]
+                print(f"make test runs {sum(len(t['seeds']) for t in tests)} runs of "
+                      f"{len(tests)} tests of {rel(args.list)}; in CI make coverage runs "
+                      f"{len(coverage)} more under Verilator, and {len(regress)} run only in "
+                      f"make regress ({' '.join(regress) or 'none'})", flush=True)
 
     build_root = Path(args.build).resolve()
     for test in tests:
@@ -392,6 +523,9 @@ def main():
             test["error"] = "parameters set, but the simulator commands take none (TEST_PARAM, {params})"
 
     builds = Builds(env, float(os.environ.get("TEST_BUILD_TIMEOUT") or DEFAULT_BUILD_TIMEOUT))
+    # A run or build sits in a session of its own, so a SIGTERM to the runner (a CI
+    # time limit, make's own) takes the same way out as ^C and ends them too
+    signal.signal(signal.SIGTERM, interrupt)
     jobs = [(t, s) for t in tests for s in t["seeds"]]
     results = []
     started = time.time()
@@ -400,30 +534,32 @@ def main():
                    for t, s in jobs]
         try:
             for test, seed, future in futures:
-                verdict, reason, log = future.result()
+                verdict, reason, log, usage = future.result()
                 if verdict == "FAIL" and test["name"] in known:
                     verdict = "XFAIL"
-                results.append((test, seed, verdict))
+                results.append((test, seed, verdict, usage))
                 detail = f"  ({reason})" if reason else ""
-                print(f"{verdict:<5}  {test['name']}  seed {seed}  {rel(log)}{detail}", flush=True)
+                # The log stays the fifth word: dv/mutants/run.py reads it there
+                say(f"{verdict:<5}  {test['name']}  seed {seed}  {rel(log)}  {usage.text()}{detail}")
         except KeyboardInterrupt:
             with running_lock:
+                stopping.set()
                 for process in list(running):
                     kill(process)
             pool.shutdown(wait=False, cancel_futures=True)
             print("interrupted", file=sys.stderr)
             return 130
 
-    passed = sum(1 for _, _, v in results if v == "PASS")
-    failed = sum(1 for _, _, v in results if v == "FAIL")
-    expected = sorted({t["name"] for t, _, v in results if v == "XFAIL"})
-    fixed = sorted({t["name"] for t, _, v in results if v == "PASS" and t["name"] in known})
+    passed = sum(1 for _, _, v, _ in results if v == "PASS")
+    failed = sum(1 for _, _, v, _ in results if v == "FAIL")
+    expected = sorted({t["name"] for t, _, v, _ in results if v == "XFAIL"})
+    fixed = sorted({t["name"] for t, _, v, _ in results if v == "PASS" and t["name"] in known})
     if expected:
-        count = sum(1 for _, _, v in results if v == "XFAIL")
+        count = sum(1 for _, _, v, _ in results if v == "XFAIL")
         runs = "run" if count == 1 else "runs"
         print(f"known issues: {count} {runs} failed as expected ({', '.join(expected)})")
     for name in fixed:
-        runs = [v for t, _, v in results if t["name"] == name]
+        runs = [v for t, _, v, _ in results if t["name"] == name]
         if all(v == "PASS" for v in runs):
             print(f"known issue {name} passed on every seed and can leave {rel(args.known_issues)}")
         else:
@@ -433,7 +569,10 @@ def main():
         print(f"known issues not in {rel(args.list)}: {' '.join(stale)}")
     if not results:
         print(f"no test runs in {rel(args.list)}", file=sys.stderr)
-    print(f"({time.time() - started:.0f} s)", file=sys.stderr)
+    cpu = sum(u.cpu for _, _, _, u in results)
+    print(f"({time.time() - started:.0f} s wall, {cpu:.0f} s cpu over {len(results)} runs, "
+          f"{args.jobs} at a time)", file=sys.stderr)
+    write_times(build_root / "times.tsv", results)
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or not results else 0
 

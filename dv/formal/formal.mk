@@ -2,15 +2,19 @@
 # Each entry is FILE.sby:TASK or a FILE.ys of structural checks. A task
 # passes only when sby reports PASS, a script only when Yosys exits cleanly.
 FORMAL_DIR   := dv/formal
-# The long realigner and pairing checks go first, so that they start together.
-FORMAL_TASKS := $(FORMAL_DIR)/pair.sby:order $(FORMAL_DIR)/pair.sby:sops \
-    $(FORMAL_DIR)/pair.sby:events $(FORMAL_DIR)/pair.sby:bank \
-    $(FORMAL_DIR)/rlgn.sby:bytes $(FORMAL_DIR)/rlgn.sby:packets \
-    $(FORMAL_DIR)/pair.sby:reach \
-    $(FORMAL_DIR)/hq.sby:order $(FORMAL_DIR)/hq.sby:slot_data \
-    $(FORMAL_DIR)/hq.sby:reach $(FORMAL_DIR)/rlgn.sby:reach \
-    $(FORMAL_DIR)/cfg.sby:handshake $(FORMAL_DIR)/cfg.sby:progress \
-    $(FORMAL_DIR)/cfg.sby:reach $(FORMAL_DIR)/cfg_paths.ys
+# Longest first, so that on few cores the longest check does not start
+# late and end the run alone (seconds on one core, 2026-12-21: rlgn:bytes
+# 561, rlgn:packets 251, pair:order 205, pair:sops 172, hq:order 157, the
+# rest 3 to 52).
+FORMAL_TASKS := $(FORMAL_DIR)/rlgn.sby:bytes $(FORMAL_DIR)/rlgn.sby:packets \
+    $(FORMAL_DIR)/pair.sby:order $(FORMAL_DIR)/pair.sby:sops \
+    $(FORMAL_DIR)/hq.sby:order $(FORMAL_DIR)/rlgn.sby:reach \
+    $(FORMAL_DIR)/hq.sby:reach $(FORMAL_DIR)/pair.sby:events \
+    $(FORMAL_DIR)/cfg.sby:progress $(FORMAL_DIR)/hq.sby:slot_data \
+    $(FORMAL_DIR)/pair.sby:reach $(FORMAL_DIR)/pair.sby:bank \
+    $(FORMAL_DIR)/cfg.sby:handshake $(FORMAL_DIR)/cfg.sby:reach \
+    $(FORMAL_DIR)/cfg_paths.ys
+# One task a core: each engine is one process
 FORMAL_JOBS  ?= $(JOBS)
 FORMAL_TOOLS  = sby yosys yosys-abc yices-smt2 bitwuzla python3
 

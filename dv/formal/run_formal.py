@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import subprocess
@@ -81,7 +82,8 @@ def run(sby_file, task, out_dir):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("-j", "--jobs", type=int, default=2)
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="tasks at a time (default: the cores this process may use)")
     parser.add_argument("--out", default="build/formal")
     parser.add_argument("tasks", nargs="+", help="FILE.sby:TASK or FILE.ys")
     args = parser.parse_args()

@@ -126,8 +126,25 @@ def list_line(test_list, words, timeout):
         key = plusarg.split("=", 1)[0]
         options = [o for o in options if o.split("=", 1)[0] != key]
         options.append(plusarg)
-    options = [o for o in options if not o.startswith("timeout=")] + [f"timeout={timeout:g}"]
+    # The copy runs its one seed whatever seeds CI runs (ci=)
+    options = [o for o in options if not o.startswith(("timeout=", "ci="))] + [f"timeout={timeout:g}"]
     return " ".join([name, fields[1], fields[2], seed] + [shlex.quote(o) for o in options])
+
+
+def not_in_ci(rows):
+    """The tests that mutants name stay in CI (make test or make coverage)."""
+    sys.path.insert(0, str(ROOT / "dv"))
+    import run_tests as runner
+    try:
+        tests = {t["name"]: t for t in runner.read_tests(ROOT / "dv" / "tests.list")}
+    except runner.ListError as error:
+        raise TableError(str(error))
+    problems = []
+    for row in rows:
+        test = tests[row["test_words"][0]]
+        if test["ci"] == "regress" or (not runner.ci_seeds(test) and test["ci"] != "coverage"):
+            problems.append(f"{row['id']}: {test['name']} runs in make regress only")
+    return problems
 
 
 # COPIES
@@ -239,7 +256,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("ids", nargs="*", help="run only these mutants (such as m03 m17)")
-    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("-j", "--jobs", type=int, default=len(os.sched_getaffinity(0)),
+                        help="mutants at a time (default: the cores this process may use)")
     parser.add_argument("--table", default=str(TABLE))
     parser.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--timeout", type=float, default=DEFAULT_TIMEOUT,
@@ -272,6 +290,9 @@ def main():
             raise TableError("old text not found at its line:\n  " + "\n  ".join(problems))
         for row in rows:
             list_line(ROOT / "dv" / "tests.list", row["test_words"], args.timeout)
+        problems = not_in_ci(rows)
+        if problems:
+            raise TableError("a test that a mutant names must run in CI:\n  " + "\n  ".join(problems))
     except (TableError, OSError) as error:
         print(f"mutants: {error}", file=sys.stderr)
         return 2
