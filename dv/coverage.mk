@@ -20,6 +20,9 @@ COVERAGE_RUNS ?= bank_c1_short:1 top_soak:1 bank_switch_line64:1 top_dp_latency:
 # Runs at a time: a top-level run holds about 0.4 GB, and the builds are
 # held to memory by TEST_BUILD_JOBS and TEST_BUILDS (tools/tools.mk)
 COVERAGE_JOBS ?= $(call fit_jobs,$(NPROC),0,400)
+# The top-level coverage build takes about 1,600 CPU seconds, so on two
+# cores it passes the runner's default limit of 1,800 s for a build
+COVERAGE_BUILD_TIMEOUT ?= 3600
 
 .PHONY: coverage coverage-run
 
@@ -29,5 +32,6 @@ coverage:
 
 coverage-run:
 	@$(call require_tools,$(TEST_TOOLS) $(VERILATOR_COVERAGE) python3)
-	VERILATOR_COVERAGE=$(VERILATOR_COVERAGE) python3 dv/coverage.py -j $(COVERAGE_JOBS) \
+	VERILATOR_COVERAGE=$(VERILATOR_COVERAGE) TEST_BUILD_TIMEOUT=$(COVERAGE_BUILD_TIMEOUT) \
+	    python3 dv/coverage.py -j $(COVERAGE_JOBS) \
 	    --build $(BUILD)/coverage $(COVERAGE_RUNS)
