@@ -109,15 +109,13 @@ module ppu_dprs_bank_chk #(
   int unsigned       since_q;  // cycles since the latest possible old finish
   logic              old_take;  // pairing may take an old packet in this cycle
   logic              old_sent;  // an old kept packet was sent in the cycle before
-  logic [       7:0] sent_ahead;  // kept packets sent past the mark
-  logic [       7:0] sent_behind;  // first packet sent in the cycle before, against its mark
+  logic              sent_past;  // every kept packet up to the mark has been sent
 
   assign old_take   = (age_q <= 3'(TURN_SEEN)) || old_waiting;
-  assign sent_ahead  = jobs_sent - mark_q;
-  assign sent_behind = sent_d - mark_d;
+  assign sent_past  = ((jobs_sent - mark_q) < 8'd128);
   // The first packet sent in the cycle before was paired before the mark of
   // that cycle, which counts every packet paired three cycles back or more
-  assign old_sent    = (age_q >= 3'd2) && (jobs_sent != sent_d) && sent_behind[7];
+  assign old_sent   = (age_q >= 3'd2) && (jobs_sent != sent_d) && ((sent_d - mark_d) >= 8'd128);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -153,7 +151,7 @@ module ppu_dprs_bank_chk #(
             marked_q <= 1'b1;
           end
         end
-        if (marked_q && !sent_ahead[7]) finished_q <= 1'b1;
+        if (marked_q && sent_past) finished_q <= 1'b1;
         if (old_take) begin
           since_q <= 1;
         end else if (old_sent) begin
