@@ -10,7 +10,12 @@ module ppu_dprs_ptp_sum (
     output logic [15:0] csum
 );
 
-  logic              carry;
+  localparam int BLOCKS = 4;
+
+  logic [BLOCKS-1:0][16:0] block_plain;
+  logic [BLOCKS-1:0][16:0] block_plus;  // with a carry into the block
+  logic [    BLOCKS:0]       block_carry;
+  logic                    carry;
   logic              field_zero;
   logic [ 1:0][15:0] terms;
   logic [ 1:0][15:0] terms_less;
@@ -45,7 +50,22 @@ module ppu_dprs_ptp_sum (
   endfunction
 
   // FIELD
-  assign {carry, field} = {1'b0, base} + {1'b0, now};
+  // Carry-select add in 16-bit blocks. Both sums of a block are formed from
+  // the operands alone, and only the four block carries ripple, because a
+  // plain 64-bit add is mapped to a full-adder ripple that misses the clock.
+  always_comb begin
+    automatic logic into = 1'b0;
+    for (int k = 0; k < BLOCKS; k++) begin
+      block_plain[k]  = 17'(base[16*k+:16]) + 17'(now[16*k+:16]);
+      block_plus[k]   = 17'(base[16*k+:16]) + 17'(now[16*k+:16]) + 17'd1;
+      block_carry[k]  = into;
+      field[16*k+:16] = into ? block_plus[k][15:0] : block_plain[k][15:0];
+      into            = block_plain[k][16] || (into && block_plus[k][16]);
+    end
+    block_carry[BLOCKS] = into;
+  end
+
+  assign carry = block_carry[BLOCKS];
 
   // A sum is zero exactly when base ^ now equals (base | now) << 1, which
   // needs no carry chain.
