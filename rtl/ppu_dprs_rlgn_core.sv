@@ -747,17 +747,29 @@ module ppu_dprs_rlgn_core
     return once[15:0] + 16'(once[16]);
   endfunction
 
+  logic [EGRESS_SEGS-1:0][  AHEAD_W-1:0] plan_ahead;
   logic [EGRESS_SEGS-1:0][  AHEAD_W-1:0] wire_ahead;
   logic [EGRESS_SEGS-1:0][PRODUCT_W-1:0] wire_time;
   logic [EGRESS_SEGS-1:0][     TS_W-1:0] wire_base;
 
+  // The bytes ahead are counted from the plan and registered with the
+  // funnel, to keep the count off the multiply and the base add.
   always_comb begin
     automatic logic [AHEAD_W-1:0] ahead = '0;
     for (int s = 0; s < EGRESS_SEGS; s++) begin
-      wire_ahead[s] = ahead;
-      if (funnel_valid[s]) begin
-        ahead += funnel_eop[s] ? AHEAD_W'(funnel_bytes[s]) + AHEAD_W'(24) : AHEAD_W'(SEGMENT_BYTES);
+      plan_ahead[s] = ahead;
+      if (plan_valid[s]) begin
+        ahead += plan_last[s] ? AHEAD_W'(out_bytes[s]) + AHEAD_W'(24) : AHEAD_W'(SEGMENT_BYTES);
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) wire_ahead <= plan_ahead;
+  end
+
+  always_comb begin
+    for (int s = 0; s < EGRESS_SEGS; s++) begin
       wire_time[s] = PRODUCT_W'(wire_ahead[s]) * PRODUCT_W'(funnel_ptp[s].byte_time);
       wire_base[s] = funnel_ptp[s].base + TS_W'(wire_time[s] >> 16);
     end
