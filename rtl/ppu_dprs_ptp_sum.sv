@@ -10,12 +10,8 @@ module ppu_dprs_ptp_sum (
     output logic [15:0] csum
 );
 
-  localparam int BLOCKS = 4;
-
-  logic [BLOCKS-1:0][16:0] block_plain;
-  logic [BLOCKS-1:0][16:0] block_plus;  // with a carry into the block
-  logic [    BLOCKS:0]       block_carry;
-  logic                    carry;
+  logic [62:0]       field_carry;  // out of each bit below the top
+  logic              carry;
   logic              field_zero;
   logic [ 1:0][15:0] terms;
   logic [ 1:0][15:0] terms_less;
@@ -50,22 +46,27 @@ module ppu_dprs_ptp_sum (
   endfunction
 
   // FIELD
-  // Carry-select add in 16-bit blocks. Both sums of a block are formed from
-  // the operands alone, and only the four block carries ripple, because a
-  // plain 64-bit add is mapped to a full-adder ripple that misses the clock.
+  // Parallel-prefix add of generate and propagate bits, written out at the
+  // bit level. A plain add, or a carry select of two block adds, is mapped
+  // back to a full-adder ripple that misses the clock.
   always_comb begin
-    automatic logic into = 1'b0;
-    for (int k = 0; k < BLOCKS; k++) begin
-      block_plain[k]  = 17'(base[16*k+:16]) + 17'(now[16*k+:16]);
-      block_plus[k]   = 17'(base[16*k+:16]) + 17'(now[16*k+:16]) + 17'd1;
-      block_carry[k]  = into;
-      field[16*k+:16] = into ? block_plus[k][15:0] : block_plain[k][15:0];
-      into            = block_plain[k][16] || (into && block_plus[k][16]);
+    automatic logic [62:0] generate_bits = base[62:0] & now[62:0];
+    automatic logic [62:0] propagate_bits = base[62:0] ^ now[62:0];
+    for (int d = 1; d < 63; d = 2 * d) begin
+      for (int i = 62; i >= d; i--) begin
+        generate_bits[i]  = generate_bits[i] || (propagate_bits[i] && generate_bits[i-d]);
+        propagate_bits[i] = propagate_bits[i] && propagate_bits[i-d];
+      end
     end
-    block_carry[BLOCKS] = into;
+    field_carry = generate_bits;
   end
 
-  assign carry = block_carry[BLOCKS];
+  assign field = base ^ now ^ {field_carry, 1'b0};
+
+  // The carry out is recovered from the top bits of the operands and the
+  // field rather than taken from the prefix. It is as early, and it keeps
+  // the checksum proof within its time limit.
+  assign carry = (base[63] && now[63]) || ((base[63] ^ now[63]) && !field[63]);
 
   // A sum is zero exactly when base ^ now equals (base | now) << 1, which
   // needs no carry chain.
