@@ -10,6 +10,7 @@ module ppu_dprs_ptp_sum (
     output logic [15:0] csum
 );
 
+  logic [62:0]       field_carry;  // out of each bit below the top
   logic              carry;
   logic              field_zero;
   logic [ 1:0][15:0] terms;
@@ -45,7 +46,27 @@ module ppu_dprs_ptp_sum (
   endfunction
 
   // FIELD
-  assign {carry, field} = {1'b0, base} + {1'b0, now};
+  // Parallel-prefix add of generate and propagate bits, written out at the
+  // bit level. A plain add, or a carry select of two block adds, is mapped
+  // back to a full-adder ripple that misses the clock.
+  always_comb begin
+    automatic logic [62:0] generate_bits = base[62:0] & now[62:0];
+    automatic logic [62:0] propagate_bits = base[62:0] ^ now[62:0];
+    for (int d = 1; d < 63; d = 2 * d) begin
+      for (int i = 62; i >= d; i--) begin
+        generate_bits[i]  = generate_bits[i] || (propagate_bits[i] && generate_bits[i-d]);
+        propagate_bits[i] = propagate_bits[i] && propagate_bits[i-d];
+      end
+    end
+    field_carry = generate_bits;
+  end
+
+  assign field = base ^ now ^ {field_carry, 1'b0};
+
+  // The carry out is recovered from the top bits of the operands and the
+  // field rather than taken from the prefix. It is as early, and it keeps
+  // the checksum proof within its time limit.
+  assign carry = (base[63] && now[63]) || ((base[63] ^ now[63]) && !field[63]);
 
   // A sum is zero exactly when base ^ now equals (base | now) << 1, which
   // needs no carry chain.
