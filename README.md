@@ -17,20 +17,21 @@ not route, the realigner core is laid out only in part, and the units that
 the banks changed were not laid out again (see the known issues).
 
 ```
- rx bus ──► ppu_seg ──► ppu_hq ──► lane 0: stage 0 … stage 11 ──► ppu_phv ──► PHV out (2 slots)
-   │          │                    lane 1: stage 0 … stage 11 ──┘
-   │          └──► packet buffer write
+ rx bus, rx_ts ──► ppu_seg ──► ppu_hq ──► lane 0: stage 0 … stage 11 ──► ppu_phv ──► PHV out (2 slots)
+   │                 │                    lane 1: stage 0 … stage 11 ──┘
+   │                 └──► packet buffer write
    │
  PHV return (2 slots) ──► ppu_dprs ◄── packet buffer read (6 segments)
-                             └──► egress bus (4 segments)
- AXI4-Lite ──► ppu_cfg ──► maintenance slots, bank switch, counters, irq
+                  ts ──►    └──► ppu_dprs_ptp ──► egress bus (4 segments)
+ AXI4-Lite ──► ppu_cfg ──► maintenance slots, bank switch, PTP registers, counters, irq
 ```
 
 ## Features
 
 - Segmented receive bus of four 64-byte segments, up to four packet starts
   a beat, idle beats inside packets, bus faults counted with a defined
-  outcome each, receive errors carried to the egress.
+  outcome each, receive errors carried to the egress, and a receive time
+  for each frame.
 - 16-window header queue feeding two lockstep lanes, two packets a cycle.
 - Twelve stages a lane with a fixed 4-cycle loop: 256-byte barrel shifter,
   key picks and a 64-bit inverse butterfly, 32 shared TCAM entries a stage
@@ -39,9 +40,9 @@ the banks changed were not laid out again (see the known issues).
   extraction into 16 PHV slices, IPv4 verify and checksum state for four
   roles.
 - PHV of 64 8-bit, 96 16-bit and 64 32-bit containers with metadata
-  (ID, port, timestamp, window length, error code, flags and stop stage,
+  (ID, port, receive time, window length, error code, flags and stop stage,
   header-valid bits, payload offset, checksum state, egress port, drop,
-  configuration bank).
+  configuration bank, PTP update request).
 - Deparser with two header engines (512-port Benes into a template image,
   emit mask, compaction, checksum rewrite), a realigner that builds four
   egress segments a beat from six buffer segments a beat, padding to 60
@@ -53,9 +54,17 @@ the banks changed were not laid out again (see the known issues).
   bank's last packet has finished, counted without packet IDs, and can be
   forced to end when a return was lost. Parity of both banks is checked
   all the time, and a packet takes the code only from its own bank.
+- One-step IEEE 1588 transparent clock. For each PTP event message that
+  match-action marks, the deparser adds the residence time to the
+  correctionField and adjusts the one UDP checksum that covers it (the
+  innermost one the rewrite wrote), at line rate and without a stall. Each
+  frame has its own receive time, and its egress time is taken at the take
+  of its SOP beat on the egress bus, with the wire time of the bytes ahead
+  of it in that beat, so four frames in one beat get four times. A beat
+  that waits for `tx_ready` keeps its field current.
 - AXI4-Lite register port with staged, atomic commits and readback through
-  maintenance slots, 16 counters, parity status and a level interrupt. The
-  C register header is `sw/ppu_regs.h`.
+  maintenance slots, 17 counters, parity status, the PTP delay and byte
+  time, and a level interrupt. The C register header is `sw/ppu_regs.h`.
 
 ## Layout
 
@@ -75,11 +84,12 @@ Test command: `make lint test elab coverage formal mutants`
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `rtl/ppu.f`, then on the simulation build with every checker list, waivers with reasons in `rtl/lint.vlt` |
-| `make test` | Every test of `dv/tests.list` on its seeds, closing with `N passed, M failed`. A test can set a top parameter (`param=STAGES=11`), and each parameter set gets a model build of its own |
+| `make test` | The CI seeds of `dv/tests.list` under the simulator (`ci=` of each line: the unit tests, the 11-stage pair, `top_smoke`, `bank_switch_mix` and `top_ptp_hold`), closing with `N passed, M failed`. A test can set a top parameter (`param=STAGES=11`), and each parameter set gets a model build of its own |
+| `make regress` | Every test that CI runs on fewer seeds than listed, or not at all, on all its seeds under the simulator, through the same runner (not part of CI, run before a release) |
 | `make elab` | Synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover points, from 28 runs under Verilator (`dv/coverage.mk`, exclusions in `dv/coverage_exclude.txt`) |
-| `make formal` | SymbiYosys proofs of the header queue, the register port's AXI4-Lite side, the realigner core and the deparser pairing with the bank of each buffer packet at small sizes, and a structural check of the register port (`dv/formal`) |
-| `make mutants` | The 38 RTL mutants of `dv/mutants/mutants.tsv`, each in a copy of the tree against its named test |
+| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover points, from one seed of 41 top-level tests under Verilator (`dv/coverage.mk`, exclusions in `dv/coverage_exclude.txt`). Each run is judged as a test too, and these are the CI runs of the tests marked `ci=coverage` |
+| `make formal` | SymbiYosys proofs of the header queue, the register port's AXI4-Lite side, the realigner core, the deparser pairing with the bank of each buffer packet at small sizes, and the PTP checksum shortcut over all inputs, and a structural check of the register port (`dv/formal`) |
+| `make mutants` | The 48 RTL mutants of `dv/mutants/mutants.tsv`, each in a copy of the tree against its named test |
 | `make load` | The 20,000-packet throughput runs and the long bank runs of `dv/top/load.list` (not part of CI) |
 | `make synth` | Synthesis of the whole block at the slow corner (not part of CI) |
 | `make synth-unit UNIT=name` | Synthesis of one unit at the slow corner (not part of CI) |
@@ -88,8 +98,81 @@ Test command: `make lint test elab coverage formal mutants`
 | `make gates-units` | The synthesized realigner core and header unit in their unit testbenches from an unknown state (not part of CI) |
 | `make eq-unit UNIT=name` | Synthesis of one unit and its equivalence with the RTL (not part of CI) |
 
-`.ci/run` installs what the checks need and runs the test command above.
-Tools and versions are listed in `tools/README.rst`.
+`.ci/run` installs what the checks need, runs each goal of the test command
+above in turn and prints the time of each. Every runner takes its job count
+from the cores it may use. Tools and versions are listed in
+`tools/README.rst`.
+
+### Where each test runs
+
+CI runs each test once. Unit tests and a few top-level tests run under the
+simulator in `make test`, and the other top-level tests run under Verilator
+in `make coverage`, where each run counts as a test. `make regress` runs
+the remaining seeds and the two 20,000-packet line-rate runs, and
+`make load` the long runs of `dv/top/load.list`. No test runs nowhere.
+
+| Test | CI | Seeds in `make regress` |
+| --- | --- | --- |
+| `benes` | `make test`, seed 1 | 1 to 3 |
+| `xtr` | `make test`, seed 1 | 1 to 3 |
+| `csum_parse` | `make test`, seed 1 | 1 to 3 |
+| `phv` | `make test`, seed 1 | 1 to 3 |
+| `seg_hq` | `make test`, seed 1 | 1 to 4 |
+| `cfg` | `make test`, seed 1 | 1 to 5 |
+| `cfg_stages` | `make test`, seed 1 | 1 to 3 |
+| `rlgn` | `make test`, seed 1 | 1 to 4 |
+| `rlgn_randinit` | `make test`, seed 5 | 5, 6 |
+| `model_selftest` | `make test`, seed 1 | 1 to 3 |
+| `lane` | `make test`, seed 1 | 1, 2 |
+| `lane4` | `make test`, seed 1 | 1 to 3 |
+| `top_smoke` | `make test` and `make coverage`, seed 1 | 1, 2 |
+| `top_smoke_s11` | `make test`, seed 1 | 1, 2 |
+| `top_line64` | not in CI | 1 |
+| `top_mix` | not in CI | 1, 2 |
+| `top_edit` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_cfg` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_reset` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_errors` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_errors_s11` | `make test`, seed 1 | 1, 2 |
+| `dprs_hdr` | `make test`, seed 1 | 1 to 3 |
+| `top_edit_tunnel` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_ingress` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_corner` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_errors_bounds` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_uniform_short` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_insert_small` | `make coverage` (Verilator), seed 1 | 1 |
+| `top_insert_uniform` | `make coverage` (Verilator), seed 1 | 1 |
+| `top_remove_small` | `make coverage` (Verilator), seed 1 | 1 |
+| `top_remove_uniform` | `make coverage` (Verilator), seed 1 | 1 |
+| `top_dp_latency` | `make coverage` (Verilator), seed 1 | 1 |
+| `top_mismatch` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_collide_parity_short` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_collide_parity_wide` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_collide_drop` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_collide_wait` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_collide_regs` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_collide_bank` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_soak` | `make coverage` (Verilator), seed 1 | 1 to 3 |
+| `bank_switch_line64` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `bank_switch_mix` | `make test`, seed 1 | 1, 2 |
+| `bank_load_line64` | `make coverage` (Verilator), seed 1 | 1 |
+| `bank_c1_short` | `make coverage` (Verilator), seed 1 | 1 |
+| `bank_c2` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `bank_c3` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `bank_hq` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `bank_returns` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `bank_regs` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `bank_reset` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `bank_switch_end` | `make coverage` (Verilator), seed 1 | 1 |
+| `top_ptp_mix` | `make coverage` (Verilator), seed 1 | 1 |
+| `top_ptp_hold` | `make test` and `make coverage`, seed 1 | - |
+| `top_ptp_beat` | `make coverage` (Verilator), seed 1 | 1 |
+| `top_ptp_rate` | `make coverage` (Verilator), seed 1 | 1 |
+| `top_ptp_latency` | `make coverage` (Verilator), seed 1 | 1 |
+| `top_ptp_regs` | `make coverage` (Verilator), seed 1 | 1 |
+| `top_ptp_reset` | `make coverage` (Verilator), seed 1 | 1 |
+| `top_ptp_edit` | `make coverage` (Verilator), seed 1 | 1 |
+
 
 ## Measured results
 
