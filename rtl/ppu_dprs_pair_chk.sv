@@ -107,6 +107,7 @@ module ppu_dprs_pair_chk
   logic bank_ok;
   logic entry_ok;
   logic one_bank_ok;
+  logic waiting_ok;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -114,11 +115,13 @@ module ppu_dprs_pair_chk
       bank_ok     <= 1'b1;
       entry_ok    <= 1'b1;
       one_bank_ok <= 1'b1;
+      waiting_ok  <= 1'b1;
     end else begin
       automatic logic ok = 1'b1;
       automatic logic present = 1'b1;
       automatic logic one = 1'b1;
       automatic logic first = 1'b0;
+      automatic logic waiting = 1'b1;
       for (int g = 1; g <= PAIRS; g++) begin
         if (g <= int'(taken_n)) begin
           if (entry_fifo.size() == 0) begin
@@ -131,7 +134,14 @@ module ppu_dprs_pair_chk
           end
         end
       end
+      // Every waiting packet's bank is known, taken in this cycle or not
+      for (int g = 1; g <= PAIRS; g++) begin
+        if (g <= entry_fifo.size() + int'(taken_n) && g > int'(taken_n)) begin
+          if (entry_fifo[g-1-int'(taken_n)] != buf_bank[g]) waiting = 1'b0;
+        end
+      end
       for (int k = 0; k < int'(entered); k++) entry_fifo.push_back(entered_bank);
+      waiting_ok  <= waiting;
       bank_ok     <= ok;
       entry_ok    <= present;
       one_bank_ok <= one;
@@ -144,6 +154,8 @@ module ppu_dprs_pair_chk
   assert property (entry_ok);
   a_take_one_bank :
   assert property (one_bank_ok);
+  a_waiting_bank :
+  assert property (waiting_ok);
 
   // REFERENCE PAIRING
   // Records and buffer SOPs queue in arrival order, and the pairing rule of

@@ -58,7 +58,10 @@ bind ppu_dprs_rlgn_core ppu_dprs_rlgn_core_chk #(
     .job_full (job_full_q),
     .job_start(job_start),
     .job_end  (job_end),
-    .job_shift(job_shift)
+    .job_shift(job_shift),
+    .tx_valid (tx_valid),
+    .tx_sop   (tx_sop),
+    .tx_ptp   (tx_ptp)
 );
 
 bind ppu_dprs_pair ppu_dprs_pair_chk #(

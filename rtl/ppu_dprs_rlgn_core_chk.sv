@@ -17,8 +17,20 @@ module ppu_dprs_rlgn_core_chk #(
     input logic [      JOBS-1:0] job_full,
     input logic [SEQUENCE_W-1:0] job_start[JOBS],
     input logic [SEQUENCE_W-1:0] job_end  [JOBS],
-    input logic [   SHIFT_W-1:0] job_shift[JOBS]
+    input logic [   SHIFT_W-1:0] job_shift[JOBS],
+    input logic [EGRESS_SEGS-1:0] tx_valid,
+    input logic [EGRESS_SEGS-1:0] tx_sop,
+    input ppu_pkg::ptp_job_t [EGRESS_SEGS-1:0] tx_ptp
 );
+
+  // PTP MARKS
+  // A PTP update or miss is marked only on the valid segment where its packet
+  // starts, because the egress register counts and stamps from that segment.
+  for (genvar s = 0; s < EGRESS_SEGS; s++) begin : g_ptp_mark
+    a_ptp_mark_at_sop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      tx_valid[s] && (tx_ptp[s].en || tx_ptp[s].miss) |-> tx_sop[s]);
+  end
 
   // REMAINING COUNT REACH
   // The plan takes remaining chunk counts from the low REMAINING_W bits of segment
