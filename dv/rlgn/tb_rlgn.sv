@@ -1234,7 +1234,11 @@ module tb_rlgn;
     ts_stop    = 1'b1;
     ptp_corner = 1'b1;
     ptp_pct    = 100;
-    for (int i = 0; i < count; i++) add_pair(rand_range(60, 300), rand_range(14, 90), rand_range(20, 120));
+    // The payload offset stays within the buffer packet, as the parse gives it
+    for (int i = 0; i < count; i++) begin
+      automatic int len = rand_range(60, 300);
+      add_pair(len, rand_range(14, (len < 90) ? len : 90), rand_range(20, 120));
+    end
     ptp_pct    = pct;
     ptp_corner = 1'b0;
     paced      = 1'b0;
