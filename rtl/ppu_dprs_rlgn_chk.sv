@@ -226,12 +226,14 @@ module ppu_dprs_rlgn_chk
   logic        conserve_ok;
   logic        data_ok;
   logic        err_ok;
+  logic        offset_ok;
 
   always_ff @(posedge clk) begin
     order_ok    <= 1'b1;
     conserve_ok <= 1'b1;
     data_ok     <= 1'b1;
     err_ok      <= 1'b1;
+    offset_ok   <= 1'b1;
     if (!rst_n) begin
       rec_fifo.delete();
       buf_fifo.delete();
@@ -361,6 +363,8 @@ module ppu_dprs_rlgn_chk
             if (tx_eop[s] && tx_open != null) begin
               if (!tx_open.buffer.done) begin
                 conserve_ok <= 1'b0;
+              end else if (tx_open.hold > tx_open.buffer.len) begin
+                offset_ok <= 1'b0;
               end else begin
                 automatic
                 int
@@ -388,5 +392,10 @@ module ppu_dprs_rlgn_chk
   assert property (@(posedge clk) disable iff (!rst_n) data_ok);
   a_tx_err :
   assert property (@(posedge clk) disable iff (!rst_n) err_ok);
+
+  // The parse never sets a payload offset past the window, so a record whose
+  // offset passes the end of its buffer packet is stimulus outside the rules.
+  a_offset_in_packet :
+  assert property (@(posedge clk) disable iff (!rst_n) offset_ok);
 
 endmodule
