@@ -178,34 +178,44 @@ the remaining seeds and the two 20,000-packet line-rate runs, and
 
 The simulation figures are printed by the tests named. The synthesis
 figures are from the synthesis tool's own timing before placement, with the
-constraints in `syn/ppu.sdc`. `make load`, `make synth`, `make gates`,
-`make eq-unit` and `make pnr-unit` run by hand and are not part of CI. For
-this release `make synth` ran on 2026-12-21 on the RTL of this release,
-and the bank runs of `make load` ran on 2026-12-21. The throughput runs of `make load`, `make gates`
-and most `make eq-unit` figures are from release 1.0's RTL of 2026-12-20
-and were not run again. The layout runs are older (see Layout below).
+constraints in `syn/ppu.sdc`. `make regress`, `make load`, `make synth`,
+`make gates`, `make eq-unit` and `make pnr-unit` run by hand and are not
+part of CI. For this release (2026-12-21) the coverage set ran under
+Verilator on the RTL before its last two deparser timing changes and passed
+all 41 runs, and `make regress` was started on the release RTL and had not
+finished when these figures were written (see the known issues). The bank
+figures below are release 1.1's, from tests that passed again on this
+release's RTL. The non-PTP throughput runs of `make load`, `make gates` and
+most `make eq-unit` figures are from release 1.0's RTL of 2026-12-20 and
+were not run again. The layout runs are older (see Layout below).
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Lane entry to PHV valid | one constant, at most 56 cycles | 55 cycles on every packet and error path, unchanged by the banks | `make test` (`top_smoke`, `top_errors`, `lane`, `bank_*`) |
-| Receive SOP beat to PHV valid at line rate | at most 72 cycles | 60 to 61 cycles (64-byte frames), at most 62 in the uniform mix, at most 67 in the other tests | `make test` (`top_line64`, `top_mix`), `make load` (`top_uniform`) |
-| Header queue overflow, 20,000 64-byte frames at 595.2 Mpps | 0, every PHV delivered | 0, 20,000 PHVs | `make test` (`top_line64`) |
-| Header queue overflow, 20,000-packet mix at 400 Gb/s, 90% 64-byte frames | 0, every PHV delivered | 0, 20,000 PHVs on two seeds | `make test` (`top_mix`) |
+| Lane entry to PHV valid | one constant, at most 56 cycles | 55 cycles on every packet and error path, unchanged by the banks and the PTP update | `make test` (`top_smoke`, `lane`), `make coverage` (`top_errors`, `bank_*`, `top_ptp_*`) |
+| Receive SOP beat to PHV valid at line rate | at most 72 cycles | 60 to 61 cycles (64-byte frames), at most 62 in the mix and the uniform mix, at most 67 in the other tests; 60 to 61 with a PTP update in every segment | `make regress` (`top_line64`, `top_mix`), `make load` (`top_uniform`, `top_ptp_rate_load`) |
+| Header queue overflow, 20,000 64-byte frames at 595.2 Mpps | 0, every PHV delivered | 0, 20,000 PHVs (release 1.1's run) | `make regress` (`top_line64`) |
+| Header queue overflow, 20,000-packet mix at 400 Gb/s, 90% 64-byte frames | 0, every PHV delivered | 0, 20,000 PHVs on seed 1 on this release, bus to PHV 60 to 62 cycles (seed 2 from release 1.1) | `make regress` (`top_mix`) |
 | Header queue overflow, 20,000 frames drawn uniformly from 64 to 9,216 bytes at 400 Gb/s | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, every packet out once, in order, bodies unchanged | `make load` (`top_uniform`) |
-| Return accepted to first egress segment | at most 32 cycles | 23 to 25 cycles over 300 isolated packets (no edit, 64 bytes inserted, 64 removed, largest header region) | `make test` (`top_dp_latency`) |
+| Return accepted to first egress segment | at most 32 cycles | 24 to 26 cycles over 300 isolated packets (no edit, 64 bytes inserted, 64 removed, largest header region), one more than release 1.1 for the PTP egress register; 24 cycles with PTP updates | `make coverage` (`top_dp_latency`, `top_ptp_latency`) |
 | Deparser throughput, egress ready paced at 400 Gb/s, 1 to 64 bytes inserted in every packet | the throughput rule of the specification | no short run, 1.000 of 400 Gb/s over the owed cycles, small-frame and uniform mix | `make load` (`top_insert_small_load`, `top_insert_uniform_load`) |
 | Deparser throughput, 1 to 64 bytes removed from every packet | the throughput rule of the specification | no short run, 0.983 to 1.004 of 400 Gb/s over the owed cycles | `make load` (`top_remove_small_load`, `top_remove_uniform_load`) |
-| tshark re-dissection of the egress with checksum validation | clean | clean on every top-level run that edits | `make test`, `make load` |
-| Line coverage of `rtl/` | 90% | 99.4% (1,244 of 1,251 Verilator line points over 34 runs; bound checkers, RAM models and 3 listed exclusions left out) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 96.7% (1,425 of 1,474) | `make coverage` |
-| Test plan cover points | every one hit | 54 of 54 hit, the bank cases among them | `make coverage` |
-| Bank switches back and forth under 64-byte line rate and under the uniform mix | header queue overflow 0, every PHV delivered, every packet once and in order, lane latency unchanged, tshark clean | as stated on seeds 1 and 2, every PHV and egress packet checked against the bank of its lane entry | `make test` (`bank_switch_line64`, `bank_switch_mix`) |
-| Whole standby bank loaded under 64-byte line rate, then switched | as above | as above | `make test` (`bank_load_line64`) |
+| tshark re-dissection of the egress with checksum validation | clean | clean on every top-level run that edits, and the correctionField of every updated PTP frame equal to the model's | `make test`, `make coverage`, `make load` |
+| PTP correctionField and checksum against the model, the P1 packets of the design review (inner checksum adjusted, and the outer one when the inner UDP checksum is zero) | equal, tshark clean | equal on every updated frame, both P1 cases | `make coverage` (`top_ptp_mix`) |
+| PTP stamping at the take: `tx_ready` held 0, 1, 2, 3 and 3,000 cycles on a Sync's SOP beat, field partly in a later beat, checksum word in the SOP beat, an IPv6 UDP result of 0x0000 | field and checksum as the rule gives for the take cycle, every held cycle, nothing else changes | as stated, checked in every held cycle | `make test` (`top_ptp_hold`) |
+| Four Syncs in one receive beat and in one egress beat, every order of receive times | four times | all 24 orders seen, beats with four updated SOPs | `make coverage` (`top_ptp_beat`) |
+| 400 Gb/s with a PTP update in every segment, 20,000 packets, egress paced at 400 Gb/s | the throughput rule of the specification | no short run, 1.001 of 400 Gb/s over 11,558 owed cycles, 20,000 updates equal to the model, SOPs in segments 0 to 3 about 5,000 each | `make load` (`top_ptp_rate_load`), short form `make coverage` (`top_ptp_rate`) |
+| PTP registers, `ts` wrap, negative delay, writes under traffic, reset with a PTP frame waiting, `ptp` with no or a short slot, with drop and with a deparse error, bank switch between programs with and without a PTP slot | the outcomes of the specification | as specified, `PTP_MISSED` counted | `make coverage` (`top_ptp_regs`, `top_ptp_reset`, `top_ptp_edit`) |
+| Line coverage of `rtl/` | 90% | 98.7% (1,230 of 1,246 Verilator line points over 41 runs; bound checkers, RAM models and 3 listed exclusions left out) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 92.2% (1,341 of 1,454). The unit benches left the coverage set to save CI time, and release 1.1's 96.7% included them | `make coverage` |
+| Test plan cover points | every one hit | 69 of 69 hit, the bank and PTP cases among them | `make coverage` |
+| Bank switches back and forth under 64-byte line rate and under the uniform mix | header queue overflow 0, every PHV delivered, every packet once and in order, lane latency unchanged, tshark clean | as stated on seeds 1 and 2, every PHV and egress packet checked against the bank of its lane entry | `make coverage` (`bank_switch_line64`), `make test` (`bank_switch_mix`) |
+| Whole standby bank loaded under 64-byte line rate, then switched | as above | as above | `make coverage` (`bank_load_line64`) |
 | C1 of the design review: egress held 30,000 cycles at 64-byte line rate, switch at cycle 29,000, then 40,000 packets | every packet checked against its own bank, old-bank writes refused until the last old packet finished | switch requested 29,008 cycles into the hold with about 51,800 old-bank packets in flight, ended at cycle 70,539, 130 old-bank writes refused while pending and 2 taken after the end, 140,992 egress frames each checked against the bank of its lane entry. Run on 2026-12-21 before the correction of the top-level bank checker, whose buffer assertion, since removed as a checker fault, also fired | `make load` (`bank_c1`) |
-| C1 in a shorter form: egress held 24,000 cycles, switch at cycle 23,000, then 5,000 packets | as above, with more than 2^15 old packets in flight and the IDs wrapping while the switch is pending | 41,083 old-bank packets in flight at the request, 105 old-bank writes refused while pending and 2 taken after the end, lane latency 55 cycles over 85,588 packets, header queue overflow 0 | `make test` (`bank_c1_short`) |
-| C2: last old return lost and traffic stopped | switch held pending, force-complete ends it and counts the mismatch, new-bank traffic correct after | pending held with traffic stopped, force-complete taken and the switch ended, the discard counted in `MAU_MISMATCH`, new-bank traffic correct after, and switches with no traffic after them ended, on seeds 1 and 2 | `make test` (`bank_c2`) |
-| C3: bad TCAM word in bank 0 above the match, switch under 64-byte traffic | every bank-0 PHV with the parity code, no bank-1 PHV | 262 of 262 bank-0 PHVs with the code, none of bank 1, PARITY_INFO names bank 0 | `make test` (`bank_c3`) |
-| Bank edges (queue discards at the switch, returns naming the wrong bank, drops and deparse errors on both sides, live commit while pending, readback of both banks, refused requests, reset while pending) | the outcomes of the specification | as specified | `make test` (`bank_hq`, `bank_returns`, `bank_regs`, `bank_reset`), `make load` (`bank_wrap`) |
+| C1 in a shorter form: egress held 24,000 cycles, switch at cycle 23,000, then 5,000 packets | as above, with more than 2^15 old packets in flight and the IDs wrapping while the switch is pending | 41,083 old-bank packets in flight at the request, 105 old-bank writes refused while pending and 2 taken after the end, lane latency 55 cycles over 85,588 packets, header queue overflow 0 | `make coverage` (`bank_c1_short`) |
+| C2: last old return lost and traffic stopped | switch held pending, force-complete ends it and counts the mismatch, new-bank traffic correct after | pending held with traffic stopped, force-complete taken and the switch ended, the discard counted in `MAU_MISMATCH`, new-bank traffic correct after, and switches with no traffic after them ended, on seeds 1 and 2 | `make coverage` (`bank_c2`) |
+| C3: bad TCAM word in bank 0 above the match, switch under 64-byte traffic | every bank-0 PHV with the parity code, no bank-1 PHV | 262 of 262 bank-0 PHVs with the code, none of bank 1, PARITY_INFO names bank 0 | `make coverage` (`bank_c3`) |
+| Bank edges (queue discards at the switch, returns naming the wrong bank, drops and deparse errors on both sides, live commit while pending, readback of both banks, refused requests, reset while pending) | the outcomes of the specification | as specified | `make coverage` (`bank_hq`, `bank_returns`, `bank_regs`, `bank_reset`), `make load` (`bank_wrap`) |
+| End of a switch with the last old-bank packet paired together with two new-bank packets and the egress held on them | within 64 cycles of the last old finish | 5 cycles after the last old packet's last segment (release 1.1's RTL: 413 cycles) | `make coverage` (`bank_switch_end`) |
 | RTL mutants, 30 drawn in release 1.0, 15 in control logic, and 10 drawn from the lines the banks changed, 5 in control logic | every one killed, proved equivalent or waived (at most two) | 38 in the table (two 1.0 rows left it when the banks removed their lines): 34 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met | met by the layout estimate with +27 ps, but not by ideal clocks before repair: worst slack -322.3 ps (TNS -3,839.5 ps) into the pairing stage's lane-entry count `wait_q` (see the known issues). Release 1.0: +169.8 and +5 ps | `make synth` |
 | Stage loop paths (c0 shift, c2 match with the bank select, c3 next offset) | 3.0 ns met | +713.8, +684.7 and +743.7 ps (release 1.0: +733.4, +432.6 and +656.2 ps) | `make synth` |
@@ -214,9 +224,9 @@ and were not run again. The layout runs are older (see Layout below).
 | Gate-level smoke test, 12 stages | passes | passes on seeds 1 and 2, 120 packets each, every PHV and egress packet equal to the model, lane latency 55 cycles, no unknown handshake or field of a valid segment | `make gates` |
 | Realigner core and header unit netlists from an unknown state | pass | pass in their unit testbenches on seeds 1 and 2 | `make gates-units` |
 | Register commit or readback naming a stage that is not built, 4-stage build | SLVERR and no slot | SLVERR and no slot for stages 4 to 15 on every table but the start entry | `make test` (`cfg_stages`) |
-| Whole block at 11 stages, the fewest the fixed parse graph allows | passes | passes on seeds 1 and 2 under both simulators, lane entry to PHV valid 51 cycles | `make test` (`top_smoke_s11`, `top_errors_s11`) |
-| Soak with every stress at once (sizes 64 to 9,216 bytes, packet sets, receive errors, bus faults, egress ready dropped, match-action delays and edits, register reads, deparse bank switches, one or two resets) | no data corruption or hang | none on seeds 1 to 8 (1,500 packets each) on this release, seeds 4 to 8 run by hand. Before the last deparser changes also none on seeds 9 to 16, on 20,000 packets (seed 1) and on 3 seeds under Verilator | `make test` (`top_soak`) |
-| Requests that meet on one register, counter or bank (the table of the specification) | the stated outcome | as stated, including parity at commit and on short and wide actions, discarded dropped returns, pairing waits of 5,000 cycles and a bank switch with returns in flight | `make test` (`top_collide_*`) |
+| Whole block at 11 stages, the fewest the fixed parse graph allows | passes | passes on seed 1 in CI (release 1.1: seeds 1 and 2 under both simulators), lane entry to PHV valid 51 cycles | `make test` (`top_smoke_s11`, `top_errors_s11`), `make regress` (seed 2) |
+| Soak with every stress at once (sizes 64 to 9,216 bytes, packet sets, receive errors, bus faults, egress ready dropped, match-action delays and edits, register reads, deparse bank switches, one or two resets) | no data corruption or hang | none on seed 1 on this release. Release 1.1: none on seeds 1 to 8 (1,500 packets each), and before its last deparser changes none on seeds 9 to 16, on 20,000 packets (seed 1) and on 3 seeds under Verilator | `make coverage` (`top_soak`), `make regress` (seeds 1 to 3) |
+| Requests that meet on one register, counter or bank (the table of the specification) | the stated outcome | as stated, including parity at commit and on short and wide actions, discarded dropped returns, pairing waits of 5,000 cycles and a bank switch with returns in flight | `make coverage` (`top_collide_*`) |
 | Deparser netlists equal to their RTL after synthesis | equal | equal: `ppu_dprs_eng`, `ppu_dprs_pair`, `ppu_dprs_cmp`, `ppu_csum_upd`, and with sub-units as black boxes `ppu_dprs_rlgn_core`, `ppu_dprs_rlgn`, `ppu_dprs_hdr` (pulse guard off) and `ppu_dprs` | `make eq-unit` |
 
 ### Formal proofs
