@@ -239,18 +239,26 @@ were not run again. The layout runs are older (see Layout below).
 | Register port, no deadlock: a write response within 16 cycles not spent waiting for a slot, a read response within 16, AW, W and AR taken within 16 cycles of the previous response | abc pdr | unbounded, whole unit, other ports free | proved |
 | Register port: no combinational path from an input other than `rst_n` to an AXI output | structural check in Yosys | not applicable | holds |
 | Deparser pairing, one bank: fills and kept buffer packets follow the kept pairs of the ID rule with resynchronisation, in order, none extra or duplicated (`pair:order`, `pair:sops`), mismatches, drops, deparse errors and finishes within the rule's (`pair:events`) | smtbmc bitwuzla | bounded, 8 cycles, 2 read segments of 8 bytes | holds |
-| Deparser pairing, banks: the n-th buffer packet taken has the bank of the n-th lane entry, the counts never underflow, a pair whose banks differ is never kept, forced discards only of old-bank packets with no record queued (`pair:bank`) | smtbmc bitwuzla | bounded, 8 cycles, one bank turn a run | holds |
+| Deparser pairing, banks: the n-th buffer packet taken has the bank of the n-th lane entry, the counts never underflow, a pair whose banks differ is never kept, a pairing cycle takes packets of one bank only, forced discards only of old-bank packets with no record queued (`pair:bank`) | smtbmc bitwuzla | bounded, 8 cycles, one bank turn a run | holds |
 | PTP field and checksum sum (`ppu_dprs_ptp_sum`): the field is `base + now` and the checksum word is the RFC 1624 value from the sum of the field's own words, the UDP zero case included, for every input with true word sums of `base` and `now` (`ptp_sum:equal`). The sum of the field words is shown equal to the shortcut form in `ptp_sum:direct` from four arithmetic laws, each proved over all its inputs (`ptp_sum:fold`, `step`, `link`, `residue`) | smtbmc yices and bitwuzla | unbounded, combinational, one step | proved |
 
 The header queue, realigner and register port properties are also
 concurrent assertions in the units' bound checkers, which run in the
 simulation tests. The pairing checker asserts the counts (fills against
 kept pairs, mismatches and discards), the bank of each buffer packet
-against a queue of lane entries, and that a pair whose banks differ is
-never kept. Pairing order is checked end to end by the realigner checker.
-`make formal` ran its 15 tasks on 2026-12-21 in about 4.5 minutes on 8
-cores, the longest being the realigner byte check (251 s) and the pairing
-order checks (190 s and 154 s), against a limit of 600 s a task.
+taken and waiting against a queue of lane entries, that a pair whose
+banks differ is never kept, and that a pairing cycle takes one bank. The
+bank checker asserts the end of a switch within its bound. The checksum
+shortcut is also a concurrent assertion next to every sum unit of the
+egress register. Pairing order is checked end to end by the realigner
+checker. `make formal` runs 22 tasks. Before the PTP tasks joined, its 15
+tasks took 482 s on 2 cores on 2026-12-21, the longest being the realigner
+byte check (278 s), against a limit of 600 s a task. The PTP sum tasks
+passed on the release RTL, `ptp_sum:equal` in 74 s. The pairing tasks
+passed on the release's pairing RTL (`pair:order` 552 s and `pair:sops`
+524 s on a machine loaded 20 to 40 deep). A run of all 22 on the release
+RTL on that loaded machine timed out four long tasks at 600 s, so the whole
+set was not run again on a quiet machine before release.
 
 ### Layout
 
