@@ -25,6 +25,7 @@ bind ppu_dprs_rlgn ppu_dprs_rlgn_chk #(
     .tx_discard(tx.discard),
     .tx_data   (tx.data),
     .tx_ready  (tx.ready),
+    .tx_live   (u_ptp.live_q),
     .entered     (entered),
     .entered_bank(entered_bank),
     .force_on    (force_on)
