@@ -131,6 +131,18 @@ def list_line(test_list, words, timeout):
     return " ".join([name, fields[1], fields[2], seed] + [shlex.quote(o) for o in options])
 
 
+def listed_timeout(test_list, name):
+    """The time limit that a test's own line in the list gives, or 0."""
+    for line in test_list.read_text().splitlines():
+        fields = shlex.split(line, comments=True)
+        if fields and fields[0] == name:
+            for option in fields[4:]:
+                if option.startswith("timeout="):
+                    return float(option.split("=", 1)[1])
+            return 0.0
+    return 0.0
+
+
 def not_in_ci(rows):
     """The tests that mutants name stay in CI (make test or make coverage)."""
     sys.path.insert(0, str(ROOT / "dv"))
@@ -191,6 +203,9 @@ def run_test(row, folder, timeout, env, build_cmd):
     if code != 0:
         return "build error", f"see {rel(build_log)}"
 
+    # A top-level test keeps the longer limit of its own line, because its
+    # model build alone takes a few minutes
+    timeout = max(timeout, listed_timeout(folder / "dv" / "tests.list", row["test_words"][0]))
     test_list = folder / "dv" / "mutants" / "run.list"
     test_list.write_text(list_line(folder / "dv" / "tests.list", row["test_words"], timeout) + "\n")
     empty = folder / "dv" / "mutants" / "no_known_issues.list"
