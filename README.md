@@ -387,11 +387,6 @@ Equivalence and gate level:
 
 Configuration banks:
 
-- The end of a switch also waits for the kept packets that pairing took in
-  the same cycle as the last old buffer packet, at most two of the new
-  bank. With the egress stalled on them the end can come later than the 64
-  cycles after the last old finish that the specification allows. This
-  was found by reading the design and has not been seen in a test.
 - The top-level bank checker holds a bank from lane entry until the
   packet's PHV has left and its buffer packet has been read. The time a
   return spends in the header engines after that is not covered, and the
@@ -412,25 +407,40 @@ Configuration banks:
   (`make synth-unit UNIT=ppu_stage`).
 - Mutants m02 and m16 left the table because the banks removed their
   lines, and were not replaced, so the release 1.0 draw now holds 28 rows.
-  Mutants m31, m35 and m39 are killed by the realigner test's limit on a
-  pending switch, and m37 by a checker assertion, rather than by a data
-  comparison.
+  Mutant m31 is killed by the realigner test's limit on a pending switch,
+  m35 and m39 by the bank checker's bound on the end of a switch, m37, m42
+  and m45 by checker assertions, rather than by a data comparison. m45 is
+  caught only by the top-level switch-end test, which takes about three
+  CPU minutes, so its mutant run keeps that test's own time limit instead
+  of the 240 s of the other rows.
 
 CI time:
 
-- The test command is over the 40-minute aim on 8 cores. In the last run
-  of `.ci/run`, `make lint test elab` took 36 minutes, of which `make test`
-  took 33 (15,400 s of simulation over 108 runs, the longest
-  `bank_c1_short` at 584 s), and `make coverage` 23 minutes, so with
-  `make formal` (4.5 minutes) and `make mutants` (4 minutes) the whole run
-  takes about 70 minutes. That run failed in `make coverage` on the ID wrap
-  cover point, which missed a wrap entering in one cycle with ID 0xFFFF.
-  After its correction `make coverage`, `make formal` and `make mutants`
-  passed, run separately in the same clone. On
-  a 2-core machine `make test` alone would take about two hours, the hard
-  limit of a CI run. The bank tests added about a third of the simulation
-  time. Moving the long line-rate forms to `make load` and keeping one
-  seed of each bank test in CI would shorten it, which has not been done.
+- `.ci/run` took 50 minutes (3,004 s) under `taskset -c 0,1` on
+  2026-12-21, in a fresh clone with an empty HOME: lint 148 s, test 330 s,
+  elab 5 s, coverage 1,587 s, formal 482 s, mutants 452 s, setup 14 s.
+  That run was of the CI layout of this release before the PTP tests, the
+  switch-end test, the seven PTP proof tasks and ten mutants joined it,
+  which we estimate at 12 to 14 more minutes from their run times. The
+  whole release was not timed on 2 cores, and no run was timed on 8 cores
+  alone (our estimate is about 25 minutes). Other work shared the machine
+  during the 2-core run.
+- `make regress` was started on the release RTL on 2026-12-21 and had not
+  finished when this release was written. `top_mix` seed 1, `bank_c1_short`,
+  `bank_switch_mix`, `bank_load_line64` and `bank_switch_line64` passed
+  in it. The other seeds last passed on release 1.1's RTL, and
+  `top_line64` and `top_mix` seed 2 were not run on this release.
+- Branch coverage fell from 96.7% to 92.2% because the unit benches left
+  the coverage set (their Verilator coverage builds cost 5 to 17 CPU
+  minutes each). Adding `lane` back would bring it to about 96%.
+- `bank_switch_mix` runs under the simulator in CI because under Verilator
+  it runs out of its 900 packets after 7 of its 8 switches, so
+  `make regress SIM=verilator` fails on it. This is a test length issue.
+- `top_cfg` and `top_collide_wait` ran past their 400 s limits on a machine
+  loaded about 40 deep. Their limits may be tight on a slow machine.
+- The formal tasks `rlgn:bytes`, `rlgn:packets`, `pair:order` and
+  `pair:sops` run close to their 600 s limit on a loaded machine (they
+  took 278 s and less on a quiet core).
 
 Layout flow:
 
