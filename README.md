@@ -193,8 +193,8 @@ were not run again. The layout runs are older (see Layout below).
 | --- | --- | --- | --- |
 | Lane entry to PHV valid | one constant, at most 56 cycles | 55 cycles on every packet and error path, unchanged by the banks and the PTP update | `make test` (`top_smoke`, `lane`), `make coverage` (`top_errors`, `bank_*`, `top_ptp_*`) |
 | Receive SOP beat to PHV valid at line rate | at most 72 cycles | 60 to 61 cycles (64-byte frames), at most 62 in the mix and the uniform mix, at most 67 in the other tests; 60 to 61 with a PTP update in every segment | `make regress` (`top_line64`, `top_mix`), `make load` (`top_uniform`, `top_ptp_rate_load`) |
-| Header queue overflow, 20,000 64-byte frames at 595.2 Mpps | 0, every PHV delivered | 0, 20,000 PHVs (release 1.1's run) | `make regress` (`top_line64`) |
-| Header queue overflow, 20,000-packet mix at 400 Gb/s, 90% 64-byte frames | 0, every PHV delivered | 0, 20,000 PHVs on seed 1 on this release, bus to PHV 60 to 62 cycles (seed 2 from release 1.1) | `make regress` (`top_mix`) |
+| Header queue overflow, 20,000 64-byte frames at 595.2 Mpps | 0, every PHV delivered | 0, 20,000 PHVs, bus to PHV 60 to 61 cycles, lane latency 55 cycles | `make regress` (`top_line64`) |
+| Header queue overflow, 20,000-packet mix at 400 Gb/s, 90% 64-byte frames | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, bus to PHV 60 to 62 cycles | `make regress` (`top_mix`) |
 | Header queue overflow, 20,000 frames drawn uniformly from 64 to 9,216 bytes at 400 Gb/s | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, every packet out once, in order, bodies unchanged | `make load` (`top_uniform`) |
 | Return accepted to first egress segment | at most 32 cycles | 24 to 26 cycles over 300 isolated packets (no edit, 64 bytes inserted, 64 removed, largest header region), one more than release 1.1 for the PTP egress register; 24 cycles with PTP updates | `make coverage` (`top_dp_latency`, `top_ptp_latency`) |
 | Deparser throughput, egress ready paced at 400 Gb/s, 1 to 64 bytes inserted in every packet | the throughput rule of the specification | no short run, 1.000 of 400 Gb/s over the owed cycles, small-frame and uniform mix | `make load` (`top_insert_small_load`, `top_insert_uniform_load`) |
@@ -426,10 +426,11 @@ CI time:
   alone (our estimate is about 25 minutes). Other work shared the machine
   during the 2-core run.
 - `make regress` was started on the release RTL on 2026-12-21 and had not
-  finished when this release was written. `top_mix` seed 1, `bank_c1_short`,
-  `bank_switch_mix`, `bank_load_line64` and `bank_switch_line64` passed
-  in it. The other seeds last passed on release 1.1's RTL, and
-  `top_line64` and `top_mix` seed 2 were not run on this release.
+  finished when this release was written. The longest runs came first and
+  passed: `top_line64`, `top_mix` (seeds 1 and 2), `top_soak` (seeds 1 and
+  2), `bank_c1_short`, `bank_switch_mix` and `bank_switch_line64` (seeds 1
+  and 2) and `bank_load_line64`. The other seeds last passed on release
+  1.1's RTL (their first seeds pass in CI on this release).
 - Branch coverage fell from 96.7% to 92.2% because the unit benches left
   the coverage set (their Verilator coverage builds cost 5 to 17 CPU
   minutes each). Adding `lane` back would bring it to about 96%.
