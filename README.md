@@ -278,9 +278,11 @@ tree it has no latency, so the synthesis figures do not move. This replaces
 the release 1.0 budget, which measured minimum input delays from the ideal
 clock edge and gave every input bit of a wide unit a hold chain.
 
-Only `ppu_dprs_cmp` was laid out under this budget, on 2026-12-20 and 21 by
-`make pnr-unit UNIT=ppu_dprs_cmp`, with the keep-mask scan split at its
-first register. Its port clock latency came out at 280 to 320 ps at WC and
+Only `ppu_dprs_cmp` and the PTP egress register `ppu_dprs_ptp` were laid
+out under this budget, on 2026-12-20 and 21 by `make pnr-unit`, the first
+with the keep-mask scan split at its first register, the second on the RTL
+of release 1.2 (port clock latency 190 to 214 ps at WC and 112 to 131 ps at
+BC, 30 minutes). Its port clock latency came out at 280 to 320 ps at WC and
 170 to 198 ps at BC. The other rows are release 1.0's runs of 2026-12-20,
 under the old budget and on release 1.0's RTL. The banks changed
 `ppu_hq`, `ppu_stage`, `ppu_phv`, `ppu_cfg` and `ppu_dprs_pair`, which were
@@ -292,6 +294,7 @@ not laid out again.
 | `ppu_seg` | 134,116 | +943.9 ps | +51.6 ps | +1367.1 ps | +7.2 ps | 0 | 0 | yes |
 | `ppu_stage` (both lanes) | 333,039 and 6 RAMs | +202.3 ps | +40.9 ps | +1312.9 ps | +5.3 ps | 0 | 0 | yes |
 | `ppu_csum_upd` | 104,091 | +604.6 ps | +75.5 ps | +1536.9 ps | +9.5 ps | 0 | 0 | yes |
+| `ppu_dprs_ptp` (port clock budget, release 1.2) | 60,559 | +452.9 ps | +30.0 ps | +1385.6 ps | +10.4 ps | 0 | 0 | yes |
 | `ppu_dprs_cmp` (port clock budget) | 152,167 | +940.5 ps | +72.4 ps | +1986.1 ps | +10.8 ps | 0 | 0 | yes |
 | `ppu_hq` (second run) | 510,868 | +223.3 ps | +61.5 ps | +1153.7 ps | +6.9 ps | 0 | 0 | yes |
 | `ppu_phv` (second run) | 548,581 | -115.4 ps | +43.2 ps | +1167.8 ps | -0.7 ps | 0 | 0 | yes |
