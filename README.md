@@ -417,6 +417,33 @@ Configuration banks:
   CPU minutes, so its mutant run keeps that test's own time limit instead
   of the 240 s of the other rows.
 
+PTP transparent clock:
+
+- @@SYNTH_PTP@@
+- The egress register `ppu_dprs_ptp` meets 333 MHz alone by only +20.6 ps
+  with ideal clocks (`make synth-unit UNIT=ppu_dprs_ptp`), on the path
+  from the `ts` port through its 600 ps input delay into the registered
+  word sum of the time. Its layout meets every check.
+- The header engine and the realigner core, which the feature changed, were
+  not laid out. The engine did not route in release 1.0 and the core is
+  beyond the layout run (see Layout and timing). `make eq-unit` was not run
+  on any deparser unit of this release, and `make gates` and
+  `make gates-units` were not run.
+- The coverage figures were measured on the RTL before its last two
+  changes: the fast adder of the PTP field (proved again in `make formal`)
+  and the register of the bytes ahead of each SOP in the realigner. Both
+  passed the realigner and PTP tests after the change.
+- A record whose payload offset lies past the end of its buffer packet,
+  which the parse rules never produce, leaves with `H' + L - H` bytes, and
+  a PTP field beyond that end would be written into the next packet. The
+  realigner checker asserts that this never happens.
+- The specification lets a return accepted within two cycles after a write
+  of `PTP_DELAY_HI` or `PTP_BYTE_TIME` use either value. The register port
+  presents a write two cycles after its handshake, and the header engines
+  take both values in the cycle of acceptance.
+- The header-record queue grew from 310 to 582 bits a record pair for the
+  PTP job, so it uses 10 instead of 5 register-file macros.
+
 CI time:
 
 - `.ci/run` took 50 minutes (3,004 s) under `taskset -c 0,1` on
