@@ -455,12 +455,15 @@ CI time:
   whole release was not timed on 2 cores, and no run was timed on 8 cores
   alone (our estimate is about 25 minutes). Other work shared the machine
   during the 2-core run.
-- `make regress` was started on the release RTL on 2026-12-21 and had not
-  finished when this release was written. The longest runs came first and
-  passed: `top_line64`, `top_mix` (seeds 1 and 2), `top_soak` (seeds 1 and
-  2), `bank_c1_short`, `bank_switch_mix` and `bank_switch_line64` (seeds 1
-  and 2) and `bank_load_line64`. The other seeds last passed on release
-  1.1's RTL (their first seeds pass in CI on this release).
+- `make regress` ran on 2026-12-21 on the release RTL before its last
+  checker assertions and was stopped after 27 of its 116 runs to free the
+  machine. The 23 runs it judged passed, the longest first: `top_line64`,
+  `top_mix` (seeds 1 and 2), `top_soak` (1 to 3), `bank_c1_short`,
+  `bank_switch_mix`, `bank_switch_line64`, `bank_c2`, `bank_c3` and
+  `bank_hq` (1 and 2 each), `bank_load_line64`, `bank_returns` (1),
+  `bank_reset` (2) and `bank_switch_end`. Four runs were stopped unjudged.
+  The other seeds last passed on release 1.1's RTL, and every test's CI
+  seed passes on this release.
 - Branch coverage fell from 96.7% to 92.2% because the unit benches left
   the coverage set (their Verilator coverage builds cost 5 to 17 CPU
   minutes each). Adding `lane` back would bring it to about 96%.
