@@ -136,8 +136,11 @@ module ppu_dprs_pair_chk
       end
       // Every waiting packet's bank is known, taken in this cycle or not
       for (int g = 1; g <= PAIRS; g++) begin
-        if (g <= entry_fifo.size() + int'(taken_n) && g > int'(taken_n)) begin
-          if (entry_fifo[g-1-int'(taken_n)] != buf_bank[g]) waiting = 1'b0;
+        automatic int at = g - 1 - int'(taken_n);
+        automatic logic bank_at;
+        if (at >= 0 && at < entry_fifo.size()) begin
+          bank_at = entry_fifo[at];
+          if (bank_at != buf_bank[g]) waiting = 1'b0;
         end
       end
       for (int k = 0; k < int'(entered); k++) entry_fifo.push_back(entered_bank);
