@@ -217,9 +217,9 @@ were not run again. The layout runs are older (see Layout below).
 | Bank edges (queue discards at the switch, returns naming the wrong bank, drops and deparse errors on both sides, live commit while pending, readback of both banks, refused requests, reset while pending) | the outcomes of the specification | as specified | `make coverage` (`bank_hq`, `bank_returns`, `bank_regs`, `bank_reset`), `make load` (`bank_wrap`) |
 | End of a switch with the last old-bank packet paired together with two new-bank packets and the egress held on them | within 64 cycles of the last old finish | 5 cycles after the last old packet's last segment (release 1.1's RTL: 413 cycles) | `make coverage` (`bank_switch_end`) |
 | RTL mutants, 30 drawn in release 1.0, 15 in control logic, and 10 drawn from the lines the banks changed, 5 in control logic | every one killed, proved equivalent or waived (at most two) | 38 in the table (two 1.0 rows left it when the banks removed their lines): 34 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met | met by the layout estimate with +27 ps, but not by ideal clocks before repair: worst slack -322.3 ps (TNS -3,839.5 ps) into the pairing stage's lane-entry count `wait_q` (see the known issues). Release 1.0: +169.8 and +5 ps | `make synth` |
+| Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met | not met with ideal clocks before repair: worst slack -364.2 ps (TNS -7,449.6 ps, 54 endpoints), every one on the realigner's PTP preparation ahead of the skid buffer (see the known issues); met by the layout estimate with +56 ps. The pairing count path of release 1.1 (-322.3 ps) no longer fails. The first run of this release had -127.0 ps, on the egress register's field add, since rebuilt | `make synth` |
 | Stage loop paths (c0 shift, c2 match with the bank select, c3 next offset) | 3.0 ns met | +713.8, +684.7 and +743.7 ps (release 1.0: +733.4, +432.6 and +656.2 ps) | `make synth` |
-| Size | none | 4,362,447 cells, 956,703 registers, 774,244 um2 including the same 206 RAM macros, against release 1.0's 3,980,866 cells, 908,400 registers and 727,645 um2 (+9.6% cells, +48,303 registers, +6.4% area, most of it the second bank of TCAM words and short actions) | `make synth` |
+| Size | none | 4,473,591 cells, 968,731 registers, 788,760 um2 including 211 RAM macros (72 fakeram7_64x256 and 139 fakeregfile_64x64), against release 1.1's 4,362,447 cells, 956,703 registers, 774,244 um2 and 206 macros (+2.5% cells, +12,028 registers, +1.9% area, most of it the PTP jobs in the header records and the realigner and the egress register) | `make synth` |
 | Control outputs after reset from an unknown state | every one known | every valid, ready, AXI response and irq known from the first cycle after reset, on the RTL and on the 12-stage netlist | `make gates` |
 | Gate-level smoke test, 12 stages | passes | passes on seeds 1 and 2, 120 packets each, every PHV and egress packet equal to the model, lane latency 55 cycles, no unknown handshake or field of a valid segment | `make gates` |
 | Realigner core and header unit netlists from an unknown state | pass | pass in their unit testbenches on seeds 1 and 2 | `make gates-units` |
@@ -419,7 +419,19 @@ Configuration banks:
 
 PTP transparent clock:
 
-- @@SYNTH_PTP@@
+- Whole-block synthesis misses 333 MHz with ideal clocks before repair by
+  364.2 ps (TNS -7,449.6 ps) on 54 endpoints, all in the realigner's PTP
+  preparation, where a beat is formed ahead of the skid buffer: the bytes
+  ahead of each SOP times the packet's byte time, the add to `base` and
+  the word sum of the result, about 3.1 ns in one cycle. It meets by the
+  layout estimate (+56 ps). This is the second attempt. The first run of
+  the release RTL missed by 127.0 ps on the egress register's field add
+  (fixed by a parallel-prefix adder, now well clear) and by 89.0 ps on this
+  path, and registering the bytes ahead at the plan stage did not recover
+  it (`make synth-unit UNIT=ppu_dprs_rlgn_core` gives -312.7 ps). The next
+  step is to form the product a stage earlier, or to take the word sum of
+  the new base from the word sums of `base` and the offset less the add's
+  carry, as the egress register does.
 - The egress register `ppu_dprs_ptp` meets 333 MHz alone by only +20.6 ps
   with ideal clocks (`make synth-unit UNIT=ppu_dprs_ptp`), on the path
   from the `ts` port through its 600 ps input delay into the registered
@@ -442,7 +454,7 @@ PTP transparent clock:
   presents a write two cycles after its handshake, and the header engines
   take both values in the cycle of acceptance.
 - The header-record queue grew from 310 to 582 bits a record pair for the
-  PTP job, so it uses 10 instead of 5 register-file macros.
+  PTP job, which adds 5 register-file macros (211 in all).
 
 CI time:
 
