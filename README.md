@@ -7,14 +7,18 @@ packet header vector (PHV), and rebuilds each packet from the PHV returned
 by the match-action pipeline and the packet held in an external buffer. One
 333 MHz clock drives the whole block, with ASAP7 as the reference PDK.
 
-This is release 1.1. It adds configuration banks to release 1.0: the block
-holds two whole parse graphs, each with its deparse program, and software
-loads the standby one under traffic and switches with one register write.
-Every feature of the requirements is built and runs at the top level, and
-no data corruption or hang is known. The layout does not meet every figure:
-three units miss timing after two attempts each, the header engine does
-not route, the realigner core is laid out only in part, and the units that
-the banks changed were not laid out again (see the known issues).
+This is release 1.2. It adds a one-step IEEE 1588 transparent clock to
+release 1.1: the deparser adds each selected PTP event message's residence
+time to its correctionField and adjusts the UDP checksum that covers it.
+It also makes CI fit a two-core machine, moves the pairing counts off the
+pairing decision, and bounds the end of a bank switch as specified. Every
+feature of the requirements is built and runs at the top level, and no
+data corruption or hang is known. Synthesis misses 333 MHz with ideal
+clocks on the realigner's PTP preparation after two attempts, and the
+layout does not meet every figure: three units miss timing after two
+attempts each, the header engine does not route, the realigner core is
+laid out only in part, and most units changed since release 1.0 were not
+laid out again (see the known issues).
 
 ```
  rx bus, rx_ts ──► ppu_seg ──► ppu_hq ──► lane 0: stage 0 … stage 11 ──► ppu_phv ──► PHV out (2 slots)
