@@ -222,7 +222,7 @@ were not run again. The layout runs are older (see Layout below).
 | End of a switch with the last old-bank packet paired together with two new-bank packets and the egress held on them | within 64 cycles of the last old finish | 5 cycles after the last old packet's last segment (release 1.1's RTL: 413 cycles) | `make coverage` (`bank_switch_end`) |
 | RTL mutants, 30 drawn in release 1.0, 15 in control logic, and 10 drawn from the lines the banks changed, 5 in control logic | every one killed, proved equivalent or waived (at most two) | 38 in the table (two 1.0 rows left it when the banks removed their lines): 34 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met | not met with ideal clocks before repair: worst slack -364.2 ps (TNS -7,449.6 ps, 54 endpoints), every one on the realigner's PTP preparation ahead of the skid buffer (see the known issues); met by the layout estimate with +56 ps. The pairing count path of release 1.1 (-322.3 ps) no longer fails. The first run of this release had -127.0 ps, on the egress register's field add, since rebuilt | `make synth` |
-| Stage loop paths (c0 shift, c2 match with the bank select, c3 next offset) | 3.0 ns met | +713.8, +684.7 and +743.7 ps (release 1.0: +733.4, +432.6 and +656.2 ps) | `make synth` |
+| Stage loop paths (c0 shift, c2 match with the bank select, c3 next offset) | 3.0 ns met | +559.3, +691.5 and +724.7 ps (release 1.1: +713.8, +684.7 and +743.7 ps); the header engine's checksum terms +23.6 ps | `make synth` |
 | Size | none | 4,473,591 cells, 968,731 registers, 788,760 um2 including 211 RAM macros (72 fakeram7_64x256 and 139 fakeregfile_64x64), against release 1.1's 4,362,447 cells, 956,703 registers, 774,244 um2 and 206 macros (+2.5% cells, +12,028 registers, +1.9% area, most of it the PTP jobs in the header records and the realigner and the egress register) | `make synth` |
 | Control outputs after reset from an unknown state | every one known | every valid, ready, AXI response and irq known from the first cycle after reset, on the RTL and on the 12-stage netlist | `make gates` |
 | Gate-level smoke test, 12 stages | passes | passes on seeds 1 and 2, 120 packets each, every PHV and egress packet equal to the model, lane latency 55 cycles, no unknown handshake or field of a valid segment | `make gates` |
