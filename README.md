@@ -258,7 +258,7 @@ egress register. Pairing order is checked end to end by the realigner
 checker. `make formal` runs 22 tasks. Before the PTP tasks joined, its 15
 tasks took 482 s on 2 cores on 2026-12-21, the longest being the realigner
 byte check (278 s), against a limit of 600 s a task. The PTP sum tasks
-passed on the release RTL, `ptp_sum:equal` in 74 s. The pairing tasks
+passed on the release RTL, `ptp_sum:equal` in 174 s. The pairing tasks
 passed on the release's pairing RTL (`pair:order` 552 s and `pair:sops`
 524 s on a machine loaded 20 to 40 deep). A run of all 22 on the release
 RTL on that loaded machine timed out four long tasks at 600 s, so the whole
