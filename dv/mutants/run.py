@@ -112,15 +112,19 @@ def check_lines(rows, root):
 
 # TEST LIST
 
-def list_line(test_list, words, timeout):
-    """The tests.list line of a test, on one seed, with plusargs replaced."""
-    name, seed, overrides = words[0], words[1], words[2:]
+def list_fields(test_list, name):
+    """The words of a test's line in the list."""
     for line in test_list.read_text().splitlines():
         fields = shlex.split(line, comments=True)
         if fields and fields[0] == name:
-            break
-    else:
-        raise TableError(f"test {name} is not in {test_list}")
+            return fields
+    raise TableError(f"test {name} is not in {test_list}")
+
+
+def list_line(test_list, words, timeout):
+    """The tests.list line of a test, on one seed, with plusargs replaced."""
+    name, seed, overrides = words[0], words[1], words[2:]
+    fields = list_fields(test_list, name)
     options = fields[4:]
     for plusarg in overrides:
         key = plusarg.split("=", 1)[0]
@@ -133,13 +137,9 @@ def list_line(test_list, words, timeout):
 
 def listed_timeout(test_list, name):
     """The time limit that a test's own line in the list gives, or 0."""
-    for line in test_list.read_text().splitlines():
-        fields = shlex.split(line, comments=True)
-        if fields and fields[0] == name:
-            for option in fields[4:]:
-                if option.startswith("timeout="):
-                    return float(option.split("=", 1)[1])
-            return 0.0
+    for option in list_fields(test_list, name)[4:]:
+        if option.startswith("timeout="):
+            return float(option.split("=", 1)[1])
     return 0.0
 
 
