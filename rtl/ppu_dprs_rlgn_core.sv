@@ -798,8 +798,32 @@ module ppu_dprs_rlgn_core
       merged.ptp[s].base = wire_base[s];
       merged.ptp[s].en   = funnel_valid[s] && funnel_sop[s] && funnel_ptp[s].en;
       merged.ptp[s].miss = funnel_valid[s] && funnel_sop[s] && funnel_ptp[s].miss;
-      merged.ptp_sum[s]  = word_sum(wire_base[s]);
+      merged.ptp_sum[s]  = '0;
     end
+  end
+
+  // BEAT REGISTER
+  // The word sum of each wire base is taken a cycle after the multiply and
+  // the base add, because the three do not fit one cycle.
+  logic  beat_valid_q;
+  beat_t beat_q;
+  beat_t timed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+    end else if (advance) begin
+      beat_valid_q <= |funnel_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance && (|funnel_valid)) beat_q <= merged;
+  end
+
+  always_comb begin
+    timed = beat_q;
+    for (int s = 0; s < EGRESS_SEGS; s++) timed.ptp_sum[s] = word_sum(beat_q.ptp[s].base);
   end
 
   // EGRESS SKID
@@ -816,8 +840,8 @@ module ppu_dprs_rlgn_core
   ) u_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (advance && (|funnel_valid)),
-      .push_data(merged),
+      .push     (advance && beat_valid_q),
+      .push_data(timed),
       .full     (skid_full),
       .valid    (skid_valid),
       .data     (skid_beat),
