@@ -616,12 +616,13 @@ the SOP are ``B``, the valid bytes of segments 0 to ``s - 1`` of that beat
 (64, or ``tx_bytes`` at an EOP) plus 24 for each EOP among them, which covers
 the preamble, FCS and gap of each frame that ends ahead of it. Then
 
-``E = ts(m - 2) + floor(B x PTP_BYTE_TIME / 2^16)``
+``E = ts(m - 3) + floor(B x PTP_BYTE_TIME / 2^16)``
 
-where ``ts(m - 2)`` is the value of ``ts`` two cycles before the take. The
-two-cycle lag, like the fixed latencies of the MACs, is a constant that
+where ``ts(m - 3)`` is the value of ``ts`` three cycles before the take. The
+three-cycle lag, like the fixed latencies of the MACs, is a constant that
 software folds into ``PTP_DELAY``. Four frames that start in one beat get
-four egress times.
+four egress times. Releases before 1.4 had a lag of two cycles, and the
+third cycle registers ``ts`` at the port.
 
 Exactly one checksum word is adjusted, or none. It is the L4 checksum of the
 innermost level (inner ahead of outer) whose slot comes ahead of the PTP

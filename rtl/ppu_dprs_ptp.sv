@@ -101,14 +101,17 @@ module ppu_dprs_ptp
   endfunction
 
   // TIME
-  // The time is registered once here and once more with the beat, which
-  // gives the lag of two cycles from the sample to the take.
+  // The time is registered at the port, again with its word sum and once
+  // more with the beat, which gives the lag of three cycles from the sample
+  // to the take. The port register keeps the word sum off the input delay.
+  logic [TS_W-1:0] ts_port_q;
   logic [TS_W-1:0] ts_q;
   logic [    15:0] ts_sum_q;
 
   always_ff @(posedge clk) begin
-    ts_q     <= ts;
-    ts_sum_q <= word_sum(ts);
+    ts_port_q <= ts;
+    ts_q      <= ts_port_q;
+    ts_sum_q  <= word_sum(ts_port_q);
   end
 
   // BEAT REGISTER STATE
