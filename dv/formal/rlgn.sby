@@ -15,7 +15,7 @@ deep_packets: mode bmc
 deep_bytes: mode bmc
 deep_reach: mode cover
 wrap_reach: mode cover
-depth 10
+depth 11
 deep_packets: depth 12
 deep_bytes: depth 12
 deep_reach: depth 12

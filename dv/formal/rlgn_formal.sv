@@ -177,7 +177,7 @@ module rlgn_formal
   // there leaves over three egress beats behind another packet
   // (c_three_beats, step 11). To reach it in time, these tasks hold the
   // egress ready and keep every packet (no drop, deparse error, bank
-  // mismatch or buffer error), which the tasks at depth 10 vary.
+  // mismatch or buffer error), which the tasks at depth 11 vary.
   //
   // The job index cannot wrap with three packets and four jobs. At TAG_W 3
   // the fifth packet of a run takes job 0 again with segments in reused
