@@ -12,7 +12,7 @@ FORMAL_DIR   := dv/formal
 # pair:reach_wrap 32). The PTP sum tasks chain: equal assumes what direct
 # proves, and direct what the four lemma tasks prove. rlgn:wrap_reach is
 # left out. It only shows the depth that the store and job wrap need (step
-# 16 at seven packets a run), which the deep realigner tasks do not reach.
+# 17 at seven packets a run), which the deep realigner tasks do not reach.
 FORMAL_TASKS := $(FORMAL_DIR)/rlgn.sby:bytes $(FORMAL_DIR)/rlgn.sby:packets \
     $(FORMAL_DIR)/pair.sby:order $(FORMAL_DIR)/rlgn.sby:deep_bytes $(FORMAL_DIR)/pair.sby:sops \
     $(FORMAL_DIR)/ptp_sum.sby:equal $(FORMAL_DIR)/pair.sby:order_wrap $(FORMAL_DIR)/hq.sby:order \

@@ -16,10 +16,10 @@ deep_bytes: mode bmc
 deep_reach: mode cover
 wrap_reach: mode cover
 depth 11
-deep_packets: depth 12
-deep_bytes: depth 12
-deep_reach: depth 12
-wrap_reach: depth 17
+deep_packets: depth 13
+deep_bytes: depth 13
+deep_reach: depth 13
+wrap_reach: depth 18
 timeout 600
 
 [engines]

@@ -173,15 +173,15 @@ module rlgn_formal
   // DEEP TASKS
   // The deep tasks run at segments of two bytes, header regions of eight
   // bytes, a store of four segments and four jobs, with at most three
-  // packets a run (TAG_W 2), to depth 12. The longest packet checked whole
+  // packets a run (TAG_W 2), to depth 13. The longest packet checked whole
   // there leaves over three egress beats behind another packet
-  // (c_three_beats, step 11). To reach it in time, these tasks hold the
+  // (c_three_beats, step 12). To reach it in time, these tasks hold the
   // egress ready and keep every packet (no drop, deparse error, bank
   // mismatch or buffer error), which the tasks at depth 11 vary.
   //
   // The job index cannot wrap with three packets and four jobs. At TAG_W 3
   // the fifth packet of a run takes job 0 again with segments in reused
-  // store entries, and leaves over three beats at step 16 at the earliest
+  // store entries, and leaves over three beats at step 17 at the earliest
   // (wrap_reach), beyond the depth these tasks finish in.
   always_comb begin
     if (check) begin
