@@ -245,10 +245,15 @@ port is one 64-bit add and a small checksum step.
   record (``ptp_job_t``) with the byte time taken at return acceptance.
 - The realigner carries the job to the segment where the packet starts,
   and where it forms a beat it adds the wire time of the bytes ahead of
-  each SOP to ``base``, so four frames in one beat get four times.
+  each SOP to ``base``, so four frames in one beat get four times. The
+  multiply and that add fill one cycle, so the word sum of the new
+  ``base`` is taken in a beat register of its own ahead of the skid
+  buffer. That register costs the deparser one cycle of latency.
 - ppu_dprs_ptp is the egress register behind the skid buffer. It holds a
   patch unit for each segment and one held set for the packet that
-  continues into the next beat. Every cycle it adds the registered ``ts``
+  continues into the next beat. ``ts`` is registered at the port, so its
+  word sum starts from a flop and not from the input delay. Every cycle it
+  adds the registered ``ts``
   to ``base`` and forms the checksum from the word sums of ``base`` and
   ``ts`` and the carry of that add, because 2^16 and 2^64 are both 1
   modulo 0xFFFF. A beat that waits for ``tx_ready`` therefore carries the
