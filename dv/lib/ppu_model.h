@@ -91,7 +91,9 @@ void model_deparse_paired(const DeparseProgram &program, bool loaded, int buffer
                           const Meta &meta, const std::vector<uint8_t> &packet, DeparseOut &out);
 
 // PTP TRANSPARENT CLOCK
-// E = ts(m - 2) + floor(B x byte_time / 2^16)
+constexpr int kPtpLag = 3;   // cycles from the sampled ts to the take
+
+// E = ts(m - kPtpLag) + floor(B x byte_time / 2^16)
 uint64_t ptp_egress_time(uint64_t ts_lag, uint32_t bytes_ahead, uint32_t byte_time);
 
 // c' = c + E - I + D, and the checksum word by RFC 1624 with a UDP result of

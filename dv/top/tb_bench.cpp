@@ -563,8 +563,8 @@ const char *const kArithNames[kArithCorners] = {
     "PTP_BYTE_TIME 0 with bytes ahead", "PTP_BYTE_TIME 1 with bytes ahead", "PTP_BYTE_TIME ffffffff at 264 bytes ahead",
     "product at or above 2^40", "product bits 39 to 16 all set", "264 bytes ahead",
     "SOP in segment 3 behind three full segments, fewer than three ends", "negative PTP_DELAY",
-    "PTP_DELAY 8000000000000000", "PTP_DELAY 7fffffffffffffff", "ts(m-2) within 2^20 before its wrap",
-    "ts(m-2) within 2^20 after its wrap", "IPv4 UDP checksum 0 sent as ffff", "IPv6 UDP checksum 0 sent as ffff",
+    "PTP_DELAY 8000000000000000", "PTP_DELAY 7fffffffffffffff", "lagged ts within 2^20 before its wrap",
+    "lagged ts within 2^20 after its wrap", "IPv4 UDP checksum 0 sent as ffff", "IPv6 UDP checksum 0 sent as ffff",
     "IPv4 UDP checksum ffff from a zero sum", "IPv6 UDP checksum ffff from a zero sum",
     "IPv4 UDP checksum 0 left 0", "product with no fraction", "product fraction 0xFFFF"};
 
@@ -636,7 +636,7 @@ uint64_t arith_stamp(Packet &packet, uint64_t ts, int64_t cycle) {
       }
       packet.arith_target = target;
       int64_t take = cycle + kArithTakeFirst + kArithTakeStep * packet.arith_beat;
-      value = target - offset - (ts + static_cast<uint64_t>(take - cycle) - 2);
+      value = target - offset - (ts + static_cast<uint64_t>(take - cycle - ppu::kPtpLag));
     }
   }
   return frame.correction + delay - value;
@@ -1204,7 +1204,7 @@ int tb_tx_present(int valid, int sop, int eop, const svBitVecVal *counts, const 
           char line[320];
           snprintf(line, sizeof line,
                    "egress packet %s (ID %u): field and checksum bytes %s in its SOP beat at cycle %lld, model %s"
-                   " for a take in this cycle (segment %d, %u bytes ahead, ts(m-2) %llx)\n",
+                   " for a take in this cycle (segment %d, %u bytes ahead, lagged ts %llx)\n",
                    packet.name.c_str(), packet.seq & 0xFFFF, seen.c_str(), cycle, want.c_str(), s,
                    bytes_ahead(valid, eop, count, s), ts_lag);
           fail("%s", line);
@@ -1451,7 +1451,7 @@ unsigned long long tb_rx_stamp(int index, int seg, unsigned long long ts, long l
     uint64_t target = (65535 - rest % 65535) % 65535;
     if (target == 0) target = 0xFFFF;
     int64_t take = cycle + kZeroTakeAfter;
-    uint64_t egress = ts + static_cast<uint64_t>(take - 2 - cycle);
+    uint64_t egress = ts + static_cast<uint64_t>(take - cycle - ppu::kPtpLag);
     packet.zero_take = take;
     return c + egress + ptp_current(bench.ptp_delay) - target;
   }
@@ -1468,6 +1468,9 @@ unsigned long long tb_rx_stamp(int index, int seg, unsigned long long ts, long l
   }
   return ts - bench.rng.below(50000);
 }
+
+// Cycles from the ts the egress time takes to the take
+int tb_ptp_lag() { return ppu::kPtpLag; }
 
 // Take cycle of the zero-checksum frame of this sequence, -1 when none
 int tb_ptp_zero_take(int seq) {

@@ -142,7 +142,7 @@ struct Packet {
   bool ptp_later_beat = false;  // part of its field left in a later beat than the SOP
   int hold = kHoldNone;         // cycles its SOP beat is held on the egress
   int64_t zero_take = -1;       // take cycle that gives it a zero checksum, sent as ffff
-  uint64_t ptp_ts_lag = 0;      // ts(m - 2) of its take
+  uint64_t ptp_ts_lag = 0;      // lagged ts of its take
   uint32_t ptp_ahead = 0;       // bytes ahead of its SOP at the take
   int ptp_full_ahead = 0;       // segments of 64 valid bytes ahead of its SOP at the take
   int arith_plan = kArithNone;

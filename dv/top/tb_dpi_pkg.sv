@@ -83,6 +83,7 @@ package tb_dpi_pkg;
   // PTP
   import "DPI-C" function void tb_ptp_reset(input longint cycle);
   import "DPI-C" function int  tb_ptp_reg(input int addr);
+  import "DPI-C" function int  tb_ptp_lag();
   import "DPI-C" function int  tb_ptp_zero_take(input int seq);
   import "DPI-C" function int  tb_ptp_count(input string what);
   import "DPI-C" function int  tb_ptp_hold_next();

@@ -46,7 +46,8 @@ module tb_tx
   logic [SEGS*SEG_CNT_W-1:0] held_bytes;
   logic [SEGS*PORT_W-1:0]    held_port;
   logic [BUS_W-1:0]          held_data;
-  logic [TS_W-1:0]           ts_past[2];   // ts one and two cycles ago
+  int                        ts_lag_cycles;
+  logic [TS_W-1:0]           ts_past[$];   // newest first, one entry a cycle of the lag
   logic [TS_W-1:0]           ts_lag;
 
   always @(posedge clk) begin
@@ -56,9 +57,9 @@ module tb_tx
     int owed;
     int ahead;
 
-    ts_lag     = ts_past[1];
-    ts_past[1] = ts_past[0];
-    ts_past[0] = ts;
+    ts_lag = ts_past[ts_lag_cycles - 1];
+    ts_past.push_front(ts);
+    void'(ts_past.pop_back());
 
     if (!rst_n) begin
       tb_ptp_reset(cycle);
@@ -147,6 +148,10 @@ module tb_tx
     ready_cycles = 0;
     busy_cycles  = 0;
     held         = 1'b0;
+    ts_lag_cycles = tb_ptp_lag();
+    if (ts_lag_cycles < 1) $fatal(1, "PTP lag of %0d cycles from the model", ts_lag_cycles);
+    ts_past = {};
+    repeat (ts_lag_cycles) ts_past.push_back('x);
   end
 
   function automatic void restart_measure();
