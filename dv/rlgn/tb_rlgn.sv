@@ -125,7 +125,7 @@ module tb_rlgn;
     return j;
   endfunction
 
-  // Field and checksum word for a take at cycle m, given ts(m - 2) and the
+  // Field and checksum word for a take at cycle m, given ts(m - 3) and the
   // bytes ahead of the SOP in the taken beat
   function automatic void ptp_expect(ptp_c p, longint unsigned time_lag, int ahead,
                                      output longint unsigned field, output int unsigned word);
@@ -604,6 +604,7 @@ module tb_rlgn;
   longint      idle_ready;
   longint unsigned ts_d1;
   longint unsigned ts_d2;
+  longint unsigned ts_d3;
   int          ptp_wait;
   int          got_missed;
 
@@ -696,7 +697,7 @@ module tb_rlgn;
               automatic longint unsigned field;
               automatic int unsigned word;
               automatic bit spill = 1'b0;
-              ptp_expect(e.ptp, ts_d2, ahead, field, word);
+              ptp_expect(e.ptp, ts_d3, ahead, field, word);
               for (int b = 0; b < 8; b++) begin
                 ptp_byte(e, s, e.ptp.field_pos + b, 8'(field >> (56 - 8 * b)), tx.ready, spill);
               end
@@ -739,6 +740,7 @@ module tb_rlgn;
         $error("ptp_missed %0d without a transfer", ptp_missed);
         errors++;
       end
+      ts_d3 = ts_d2;
       ts_d2 = ts_d1;
       ts_d1 = ts;
       if (tx.ready && pkts_out != 3'($countones(tx.valid & tx.sop))) begin
