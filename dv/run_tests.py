@@ -474,12 +474,13 @@ def main():
         return 2
     known = read_known_issues(Path(args.known_issues), env.get("TEST_SIM", ""))
 
-    # A name may carry its own seeds, as name:1,2
+    # A name may carry its own seeds, as name:1,2. A name given more than once
+    # runs the seeds of every mention, a bare mention adding the list's seeds.
     chosen = {}
     try:
         for word in args.names:
             name, _, seeds = word.partition(":")
-            chosen[name] = parse_seeds(seeds, "the command line", 0) if seeds else None
+            chosen.setdefault(name, []).append(parse_seeds(seeds, "the command line", 0) if seeds else None)
     except ListError as error:
         print(error, file=sys.stderr)
         return 2
@@ -492,7 +493,12 @@ def main():
         order = list(chosen)
         tests = sorted((t for t in tests if t["name"] in chosen), key=lambda t: order.index(t["name"]))
         for test in tests:
-            test["seeds"] = chosen[test["name"]] or test["seeds"]
+            seeds = []
+            for mention in chosen[test["name"]]:
+                for seed in test["seeds"] if mention is None else mention:
+                    if seed not in seeds:
+                        seeds.append(seed)
+            test["seeds"] = seeds
     else:
         everything = tests
         tests = select(tests, args.set)
