@@ -65,6 +65,8 @@ package tb_dpi_pkg;
   import "DPI-C" function void tb_table_parity_expect(input longint count);
   import "DPI-C" function int  tb_parity_phvs(input int model);
   import "DPI-C" function int  tb_drop_faults(input int fault);
+  import "DPI-C" function int  tb_parity_info_word(input int stage, input int part, input int index,
+                                                   input int bank);
 
   // CONFIGURATION BANKS
   import "DPI-C" function void    tb_bank_reset();

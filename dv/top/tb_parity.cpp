@@ -220,6 +220,10 @@ int tb_prio_count() { return static_cast<int>(tb::prio.log.count()); }
 
 int tb_prio_info() { return static_cast<int>(tb::prio.log.info()); }
 
+int tb_parity_info_word(int stage, int part, int index, int bank) {
+  return static_cast<int>(ppu::ParityLog::info_word(stage, part, index, bank));
+}
+
 // The meetings of the latest detection cycle, which also feed the cover points
 int tb_prio_check() {
   int64_t latest = tb::prio.log.latest_cycle();

@@ -10,10 +10,6 @@
   localparam int COLLIDE_DUPLICATE = 2;
   localparam int COLLIDE_WRONG_ID  = 3;
 
-  function automatic bit [31:0] collide_parity_info(input int stage, input int part, input int index);
-    return 32'h8000_0000 | (32'(index) << 8) | (32'(part) << 4) | 32'(stage);
-  endfunction
-
   // Entry image whose TCAM word has valid low, so no lookup can match it, or
   // the all-zero image of an entry after reset
   function automatic bit [31:0] collide_word(input int word, input bit zero);
@@ -38,8 +34,12 @@
     end
   endtask
 
-  task automatic collide_expect_parity(input int count, input bit [31:0] info, input string what);
+  // The commits of these phases write the active bank, so PARITY_INFO names it
+  task automatic collide_expect_parity(input int count, input int stage, input int part, input int index,
+                                       input string what);
     bit [31:0] value;
+    bit [31:0] info;
+    info = 32'(tb_parity_info_word(stage, part, index, tb_bank_active()));
     repeat (COLLIDE_SETTLE) @(posedge clk);
     reg_read(regs.reg_count_base + 16'(4 * COLLIDE_TBL_COUNT), value);
     if (value !== 32'(count)) fail($sformatf("%s: TBL_PARITY reads %0d, expected %0d", what, value, count));
@@ -63,7 +63,7 @@
     reg_write(regs.reg_irq_enable, 32'h1);
     collide_stage(1'b0);
     reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 1, 11, 31) | COLLIDE_BAD_PAR);
-    collide_expect_parity(1, collide_parity_info(11, 0, 31), "bad TCAM word committed with no traffic");
+    collide_expect_parity(1, 11, 0, 31, "bad TCAM word committed with no traffic");
     reg_read(regs.reg_irq_status, value);
     if (!value[0] || irq !== 1'b1) fail($sformatf("bad TCAM word committed: IRQ_STATUS %h and irq %b", value, irq));
 
@@ -77,29 +77,29 @@
     reg_read(regs.reg_rdbk_base + 16'(4 * PARITY_WORD), value);
     if (value[1:0] !== {1'b0, ~tcam_parity[0]})
       fail($sformatf("stored parity bits %b after a bad TCAM commit, expected %b", value[1:0], {1'b0, ~tcam_parity[0]}));
-    collide_expect_parity(1, collide_parity_info(11, 0, 31), "readback of the bad entry");
+    collide_expect_parity(1, 11, 0, 31, "readback of the bad entry");
 
     reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 2, 10, 30) | COLLIDE_BAD_PAR);
-    collide_expect_parity(2, collide_parity_info(10, 1, 30), "bad short action committed");
+    collide_expect_parity(2, 10, 1, 30, "bad short action committed");
     reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 3, 9, 29) | COLLIDE_BAD_PAR);
-    collide_expect_parity(4, collide_parity_info(9, 1, 29), "bad TCAM word and short action in one commit");
+    collide_expect_parity(4, 9, 1, 29, "bad TCAM word and short action in one commit");
     reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 4, 8, 28) | COLLIDE_BAD_PAR);
-    collide_expect_parity(4, collide_parity_info(9, 1, 29), "bad wide action that no packet reads");
+    collide_expect_parity(4, 9, 1, 29, "bad wide action that no packet reads");
     reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 2, 11, 31) | COLLIDE_BAD_PAR);
-    collide_expect_parity(5, collide_parity_info(11, 1, 31), "bad short action beside a bad TCAM word");
+    collide_expect_parity(5, 11, 1, 31, "bad short action beside a bad TCAM word");
     reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 1, 11, 31) | COLLIDE_BAD_PAR);
-    collide_expect_parity(5, collide_parity_info(11, 1, 31), "bad TCAM word committed bad again");
+    collide_expect_parity(5, 11, 1, 31, "bad TCAM word committed bad again");
 
     collide_stage(1'b1);
     for (int k = 0; k < 4; k++)
       reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 7, 11 - k, 31 - k));
-    collide_expect_parity(5, collide_parity_info(11, 1, 31), "good commits over the bad entries");
+    collide_expect_parity(5, 11, 1, 31, "good commits over the bad entries");
     collide_stage(1'b0);
     reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 1, 11, 31) | COLLIDE_BAD_PAR);
-    collide_expect_parity(6, collide_parity_info(11, 0, 31), "bad TCAM word after a good commit");
+    collide_expect_parity(6, 11, 0, 31, "bad TCAM word after a good commit");
     collide_stage(1'b1);
     reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 7, 11, 31));
-    collide_expect_parity(6, collide_parity_info(11, 0, 31), "entry cleared again");
+    collide_expect_parity(6, 11, 0, 31, "entry cleared again");
 
     reg_write(regs.reg_irq_status, 32'h1);
     reg_expect(regs.reg_irq_status, 32'h0, 32'h1);
