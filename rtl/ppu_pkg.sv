@@ -63,6 +63,14 @@ package ppu_pkg;
   localparam int DP_ADDR_W = 8;
   localparam int HLEN_W = 10;  // new header region, 0 to 512
 
+  // REALIGNER PAIRING
+  localparam int RLGN_PAIRS = 3;  // buffer packets paired a cycle
+  localparam int RLGN_RECORDS = 8;  // header record queue depth
+  localparam int RLGN_STORE = 32;  // segment store entries
+  localparam int RLGN_JOBS = 16;  // job table entries
+  localparam int RLGN_SEQUENCE_W = 16;  // segment sequence number
+  localparam int RLGN_COUNT_W = 20;  // packets between lane entry and pairing
+
   // REGISTER PORT
   localparam int AXI_ADDR_W = 16;
   localparam int AXI_DATA_W = 32;

@@ -1,3 +1,7 @@
+rtl/ppu_dprs_rlgn_fill_if.sv
+rtl/ppu_dprs_rlgn_window_if.sv
+rtl/ppu_dprs_rlgn_plan_if.sv
+rtl/ppu_dprs_rlgn_egress_if.sv
 rtl/ppu_dprs_fnl.sv
 rtl/ppu_dprs_pair.sv
 rtl/ppu_dprs_rlgn_skid.sv
