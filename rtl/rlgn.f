@@ -7,6 +7,7 @@ rtl/ppu_dprs_pair.sv
 rtl/ppu_dprs_rlgn_skid.sv
 rtl/ppu_dprs_rlgn_store.sv
 rtl/ppu_dprs_rlgn_plan.sv
+rtl/ppu_dprs_rlgn_output.sv
 rtl/ppu_dprs_ptp_sum.sv
 rtl/ppu_dprs_ptp.sv
 rtl/ppu_dprs_rlgn_core.sv
