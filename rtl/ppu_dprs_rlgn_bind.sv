@@ -1,4 +1,4 @@
-// Binds the checkers that read internal signals of the realigner core, skid buffer, pairing and egress register.
+// Binds the checkers that read internal signals of the realigner core and its units, skid buffer, pairing and egress register.
 bind ppu_dprs_rlgn_skid ppu_dprs_rlgn_skid_chk u_chk (
     .clk  (clk),
     .rst_n(rst_n),
@@ -9,27 +9,30 @@ bind ppu_dprs_rlgn_skid ppu_dprs_rlgn_skid_chk u_chk (
     .count(count_q)
 );
 
+// The remaining count reach spans the job table of the store and the plan
+// state, so this checker sits in the core.
 bind ppu_dprs_rlgn_core ppu_dprs_rlgn_core_chk #(
-    .EGRESS_SEGS(EGRESS_SEGS),
-    .JOBS(JOBS),
-    .SEQUENCE_W(SEQUENCE_W),
-    .SHIFT_W(SHIFT_W),
-    .REMAINING_W(REMAINING_W)
+    .EGRESS_SEGS  (EGRESS_SEGS),
+    .SEGMENT_BYTES(SEGMENT_BYTES),
+    .HEADER_BYTES (HEADER_BYTES),
+    .STORE        (STORE),
+    .JOBS         (JOBS),
+    .SEQUENCE_W   (SEQUENCE_W)
 ) u_chk (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .head     (head_q),
-    .visible  (job_visible_q),
-    .started  (started_q),
-    .seg      (seg_q),
-    .wr       (wr_q),
-    .job_full (job_full_q),
-    .job_start(job_start),
-    .job_end  (job_end),
-    .job_shift(job_shift),
-    .tx_valid (tx_valid),
-    .tx_sop   (tx_sop),
-    .tx_ptp   (tx_ptp)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .head       (window.head),
+    .visible    (window.visible),
+    .started    (u_plan.started_q),
+    .seg        (u_plan.seg_q),
+    .wr         (window.wr),
+    .job_full   (u_store.job_full_q),
+    .job_start  (u_store.job_start),
+    .job_end    (u_store.job_end),
+    .job_shift  (u_store.job_shift),
+    .tx_valid   (tx_valid),
+    .tx_sop     (tx_sop),
+    .tx_ptp     (tx_ptp)
 );
 
 bind ppu_dprs_pair ppu_dprs_pair_chk #(

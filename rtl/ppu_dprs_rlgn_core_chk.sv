@@ -1,11 +1,14 @@
-// Assertions inside the realigner core, bound into ppu_dprs_rlgn_core.
+// Assertions inside the realigner core and its units, bound into ppu_dprs_rlgn_core.
 module ppu_dprs_rlgn_core_chk #(
     parameter int EGRESS_SEGS = 4,
+    parameter int SEGMENT_BYTES = 64,
+    parameter int HEADER_BYTES = 512,
+    parameter int STORE = 32,
     parameter int JOBS = 16,
     parameter int SEQUENCE_W = 16,
-    parameter int SHIFT_W = 6,
-    parameter int REMAINING_W = 7,
-    localparam int JOB_W = $clog2(JOBS)
+    localparam int JOB_W = $clog2(JOBS),
+    localparam int SHIFT_W = $clog2(SEGMENT_BYTES),
+    localparam int REMAINING_W = $clog2(STORE + HEADER_BYTES / SEGMENT_BYTES + 2) + 1
 ) (
     input logic                  clk,
     input logic                  rst_n,
