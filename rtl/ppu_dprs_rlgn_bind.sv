@@ -9,8 +9,8 @@ bind ppu_dprs_rlgn_skid ppu_dprs_rlgn_skid_chk u_chk (
     .count(count_q)
 );
 
-// The remaining count reach spans the job table of the store and the plan
-// state, so this checker sits in the core.
+// The remaining count reach and the plan reads span the job table of the
+// store and the plan state, so this checker sits in the core.
 bind ppu_dprs_rlgn_core ppu_dprs_rlgn_core_chk #(
     .EGRESS_SEGS  (EGRESS_SEGS),
     .SEGMENT_BYTES(SEGMENT_BYTES),
@@ -30,9 +30,32 @@ bind ppu_dprs_rlgn_core ppu_dprs_rlgn_core_chk #(
     .job_start  (u_store.job_start),
     .job_end    (u_store.job_end),
     .job_shift  (u_store.job_shift),
+    .job_tail   (fill.job_tail),
+    .release_job(window.release_job),
+    .plan_valid (plan.valid),
+    .plan_job   (plan.job),
+    .plan_last  (plan.last),
     .tx_valid   (tx_valid),
     .tx_sop     (tx_sop),
     .tx_ptp     (tx_ptp)
+);
+
+bind ppu_dprs_rlgn_plan ppu_dprs_rlgn_plan_chk #(
+    .EGRESS_SEGS(EGRESS_SEGS),
+    .STORE      (STORE),
+    .JOBS       (JOBS),
+    .SEQUENCE_W (SEQUENCE_W)
+) u_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .head       (head_q),
+    .visible    (window.visible),
+    .started    (started_q),
+    .wr         (window.wr),
+    .release_seg(release_seg_q),
+    .release_job(release_job_q),
+    .plan_valid (plan_valid),
+    .plan_job   (plan_job)
 );
 
 bind ppu_dprs_pair ppu_dprs_pair_chk #(

@@ -1,4 +1,4 @@
-// Assertions inside the realigner core and its units, bound into ppu_dprs_rlgn_core.
+// Assertions across the units of the realigner core, bound into ppu_dprs_rlgn_core.
 module ppu_dprs_rlgn_core_chk #(
     parameter int EGRESS_SEGS = 4,
     parameter int SEGMENT_BYTES = 64,
@@ -21,6 +21,11 @@ module ppu_dprs_rlgn_core_chk #(
     input logic [SEQUENCE_W-1:0] job_start[JOBS],
     input logic [SEQUENCE_W-1:0] job_end  [JOBS],
     input logic [   SHIFT_W-1:0] job_shift[JOBS],
+    input logic [       JOB_W:0] job_tail,
+    input logic [       JOB_W:0] release_job,
+    input logic [EGRESS_SEGS-1:0] plan_valid,
+    input logic [EGRESS_SEGS-1:0][JOB_W-1:0] plan_job,
+    input logic [EGRESS_SEGS-1:0] plan_last,
     input logic [EGRESS_SEGS-1:0] tx_valid,
     input logic [EGRESS_SEGS-1:0] tx_sop,
     input ppu_pkg::ptp_job_t [EGRESS_SEGS-1:0] tx_ptp
@@ -61,5 +66,24 @@ module ppu_dprs_rlgn_core_chk #(
 
   a_rem_reach :
   assert property (@(posedge clk) disable iff (!rst_n) reach_ok);
+
+  // JOB TABLE ROOM
+  // Pairing allocates a job only while the table holds fewer than JOBS jobs
+  // that the plan may still read.
+  logic [JOB_W:0] jobs_held;
+
+  assign jobs_held = job_tail - release_job;
+
+  a_job_room :
+  assert property (@(posedge clk) disable iff (!rst_n) jobs_held <= (JOB_W + 1)'(JOBS));
+
+  // PLAN READ
+  // The last chunk of a packet is planned only once its EOP is in the store,
+  // and the job stays complete until the plan has read it.
+  for (genvar s = 0; s < EGRESS_SEGS; s++) begin : g_plan_read
+    a_plan_last_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      plan_valid[s] && plan_last[s] |-> job_full[plan_job[s]]);
+  end
 
 endmodule

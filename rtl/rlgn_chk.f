@@ -1,5 +1,6 @@
 rtl/ppu_dprs_rlgn_chk.sv
 rtl/ppu_dprs_rlgn_core_chk.sv
+rtl/ppu_dprs_rlgn_plan_chk.sv
 rtl/ppu_dprs_rlgn_skid_chk.sv
 rtl/ppu_dprs_ptp_chk.sv
 rtl/ppu_dprs_ptp_sum_chk.sv
