@@ -1,17 +1,20 @@
 # File lists read for each unit top in a per-unit synthesis run
 # (make synth-unit UNIT=<top>). FILES on the command line overrides them.
-UNIT_FILES_ppu_seg            = rtl/common.f rtl/ingress.f
-UNIT_FILES_ppu_hq             = rtl/common.f rtl/ingress.f
-UNIT_FILES_ppu_stage          = rtl/common.f rtl/lane_dp.f rtl/lane.f
-UNIT_FILES_ppu_parser         = rtl/common.f rtl/lane_dp.f rtl/lane.f
-UNIT_FILES_ppu_xtr            = rtl/common.f rtl/lane_dp.f rtl/lane.f
-UNIT_FILES_ppu_phv            = rtl/common.f rtl/lane_dp.f rtl/lane.f
-UNIT_FILES_ppu_cfg            = rtl/common.f rtl/cfg.f
-UNIT_FILES_ppu_dprs           = rtl/common.f rtl/lane_dp.f rtl/lane.f rtl/rlgn.f rtl/dprs.f
-UNIT_FILES_ppu_dprs_hdr       = rtl/common.f rtl/lane_dp.f rtl/lane.f rtl/dprs.f
-UNIT_FILES_ppu_dprs_eng       = rtl/common.f rtl/lane_dp.f rtl/dprs.f
-UNIT_FILES_ppu_dprs_rlgn_core = rtl/common.f rtl/rlgn.f
-UNIT_FILES_ppu_dprs_ptp       = rtl/common.f rtl/rlgn.f
+UNIT_FILES_ppu_seg              = rtl/common.f rtl/ingress.f
+UNIT_FILES_ppu_hq               = rtl/common.f rtl/ingress.f
+UNIT_FILES_ppu_stage            = rtl/common.f rtl/lane_dp.f rtl/lane.f
+UNIT_FILES_ppu_parser           = rtl/common.f rtl/lane_dp.f rtl/lane.f
+UNIT_FILES_ppu_xtr              = rtl/common.f rtl/lane_dp.f rtl/lane.f
+UNIT_FILES_ppu_phv              = rtl/common.f rtl/lane_dp.f rtl/lane.f
+UNIT_FILES_ppu_cfg              = rtl/common.f rtl/cfg.f
+UNIT_FILES_ppu_dprs             = rtl/common.f rtl/lane_dp.f rtl/lane.f rtl/rlgn.f rtl/dprs.f
+UNIT_FILES_ppu_dprs_hdr         = rtl/common.f rtl/lane_dp.f rtl/lane.f rtl/dprs.f
+UNIT_FILES_ppu_dprs_eng         = rtl/common.f rtl/lane_dp.f rtl/dprs.f
+UNIT_FILES_ppu_dprs_rlgn_core   = rtl/common.f rtl/rlgn.f
+UNIT_FILES_ppu_dprs_rlgn_store  = rtl/common.f rtl/rlgn.f
+UNIT_FILES_ppu_dprs_rlgn_plan   = rtl/common.f rtl/rlgn.f
+UNIT_FILES_ppu_dprs_rlgn_output = rtl/common.f rtl/rlgn.f
+UNIT_FILES_ppu_dprs_ptp         = rtl/common.f rtl/rlgn.f
 
 # Endpoint patterns whose worst path each run reports on its own: the stage
 # loop (c0 lookahead, c1 key, c2 match, c3 next offset), the checksum sums

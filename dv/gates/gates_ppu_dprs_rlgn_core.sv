@@ -9,12 +9,12 @@ module ppu_dprs_rlgn_core
     parameter  int OFFSET_W       = OFF_W,
     parameter  int HEADER_LEN_W   = HLEN_W,
     parameter  int MIN_BYTES      = 60,
-    parameter  int PAIRS          = 3,
-    parameter  int RECORDS        = 8,
-    parameter  int STORE          = 32,
-    parameter  int JOBS           = 16,
-    parameter  int SEQUENCE_W     = 16,
-    parameter  int COUNT_W        = 20,
+    parameter  int PAIRS          = RLGN_PAIRS,
+    parameter  int RECORDS        = RLGN_RECORDS,
+    parameter  int STORE          = RLGN_STORE,
+    parameter  int JOBS           = RLGN_JOBS,
+    parameter  int SEQUENCE_W     = RLGN_SEQUENCE_W,
+    parameter  int COUNT_W        = RLGN_COUNT_W,
     localparam int BYTE_COUNT_W   = $clog2(SEGMENT_BYTES + 1),
     localparam int EGRESS_COUNT_W = $clog2(EGRESS_SEGS + 1),
     localparam int FINISH_W       = $clog2(EGRESS_SEGS + PAIRS + 1)
@@ -80,8 +80,9 @@ module ppu_dprs_rlgn_core
   initial begin
     if (READ_SEGS != RD_SEGS || EGRESS_SEGS != SEGS || SEGMENT_BYTES != SEG_BYTES ||
         HEADER_BYTES != PHV_BYTES || OFFSET_W != OFF_W || HEADER_LEN_W != HLEN_W ||
-        MIN_BYTES != 60 || PAIRS != 3 || RECORDS != 8 || STORE != 32 || JOBS != 16 ||
-        SEQUENCE_W != 16) begin
+        MIN_BYTES != 60 || PAIRS != RLGN_PAIRS || RECORDS != RLGN_RECORDS ||
+        STORE != RLGN_STORE || JOBS != RLGN_JOBS || SEQUENCE_W != RLGN_SEQUENCE_W ||
+        COUNT_W != RLGN_COUNT_W) begin
       $fatal(1, "realigner core netlist built with the default parameters only");
     end
   end

@@ -1,4 +1,4 @@
-// Funnel of the realigner core followed by the core's funnel register.
+// Funnel of the realigner core followed by the funnel register of its output unit.
 module ppu_dprs_fnl_pnr
   import ppu_pkg::*;
 #(
@@ -21,8 +21,9 @@ module ppu_dprs_fnl_pnr
       .seg  (seg)
   );
 
-  // The funnel itself holds no register. The core's funnel_body register is
-  // kept here so that the unit has a clock for the layout to time against.
+  // The funnel itself holds no register. The funnel_body register of
+  // ppu_dprs_rlgn_output is kept here so that the unit has a clock for the
+  // layout to time against.
   always_ff @(posedge clk) begin
     if (advance) seg_q <= seg;
   end

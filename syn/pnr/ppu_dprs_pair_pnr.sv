@@ -3,9 +3,9 @@ module ppu_dprs_pair_pnr
   import ppu_pkg::*;
 #(
     localparam int READ_SEGS = RD_SEGS,
-    localparam int PAIRS = 3,
-    localparam int JOBS = 16,
-    localparam int SEQUENCE_W = 16,
+    localparam int PAIRS = RLGN_PAIRS,
+    localparam int JOBS = RLGN_JOBS,
+    localparam int SEQUENCE_W = RLGN_SEQUENCE_W,
     localparam int TAG_W = PTP_JOB_W + PORT_W,  // PTP job and egress port, as in the core
     localparam int BYTE_COUNT_W = $clog2(SEG_BYTES + 1),
     localparam int SHIFT_W = $clog2(SEG_BYTES),
@@ -81,9 +81,18 @@ module ppu_dprs_pair_pnr
 );
 
   ppu_dprs_pair #(
-      .READ_SEGS(READ_SEGS), .SEGMENT_BYTES(SEG_BYTES), .HEADER_BYTES(PHV_BYTES),
-      .OFFSET_W(OFF_W), .HEADER_LEN_W(HLEN_W), .PAIRS(PAIRS), .RECORDS(8), .STORE(32),
-      .JOBS(JOBS), .SEQUENCE_W(SEQUENCE_W), .COUNT_W(20), .TAG_W(TAG_W)
+      .READ_SEGS    (READ_SEGS),
+      .SEGMENT_BYTES(SEG_BYTES),
+      .HEADER_BYTES (PHV_BYTES),
+      .OFFSET_W     (OFF_W),
+      .HEADER_LEN_W (HLEN_W),
+      .PAIRS        (PAIRS),
+      .RECORDS      (RLGN_RECORDS),
+      .STORE        (RLGN_STORE),
+      .JOBS         (JOBS),
+      .SEQUENCE_W   (SEQUENCE_W),
+      .COUNT_W      (RLGN_COUNT_W),
+      .TAG_W        (TAG_W)
   ) u_pair (
       .*
   );

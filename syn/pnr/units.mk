@@ -13,6 +13,11 @@ UNIT_FILES_ppu_csum_upd  ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
 UNIT_FILES_ppu_dprs_eng  ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
 UNIT_FILES_ppu_dprs_ptp  ?= rtl/common.f rtl/rlgn.f
 
+# The realigner core's store, plan and output units, not yet laid out
+UNIT_FILES_ppu_dprs_rlgn_store  ?= rtl/common.f rtl/rlgn.f
+UNIT_FILES_ppu_dprs_rlgn_plan   ?= rtl/common.f rtl/rlgn.f
+UNIT_FILES_ppu_dprs_rlgn_output ?= rtl/common.f rtl/rlgn.f
+
 # The core's sub-units, through their wrappers. The pairing stage carries the
 # core's 144-bit tag (PTP job and port) where its own default is the port
 # alone, and the funnel, which holds no register, gets the core's funnel
