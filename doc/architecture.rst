@@ -77,8 +77,9 @@ Most units are split into modules of their own:
   the Benes columns, the compaction ppu_dprs_cmp and the checksum rewrite
   ppu_csum_upd) and the realigner (ppu_dprs_rlgn around the datapath
   ppu_dprs_rlgn_core, which holds the pairing stage ppu_dprs_pair, the
-  funnel shifter ppu_dprs_fnl and the egress skid buffer
-  ppu_dprs_rlgn_skid).
+  store ppu_dprs_rlgn_store, the egress plan ppu_dprs_rlgn_plan and the
+  output stage ppu_dprs_rlgn_output with the funnel shifters ppu_dprs_fnl
+  and the egress skid buffer ppu_dprs_rlgn_skid).
 - ppu_cfg splits into the command path (ppu_cfg_cmd) and the counters and
   interrupt status (ppu_cfg_evt).
 - The RAM wrappers are ppu_ram_sp (single port) and ppu_ram_1r1w (one read,
@@ -169,6 +170,44 @@ data are registered, and the store is written one cycle after the step that
 places them, to keep the write enables off the planning path. The funnel
 reads a segment no earlier than the third cycle after its step, so the extra
 cycle is never seen.
+
+The realigner core keeps flat ports for its unit testbench, its proof
+harness and its gate-level wrapper. Inside, it holds only the unit
+instances, the event counts and the egress port assignments, and its units
+follow the stages of a beat:
+
+==================== ==========================================================
+Unit                 Contents
+==================== ==========================================================
+ppu_dprs_pair        Pairing by ID, job allocation, segment steps into the store
+ppu_dprs_rlgn_store  Segment store and job table with their write stage, the
+                     window reads and the reads at the plan register
+ppu_dprs_rlgn_plan   Job window counts, plan positions and state, slot
+                     assignment, plan register and release pointers
+ppu_dprs_rlgn_output Funnels, header and body byte counts, funnel register, PTP
+                     wire offset, byte select, beat register and skid buffer
+==================== ==========================================================
+
+The store does every read of its own arrays, so only the selected segments
+and fields leave it. That keeps its ports to what one beat uses, not the
+whole job table. The units are joined by interfaces with modports:
+
+======================= ============== ==================================================
+Interface               From, to       Signals
+======================= ============== ==================================================
+ppu_dprs_rlgn_fill_if   pairing, store Job allocation and fill, segment steps
+ppu_dprs_rlgn_window_if store, plan    Head and release pointers from the plan, and the
+                                       visible job count, write pointer and fields of
+                                       the 2 x ``EGRESS_SEGS`` window jobs from the
+                                       store. Pairing reads the write and release
+                                       pointers.
+ppu_dprs_rlgn_plan_if   plan, store,   Plan register, and the store segment pair, job
+                        output         fields and header chunk read at each slot
+ppu_dprs_rlgn_egress_if output, core   Egress beat out of the skid buffer
+======================= ============== ==================================================
+
+The output unit drives ``advance``, the room in the skid buffer that moves
+the plan register and everything behind it.
 
 The realigner counts ``PKTS_OUT`` on every SOP segment the egress takes.
 Its pairing stage counts ``MAU_MISMATCH``, and also ``DROPS`` and
