@@ -29,7 +29,7 @@ export GDS_ALLOW_EMPTY  = fake.*
 export CORE_UTILIZATION   = $(or $(PNR_UTILIZATION_$(PNR_UNIT)),40)
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
-export PLACE_DENSITY      = 0.60
+export PLACE_DENSITY      = $(or $(PNR_DENSITY_$(PNR_UNIT)),0.60)
 export TNS_END_PERCENT    = 100
 
 # Units with many ports are sized by the die perimeter that their pins need
@@ -41,6 +41,11 @@ PNR_UTILIZATION_ppu_phv   = 8
 PNR_UTILIZATION_ppu_dprs_cmp  = 30
 PNR_UTILIZATION_ppu_dprs_eng  = 20
 PNR_UTILIZATION_ppu_dprs_rlgn_skid_pnr = 14
+
+# The header engine's detailed routes did not converge at 0.60, with shorts
+# and spacing faults crowded where the timing repairs had packed buffers
+# among its cells. A lower density spreads its cells to leave room for them.
+PNR_DENSITY_ppu_dprs_eng = 0.40
 
 # The pairing stage has about 27,800 pins, and sized by them on the default
 # two layers at 6% utilization its paths crossed long wires. Its die is set
