@@ -15,3 +15,12 @@ bind ppu_dprs_hdr ppu_dprs_chk #(
     .count    (count),
     .in_flight(in_flight)
 );
+
+// Binding of the slot offset checker into the checksum unit of each header engine.
+bind ppu_dprs_eng_csum ppu_dprs_eng_chk u_chk (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .valid (carry[4].valid),
+    .prefix(rgn.prefix),
+    .len   (rgn.len)
+);
