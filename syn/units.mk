@@ -10,6 +10,9 @@ UNIT_FILES_ppu_cfg            = rtl/common.f rtl/cfg.f
 UNIT_FILES_ppu_dprs           = rtl/common.f rtl/lane_dp.f rtl/lane.f rtl/rlgn.f rtl/dprs.f
 UNIT_FILES_ppu_dprs_hdr       = rtl/common.f rtl/lane_dp.f rtl/lane.f rtl/dprs.f
 UNIT_FILES_ppu_dprs_eng       = rtl/common.f rtl/lane_dp.f rtl/dprs.f
+UNIT_FILES_ppu_dprs_eng_tmpl   = rtl/common.f rtl/lane_dp.f rtl/dprs.f
+UNIT_FILES_ppu_dprs_eng_region = rtl/common.f rtl/lane_dp.f rtl/dprs.f
+UNIT_FILES_ppu_dprs_eng_csum   = rtl/common.f rtl/lane_dp.f rtl/dprs.f
 UNIT_FILES_ppu_dprs_rlgn_core = rtl/common.f rtl/rlgn.f
 UNIT_FILES_ppu_dprs_ptp       = rtl/common.f rtl/rlgn.f
 

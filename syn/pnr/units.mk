@@ -11,6 +11,9 @@ UNIT_FILES_ppu_dprs_pair ?= rtl/common.f rtl/rlgn.f
 UNIT_FILES_ppu_dprs_cmp  ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
 UNIT_FILES_ppu_csum_upd  ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
 UNIT_FILES_ppu_dprs_eng  ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
+UNIT_FILES_ppu_dprs_eng_tmpl   ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
+UNIT_FILES_ppu_dprs_eng_region ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
+UNIT_FILES_ppu_dprs_eng_csum   ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
 UNIT_FILES_ppu_dprs_ptp  ?= rtl/common.f rtl/rlgn.f
 
 # The core's sub-units, through their wrappers. The pairing stage carries the
