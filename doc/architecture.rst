@@ -155,6 +155,42 @@ feed a header-record queue in RAM, and the return port is given credit only
 for what the queue can hold. The checksum words are patched into a record
 as it leaves the queue.
 
+Each engine is split along its pipeline into three units that can each be
+laid out alone, and every cut sits where the pipeline is registered anyway.
+ppu_dprs_eng keeps its ports and its latency of 13 stages after the input
+register, and holds only the three units and the slot fields that each of
+them reads.
+
+=================== ==============================================================
+Unit                Contents
+=================== ==============================================================
+ppu_dprs_eng_tmpl   Input register, Benes columns into the template image, emit
+                    flags and length bytes, the bank up to stage 4, the read of
+                    the PTP correctionField from the image
+ppu_dprs_eng_region Slot lengths and capacity, prefix sums, slot boundaries, the
+                    compaction ppu_dprs_cmp
+ppu_dprs_eng_csum   Control pipeline, checksum slot picks and positions, PTP
+                    times, slot and job, the checksum rewrite ppu_csum_upd, the
+                    record
+=================== ==============================================================
+
+=================== =================== ==================================================
+Interface           From, to            Signals (stage)
+=================== =================== ==================================================
+ppu_tmpl_if         template, region    emit flags and length bytes (1), bank (1, 2),
+                                        no-program flag (3), template image (5)
+ppu_tmpl_read_if    template, checksum  bank (2, 4), field position (5, back to the
+                                        template unit), field bytes (6)
+ppu_region_if       region, checksum    emit flags (2), prefix sums, slot lengths, header
+                                        length and error (4), region (8)
+=================== =================== ==================================================
+
+The prefix sums cross to the checksum unit cut to their low 10 bits, which
+is all that a slot start (sum less length) needs, and a bound checker
+asserts that they are the running sums of the lengths that cross with them.
+Checksum kinds added later belong in ppu_dprs_eng_csum, next to the PTP
+ones.
+
 The realigner pairs each header record with its buffer packet by ID,
 discards dropped packets, and builds up to four egress segments a beat
 from up to six buffer segments a beat. Each beat is planned from
