@@ -23,7 +23,7 @@ module ppu_dprs_eng_tmpl
   localparam int HALF = DP_BENES_N / 2;
   localparam int LEVELS = $clog2(DP_BENES_N);
 
-  // BANK AND PROGRAM STATE
+  // BANK AND NO-PROGRAM FLAG
   logic bank_q   [0:4];
   logic no_prog_q[0:3];
 
