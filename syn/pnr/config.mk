@@ -40,6 +40,8 @@ PNR_UTILIZATION_ppu_hq    = 22
 PNR_UTILIZATION_ppu_phv   = 8
 PNR_UTILIZATION_ppu_dprs_cmp  = 30
 PNR_UTILIZATION_ppu_dprs_eng  = 20
+PNR_UTILIZATION_ppu_dprs_eng_tmpl   = 12
+PNR_UTILIZATION_ppu_dprs_eng_region = 28
 PNR_UTILIZATION_ppu_dprs_rlgn_skid_pnr = 14
 
 # The pairing stage has about 27,800 pins, and sized by them on the default
