@@ -77,8 +77,9 @@ Most units are split into modules of their own:
   the Benes columns, the compaction ppu_dprs_cmp and the checksum rewrite
   ppu_csum_upd) and the realigner (ppu_dprs_rlgn around the datapath
   ppu_dprs_rlgn_core, which holds the pairing stage ppu_dprs_pair, the
-  funnel shifter ppu_dprs_fnl and the egress skid buffer
-  ppu_dprs_rlgn_skid).
+  store ppu_dprs_rlgn_store, the egress plan ppu_dprs_rlgn_plan and the
+  output stage ppu_dprs_rlgn_output with the funnel shifters ppu_dprs_fnl
+  and the egress skid buffer ppu_dprs_rlgn_skid).
 - ppu_cfg splits into the command path (ppu_cfg_cmd) and the counters and
   interrupt status (ppu_cfg_evt).
 - The RAM wrappers are ppu_ram_sp (single port) and ppu_ram_1r1w (one read,
@@ -155,6 +156,42 @@ feed a header-record queue in RAM, and the return port is given credit only
 for what the queue can hold. The checksum words are patched into a record
 as it leaves the queue.
 
+Each engine is split along its pipeline into three units that can each be
+laid out alone, and every cut sits where the pipeline is registered anyway.
+ppu_dprs_eng keeps its ports and its latency of 13 stages after the input
+register, and holds only the three units and the slot fields that each of
+them reads.
+
+=================== ==============================================================
+Unit                Contents
+=================== ==============================================================
+ppu_dprs_eng_tmpl   Input register, Benes columns into the template image, emit
+                    flags and length bytes, the bank up to stage 4, the read of
+                    the PTP correctionField from the image
+ppu_dprs_eng_region Slot lengths and capacity, prefix sums, slot boundaries, the
+                    compaction ppu_dprs_cmp
+ppu_dprs_eng_csum   Control pipeline, checksum slot picks and positions, PTP
+                    times, slot and job, the checksum rewrite ppu_csum_upd, the
+                    record
+=================== ==============================================================
+
+=================== =================== ==================================================
+Interface           From, to            Signals (stage)
+=================== =================== ==================================================
+ppu_tmpl_if         template, region    emit flags and length bytes (1), bank (1, 2),
+                                        no-program flag (3), template image (5)
+ppu_tmpl_read_if    template, checksum  bank (2, 4), field position (5, back to the
+                                        template unit), field bytes (6)
+ppu_region_if       region, checksum    emit flags (2), prefix sums, slot lengths, header
+                                        length and error (4), region (8)
+=================== =================== ==================================================
+
+The prefix sums cross to the checksum unit cut to their low 10 bits, which
+is all that a slot start (sum less length) needs, and a bound checker
+asserts that they are the running sums of the lengths that cross with them.
+Checksum kinds added later belong in ppu_dprs_eng_csum, next to the PTP
+ones.
+
 The realigner pairs each header record with its buffer packet by ID,
 discards dropped packets, and builds up to four egress segments a beat
 from up to six buffer segments a beat. Each beat is planned from
@@ -169,6 +206,44 @@ data are registered, and the store is written one cycle after the step that
 places them, to keep the write enables off the planning path. The funnel
 reads a segment no earlier than the third cycle after its step, so the extra
 cycle is never seen.
+
+The realigner core keeps flat ports for its unit testbench, its proof
+harness and its gate-level wrapper. Inside, it holds only the unit
+instances, the event counts and the egress port assignments, and its units
+follow the stages of a beat:
+
+==================== ==========================================================
+Unit                 Contents
+==================== ==========================================================
+ppu_dprs_pair        Pairing by ID, job allocation, segment steps into the store
+ppu_dprs_rlgn_store  Segment store and job table with their write stage, the
+                     window reads and the reads at the plan register
+ppu_dprs_rlgn_plan   Job window counts, plan positions and state, slot
+                     assignment, plan register and release pointers
+ppu_dprs_rlgn_output Funnels, header and body byte counts, funnel register, PTP
+                     wire offset, byte select, beat register and skid buffer
+==================== ==========================================================
+
+The store does every read of its own arrays, so only the selected segments
+and fields leave it. That keeps its ports to what one beat uses, not the
+whole job table. The units are joined by interfaces with modports:
+
+======================= ============== ==================================================
+Interface               From, to       Signals
+======================= ============== ==================================================
+ppu_dprs_rlgn_fill_if   pairing, store Job allocation and fill, segment steps
+ppu_dprs_rlgn_window_if store, plan    Head and release pointers from the plan, and the
+                                       visible job count, write pointer and fields of
+                                       the 2 x ``EGRESS_SEGS`` window jobs from the
+                                       store. Pairing reads the write and release
+                                       pointers.
+ppu_dprs_rlgn_plan_if   plan, store,   Plan register, and the store segment pair, job
+                        output         fields and header chunk read at each slot
+ppu_dprs_rlgn_egress_if output, core   Egress beat out of the skid buffer
+======================= ============== ==================================================
+
+The output unit drives ``advance``, the room in the skid buffer that moves
+the plan register and everything behind it.
 
 The realigner counts ``PKTS_OUT`` on every SOP segment the egress takes.
 Its pairing stage counts ``MAU_MISMATCH``, and also ``DROPS`` and
