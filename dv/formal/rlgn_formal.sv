@@ -574,10 +574,10 @@ module rlgn_formal
       watch_store_wrap_q <= 1'b0;
     end else begin
       for (int s = 0; s < READ_SEGS; s++) begin
-        if (u_core.step_wr[s]) begin
-          if (u_core.step_new[s]) sops = sops + (TAG_W + 1)'(1);
+        if (u_core.fill.step_wr[s]) begin
+          if (u_core.fill.step_new[s]) sops = sops + (TAG_W + 1)'(1);
           if (watch_rec_q && watch_keep_q && sops == kept_before_q + (TAG_W + 1)'(1)
-              && u_core.wr_pos[s] >= SEQUENCE_W'(STORE))
+              && u_core.u_store.wr_pos[s] >= SEQUENCE_W'(STORE))
             watch_store_wrap_q <= 1'b1;
         end
       end
