@@ -4,12 +4,12 @@
 FORMAL_DIR   := dv/formal
 # Longest first, so that on few cores the longest check does not start
 # late and end the run alone (seconds on one core, 2026-12-21: rlgn:bytes
-# 561, rlgn:packets 251, pair:order 205, pair:sops 172, hq:order 157, the
+# 236, pair:order 205, pair:sops 172, hq:order 157, rlgn:packets 87, the
 # rest 3 to 52; the PTP sum tasks 180 for ptp_sum:equal under load, the rest
 # under 90; in the whole set on 2 cores shared with other work, 2026-12-21:
-# pair:order_wrap 497, rlgn:deep_bytes 405, pair:sops_wrap 260,
-# pair:events_wrap 42, rlgn:deep_packets 42, rlgn:deep_reach 39,
-# pair:reach_wrap 32). The PTP sum tasks chain: equal assumes what direct
+# rlgn:bytes 226, pair:order_wrap 153, pair:sops_wrap 107, rlgn:deep_bytes
+# 96, rlgn:reach 40, rlgn:deep_reach 19, rlgn:deep_packets 16,
+# pair:events_wrap 14, pair:reach_wrap 7). The PTP sum tasks chain: equal assumes what direct
 # proves, and direct what the four lemma tasks prove. rlgn:wrap_reach is
 # left out. It only shows the depth that the store and job wrap need (step
 # 17 at seven packets a run), which the deep realigner tasks do not reach.
