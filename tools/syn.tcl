@@ -9,6 +9,7 @@ set dont_use {}
 set defines {}
 set threads 1
 set effort medium
+set aim 1
 set path_count 20
 set report_to {}
 set stages ""
@@ -32,6 +33,7 @@ while {[llength $words] > 0} {
         -define   { lappend defines $value }
         -threads  { set threads $value }
         -effort   { set effort $value }
+        -aim      { set aim $value }
         -paths    { set path_count $value }
         -report_to { lappend report_to $value }
         -stages   { set stages $value }
@@ -117,6 +119,10 @@ read_sdc $sdc
 
 # SYNTHESIS
 file mkdir $out
+# The build aims at this share of the period by its layout estimate, because
+# it otherwise trades every spare picosecond of a path for area and leaves
+# nothing for the layout.
+set_layout_estimate -figures [list aim $aim]
 # The inner stages guide the equivalence checker and leave the netlist as it is.
 if {$stages eq ""} {
     synthesize -effort $effort

@@ -125,6 +125,9 @@ SYN_DONT_USE      ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_SDC           ?= syn/ppu.sdc
 SYN_THREADS       ?= 8
 SYN_EFFORT        ?= medium
+# Share of the period that synthesis builds for: 2,850 ps of 3,000 keeps
+# 150 ps for the layout
+SYN_AIM           ?= 0.95
 SYN_DEFINES       ?=
 
 SYN_TOOLS = $(GATESYN)
@@ -133,5 +136,5 @@ SYN_TOOLS = $(GATESYN)
 SYN_CMD = $(GATESYN) tools/syn.tcl -top $(1) $(addprefix -f ,$(2)) -out $(3) -sdc $(SYN_SDC) \
     $(addprefix -lib ,$(SYN_LIBS)) $(addprefix -macro ,$(SYN_MACROS)) \
     $(foreach pattern,$(SYN_DONT_USE),-dont_use '$(pattern)') \
-    $(addprefix -define ,$(SYN_DEFINES)) -threads $(SYN_THREADS) -effort $(SYN_EFFORT) \
+    $(addprefix -define ,$(SYN_DEFINES)) -threads $(SYN_THREADS) -effort $(SYN_EFFORT) -aim $(SYN_AIM) \
     $(foreach pattern,$(4),-report_to '$(pattern)')
