@@ -125,6 +125,7 @@ module ppu_dprs_rlgn_output
   // 24 bytes of overhead included for every packet that ends there, so the
   // egress register is left with only the time of the take.
   localparam int AHEAD_W = $clog2(EGRESS_SEGS * (SEGMENT_BYTES + 24) + 1);
+  localparam int PRODUCT_W = AHEAD_W + PTP_BT_W;
 
   function automatic logic [15:0] word_sum(logic [TS_W-1:0] value);
     logic [17:0] total;
@@ -134,9 +135,10 @@ module ppu_dprs_rlgn_output
     return once[15:0] + 16'(once[16]);
   endfunction
 
-  logic [EGRESS_SEGS-1:0][AHEAD_W-1:0] plan_ahead;
-  logic [EGRESS_SEGS-1:0][AHEAD_W-1:0] wire_ahead;
-  logic [EGRESS_SEGS-1:0][   TS_W-1:0] wire_base;
+  logic [EGRESS_SEGS-1:0][  AHEAD_W-1:0] plan_ahead;
+  logic [EGRESS_SEGS-1:0][  AHEAD_W-1:0] wire_ahead;
+  logic [EGRESS_SEGS-1:0][PRODUCT_W-1:0] wire_time;
+  logic [EGRESS_SEGS-1:0][     TS_W-1:0] wire_base;
 
   // The bytes ahead are counted from the plan and registered with the
   // funnel, to keep the count off the multiply and the base add.
@@ -154,15 +156,11 @@ module ppu_dprs_rlgn_output
     if (advance) wire_ahead <= plan_ahead;
   end
 
-  for (genvar s = 0; s < EGRESS_SEGS; s++) begin : g_wire
-    ppu_dprs_rlgn_wire #(
-        .AHEAD_W(AHEAD_W)
-    ) u_wire (
-        .ahead    (wire_ahead[s]),
-        .byte_time(funnel_ptp[s].byte_time),
-        .base     (funnel_ptp[s].base),
-        .wire_base(wire_base[s])
-    );
+  always_comb begin
+    for (int s = 0; s < EGRESS_SEGS; s++) begin
+      wire_time[s] = PRODUCT_W'(wire_ahead[s]) * PRODUCT_W'(funnel_ptp[s].byte_time);
+      wire_base[s] = funnel_ptp[s].base + TS_W'(wire_time[s] >> 16);
+    end
   end
 
   beat_t merged;

@@ -5,7 +5,6 @@ rtl/ppu_dprs_rlgn_egress_if.sv
 rtl/ppu_dprs_fnl.sv
 rtl/ppu_dprs_pair.sv
 rtl/ppu_dprs_rlgn_skid.sv
-rtl/ppu_dprs_rlgn_wire.sv
 rtl/ppu_dprs_rlgn_store.sv
 rtl/ppu_dprs_rlgn_plan.sv
 rtl/ppu_dprs_rlgn_output.sv
