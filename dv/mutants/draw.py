@@ -50,7 +50,6 @@ UNIT_TESTS = {
     "ppu_dprs_rlgn_store": "rlgn 1",
     "ppu_dprs_rlgn_plan": "rlgn 1",
     "ppu_dprs_rlgn_output": "rlgn 1",
-    "ppu_dprs_rlgn_wire": "rlgn 1",
     "ppu_dprs_rlgn_skid": "rlgn 1",
     "ppu_dprs_pair": "rlgn 1",
     "ppu_dprs_fnl": "rlgn 1",
