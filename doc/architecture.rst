@@ -73,9 +73,10 @@ Most units are split into modules of their own:
   ppu_csum_l4.
 - ppu_dprs holds the bank state and switch end (ppu_dprs_bank), the deparse
   programs of both banks (ppu_dprs_prog), the return port and
-  header engines (ppu_dprs_hdr, with two ppu_dprs_eng engines that hold
-  the Benes columns, the compaction ppu_dprs_cmp and the checksum rewrite
-  ppu_csum_upd) and the realigner (ppu_dprs_rlgn around the datapath
+  header engines (ppu_dprs_hdr, with two ppu_dprs_eng engines, each of a
+  template unit ppu_dprs_eng_tmpl with the Benes columns, a region unit
+  ppu_dprs_eng_region with the compaction ppu_dprs_cmp, and a checksum unit
+  ppu_dprs_eng_csum with the checksum rewrite ppu_csum_upd) and the realigner (ppu_dprs_rlgn around the datapath
   ppu_dprs_rlgn_core, which holds the pairing stage ppu_dprs_pair, the
   store ppu_dprs_rlgn_store, the egress plan ppu_dprs_rlgn_plan and the
   output stage ppu_dprs_rlgn_output with the funnel shifters ppu_dprs_fnl
@@ -88,7 +89,11 @@ Most units are split into modules of their own:
 Units talk through SystemVerilog interfaces with modports (ppu_win_if,
 ppu_lane_if, ppu_slot_if, ppu_lane_out_if, ppu_rdbk_if, ppu_phv_if,
 ppu_hdr_if, ppu_dcfg_if, ppu_evt_if, ppu_axil_if and the segment bus
-ppu_sbus_if). Only ppu_top has flat ports.
+ppu_sbus_if). Inside the header engine the units meet on ppu_tmpl_if,
+ppu_tmpl_read_if and ppu_region_if, and inside the realigner core on
+ppu_dprs_rlgn_fill_if, ppu_dprs_rlgn_window_if, ppu_dprs_rlgn_plan_if and
+ppu_dprs_rlgn_egress_if. Only ppu_top has flat ports. The realigner core
+keeps flat ports too, for its unit bench and its proofs.
 
 Ingress
 -------
