@@ -125,9 +125,9 @@ SYN_DONT_USE      ?= *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_SDC           ?= syn/ppu.sdc
 SYN_THREADS       ?= 8
 SYN_EFFORT        ?= medium
-# Share of the period that synthesis builds for: 2,850 ps of 3,000 keeps
-# 150 ps for the layout
-SYN_AIM           ?= 0.95
+# Share of the period that synthesis builds for. 2,700 ps of 3,000 keeps
+# 150 ps for the layout and covers the ideal-clock report's fan-out wires.
+SYN_AIM           ?= 0.90
 SYN_DEFINES       ?=
 
 SYN_TOOLS = $(GATESYN)
