@@ -243,8 +243,8 @@ again. The layout runs are listed with their dates under Layout below.
 | Property | Engine | Depth | Result |
 | --- | --- | --- | --- |
 | Header queue: windows leave in write order, none lost or duplicated, count at most the depth, a slot takes both lanes with no packet, wait at most DEPTH/2 + 1 cycles plus one a slot | abc pdr, smtbmc k-induction | unbounded, DEPTH 4 | proved |
-| Realigner core: every header and body byte in its place, every other byte zero, kept packets in order with their port, dropped packets emit nothing, length max(minimum, H' + L - H), error flag | abc bmc3 | bounded, 10 cycles, 2 read and 2 egress segments of 8 bytes | holds |
-| Realigner core, deep: the same properties at segments of 2 bytes, header regions of 8 bytes, a store of 4 segments and 4 jobs, at most 3 packets a run, egress held ready and every packet kept (`rlgn:deep_bytes`, `rlgn:deep_packets`). The bound holds a packet leaving over three egress beats behind another (`rlgn:deep_reach`, step 11) and chunks that read across the store's last entry, but no reused store entry or job slot | abc bmc3 after dc2 and scorr | bounded, 12 cycles | holds |
+| Realigner core: every header and body byte in its place, every other byte zero, kept packets in order with their port, dropped packets emit nothing, length max(minimum, H' + L - H), error flag. The first packet leaves the core at step 10 (`rlgn:reach`) | abc bmc3 | bounded, 11 cycles, 2 read and 2 egress segments of 8 bytes | holds |
+| Realigner core, deep: the same properties at segments of 2 bytes, header regions of 8 bytes, a store of 4 segments and 4 jobs, at most 3 packets a run, egress held ready and every packet kept (`rlgn:deep_bytes`, `rlgn:deep_packets`). The bound holds a packet leaving over three egress beats behind another (`rlgn:deep_reach`, step 12) and chunks that read across the store's last entry, but no reused store entry or job slot | abc bmc3 after dc2 and scorr | bounded, 13 cycles | holds |
 | Register port, AXI4-Lite slave: no response without an accepted request, one write and one read in progress at most, B and R held with their data until taken, only OKAY or SLVERR, every ready and valid low in reset, a request taken in the first cycle after reset | abc pdr | unbounded, whole unit, other ports free | proved |
 | Register port, no deadlock: a write response within 16 cycles not spent waiting for a slot, a read response within 16, AW, W and AR taken within 16 cycles of the previous response | abc pdr | unbounded, whole unit, other ports free | proved |
 | Register port: no combinational path from an input other than `rst_n` to an AXI output | structural check in Yosys | not applicable | holds |
@@ -262,33 +262,36 @@ banks differ is never kept, and that a pairing cycle takes one bank. The
 bank checker asserts the end of a switch within its bound. The checksum
 shortcut is also a concurrent assertion next to every sum unit of the
 egress register. Pairing order is checked end to end by the realigner
-checker. `make formal` runs 29 tasks. In the `.ci/run` of this release on 8 cores
-(2026-12-21) all 29 passed in 281 s, the longest being `rlgn:bytes`
-(281 s), `pair:order` (238 s), `pair:order_wrap` (232 s),
-`rlgn:deep_bytes` (217 s) and `pair:sops` (217 s).
+checker. `make formal` runs 29 tasks.
 
-We ran the whole set on 2026-12-21 with `taskset -c 6,7 make formal
-JOBS=2`, while other work (layout and equivalence runs, two of them free
-to use cores 6 and 7) shared the machine. It took 1,848 s, against the
-ten minutes we aim for, and 28 tasks passed. `rlgn:bytes` timed out at the
-limit of 600 s a task, so the run failed. Run again alone on one of those
-cores straight after, it passed in 256 s. The costliest tasks were
-`rlgn:bytes` (602 s), `pair:order_wrap` (497 s), `pair:order` (471 s),
-`rlgn:deep_bytes` (405 s), `pair:sops` (403 s), `pair:sops_wrap` (260 s)
-and `ptp_sum:equal` (207 s), and the seven tasks added for the deep
-realigner and the ID wrap took 1,317 s of the 3,671 s summed over all
-tasks. Run two at a time before that, on the same loaded machine, the
-seven new tasks passed, the longest being `pair:sops_wrap` (227 s) and
-`rlgn:deep_bytes` (198 s).
+The beat register of this release delays every packet by one cycle on its
+way out of the realigner core, so the realigner tasks run one cycle deeper
+than in release 1.3 (11, 13 and, for `rlgn:wrap_reach`, 18 cycles). At the
+old depth of 10 no packet left the core at all, and `rlgn:bytes` and
+`rlgn:packets` passed a planted fault in the beat register (the skid buffer
+fed from the merged beat instead of the register) that they fail at depth
+11 (step 10, `a_length`, `a_error_flag`, `a_tx_framing`). Nothing in
+`make formal` ties a check's depth to the step its covers reach, so a
+later pipeline stage must raise the depths again.
+
+`make formal JOBS=2` on the split design passed all 29 tasks in 1,095 s
+on 2026-12-21, on a machine loaded 16 to 25 deep, against the ten minutes
+we aim for. The costliest tasks were `rlgn:bytes` (410 s), `pair:order_wrap`
+(230 s), `pair:order` (219 s), `rlgn:deep_bytes` (202 s), `pair:sops`
+(192 s) and `pair:sops_wrap` (159 s). On one core under a load of about 24,
+`rlgn:bytes` took 416 s at depth 11, against 160 s at depth 10 on the
+design before the beat register, so it is the task closest to its 600 s
+limit.
 
 The deep realigner tasks do not reach a wrap of the store or of the job
 table. With 3 packets a run and 4 jobs the job index cannot wrap, and a
 cover run of their harness with the wrap covers (`RLGN_WRAP`) at depth 12
 reached no packet with a segment in a reused store entry. At 7 packets a
 run, `rlgn:wrap_reach` reaches the fifth packet of a run in job 0 again,
-with segments in reused store entries, at step 14, and the same packet
-leaving over three egress beats behind the others at step 16 (413 s, run
-alone and not part of `make formal`). The byte and packet checks at that
+with segments in reused store entries, at step 15, and the same packet
+leaving over three egress beats behind the others at step 17 (230 s at
+depth 18 before the split, not part of `make formal`). The release 1.3
+figures below were taken one cycle shallower, before the beat register. The byte and packet checks at that
 size to depth 17 were tried and stopped. abc bmc3 spent 74 s of solver
 time to reach frame 10 of the byte check and over 2 minutes on frame 12
 of the packet check, and abc pdr had not converged on the byte check
