@@ -7,19 +7,19 @@ packet header vector (PHV), and rebuilds each packet from the PHV returned
 by the match-action pipeline and the packet held in an external buffer. One
 333 MHz clock drives the whole block, with ASAP7 as the reference PDK.
 
-This is release 1.3. It lays out again, under the port clock budget, the
-units that releases 1.1 and 1.2 changed. Every unit whose layout finished
-meets every layout check, the realigner core's pairing stage, funnel and
-skid buffer among them. It removes the header engine's unused drop and
-deparse-error counts, extends the realigner and pairing proofs to a packet
-over three egress beats and across the 16-bit ID wrap at reduced sizes, and
-adds top-level tests of the PTP correction arithmetic corners and of the
-`PARITY_INFO` priority. Every feature of the requirements is built and runs
-at the top level, and no data corruption or hang is known. The whole-block
-synthesis still misses 333 MHz with ideal clocks on the realigner's PTP
-preparation after three attempts, the header engine's layout did not finish
-detailed routing, and the realigner core's own registers are in no layout
-(see the known issues).
+This is release 1.4. It closes the deparser's timing and layout gaps of
+release 1.3. The realigner core and the header engine are split along their
+pipelines into units of their own, joined by interfaces with modports. The
+realigner forms the PTP wire time and its word sum in two cycles, with a
+beat register ahead of the skid buffer, which adds one cycle to the
+deparser latency (25 to 27 cycles against the limit of 32). The egress
+register samples `ts` at its port, which makes the PTP lag three cycles
+where release 1.3 had two. Synthesis aims at 0.90 of the period, because
+it otherwise leaves no path any margin for the layout. The header engine
+now routes at a lower placement density, and the realigner's store, plan
+and output units have layouts of their own. Every feature of the
+requirements is built and runs at the top level, and no data corruption or
+hang is known. <<INTRO_MISSES>>
 
 ```
  rx bus, rx_ts ──► ppu_seg ──► ppu_hq ──► lane 0: stage 0 … stage 11 ──► ppu_phv ──► PHV out (2 slots)
@@ -188,22 +188,21 @@ figures are from the synthesis tool's own timing before placement, with the
 constraints in `syn/ppu.sdc`. `make regress`, `make load`, `make synth`,
 `make gates`, `make gates-units`, `make eq-unit` and `make pnr-unit` run by
 hand and are not part of CI. The CI figures (coverage, mutants) are from
-the `.ci/run` of this release's tree on 2026-12-21. `make regress` last ran
-whole on release 1.2's RTL, which differs from this release's only in the
-header engine's removed counts (see the known issues). The synthesis rows
-are release 1.2's, and the bank figures release 1.1's, from tests that
-pass again on this release. The non-PTP throughput runs of `make load` and
-`make gates` are from release 1.0's RTL of 2026-12-20 and were not run
-again. The layout runs are listed with their dates under Layout below.
+the `.ci/run` of this release's code on 2026-12-21, on two cores. `make
+regress` ran whole on this release's RTL on 2026-12-21. The bank figures are
+release 1.1's, from tests that pass again on this release. The non-PTP
+throughput runs of `make load` and `make gates` are from release 1.0's RTL
+of 2026-12-20 and were not run again. The layout runs are listed with their
+dates under Layout below.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Lane entry to PHV valid | one constant, at most 56 cycles | 55 cycles on every packet and error path, unchanged by the banks and the PTP update | `make test` (`top_smoke`, `lane`), `make coverage` (`top_errors`, `bank_*`, `top_ptp_*`) |
 | Receive SOP beat to PHV valid at line rate | at most 72 cycles | 60 to 61 cycles (64-byte frames), at most 62 in the mix and the uniform mix, at most 67 in the other tests; 60 to 61 with a PTP update in every segment | `make regress` (`top_line64`, `top_mix`), `make load` (`top_uniform`, `top_ptp_rate_load`) |
 | Header queue overflow, 20,000 64-byte frames at 595.2 Mpps | 0, every PHV delivered | 0, 20,000 PHVs, bus to PHV 60 to 61 cycles, lane latency 55 cycles | `make regress` (`top_line64`) |
-| Header queue overflow, 20,000-packet mix at 400 Gb/s, 90% 64-byte frames | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, bus to PHV 60 to 62 cycles | `make regress` (`top_mix`) |
+| Header queue overflow, 20,000-packet mix at 400 Gb/s, 90% 64-byte frames | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, bus to PHV 60 to 61 cycles | `make regress` (`top_mix`) |
 | Header queue overflow, 20,000 frames drawn uniformly from 64 to 9,216 bytes at 400 Gb/s | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, every packet out once, in order, bodies unchanged | `make load` (`top_uniform`) |
-| Return accepted to first egress segment | at most 32 cycles | 24 to 26 cycles over 300 isolated packets (no edit, 64 bytes inserted, 64 removed, largest header region), one more than release 1.1 for the PTP egress register; 24 cycles with PTP updates | `make coverage` (`top_dp_latency`, `top_ptp_latency`) |
+| Return accepted to first egress segment | at most 32 cycles | 25 to 27 cycles over 300 isolated packets (no edit, 64 bytes inserted, 64 removed, largest header region), one more than release 1.3 for the beat register; 25 cycles with PTP updates | `make coverage` (`top_dp_latency`, `top_ptp_latency`) |
 | Deparser throughput, egress ready paced at 400 Gb/s, 1 to 64 bytes inserted in every packet | the throughput rule of the specification | no short run, 1.000 of 400 Gb/s over the owed cycles, small-frame and uniform mix | `make load` (`top_insert_small_load`, `top_insert_uniform_load`) |
 | Deparser throughput, 1 to 64 bytes removed from every packet | the throughput rule of the specification | no short run, 0.983 to 1.004 of 400 Gb/s over the owed cycles | `make load` (`top_remove_small_load`, `top_remove_uniform_load`) |
 | tshark re-dissection of the egress with checksum validation | clean | clean on every top-level run that edits, and the correctionField of every updated PTP frame equal to the model's | `make test`, `make coverage`, `make load` |
@@ -234,7 +233,7 @@ again. The layout runs are listed with their dates under Layout below.
 | Realigner core and header unit netlists from an unknown state | pass | pass in their unit testbenches on seeds 1 and 2 on this release's RTL (2026-12-21), with no unknown value on a handshake or valid field, and fail when one output bit of a copy of each netlist is made unknown | `make gates-units` |
 | Register commit or readback naming a stage that is not built, 4-stage build | SLVERR and no slot | SLVERR and no slot for stages 4 to 15 on every table but the start entry | `make test` (`cfg_stages`) |
 | Whole block at 11 stages, the fewest the fixed parse graph allows | passes | passes on seed 1 in CI (release 1.1: seeds 1 and 2 under both simulators), lane entry to PHV valid 51 cycles | `make test` (`top_smoke_s11`, `top_errors_s11`), `make regress` (seed 2) |
-| Soak with every stress at once (sizes 64 to 9,216 bytes, packet sets, receive errors, bus faults, egress ready dropped, match-action delays and edits, register reads, deparse bank switches, one or two resets) | no data corruption or hang | none on seed 1 on this release. Release 1.1: none on seeds 1 to 8 (1,500 packets each), and before its last deparser changes none on seeds 9 to 16, on 20,000 packets (seed 1) and on 3 seeds under Verilator | `make coverage` (`top_soak`), `make regress` (seeds 1 to 3) |
+| Soak with every stress at once (sizes 64 to 9,216 bytes, packet sets, receive errors, bus faults, egress ready dropped, match-action delays and edits, register reads, deparse bank switches, one or two resets) | no data corruption or hang | none on seeds 1 to 3 on this release. Release 1.1: none on seeds 1 to 8 (1,500 packets each), and before its last deparser changes none on seeds 9 to 16, on 20,000 packets (seed 1) and on 3 seeds under Verilator | `make coverage` (`top_soak`), `make regress` (seeds 1 to 3) |
 | Requests that meet on one register, counter or bank (the table of the specification) | the stated outcome | as stated, including parity at commit and on short and wide actions, discarded dropped returns, pairing waits of 5,000 cycles and a bank switch with returns in flight | `make coverage` (`top_collide_*`) |
 | Deparser netlists equal to their RTL after synthesis | equal | equal on this release's RTL (2026-12-21): `ppu_dprs_pair`, and with sub-units as black boxes `ppu_dprs_rlgn` (core boxed), `ppu_dprs_hdr` (engines boxed, pulse guard off) and `ppu_dprs` (header unit and realigner boxed). The realigner core with its pairing stage boxed gave no answer in 58 minutes and was stopped. `ppu_dprs_cmp`, `ppu_csum_upd` and `ppu_dprs_eng` were proved on earlier RTL, and every laid-out unit's routed netlist is proved by `make pnr-unit` | `make eq-unit`, `make pnr-unit` |
 
