@@ -375,54 +375,19 @@ these units can need a larger margin.
 
 Layout and timing:
 
-- Whole-block synthesis misses 333 MHz with ideal clocks before repair by
-  364.2 ps (TNS -7,449.6 ps, 54 endpoints, release 1.2 RTL, `make synth`),
-  all in the realigner's PTP preparation, where a beat is formed ahead of
-  the skid buffer: the bytes ahead of each SOP times the packet's byte
-  time, the add to `base` and the word sum of the result, about 3.1 ns in
-  one cycle. By the layout estimate it meets with +56 ps, short of the
-  +150 ps margin we aim at so that routed units keep their slack. Three
-  attempts were made. The first run of release 1.2 missed by 127.0 ps on
-  the egress register's field add (fixed by a parallel-prefix adder) and by
-  89.0 ps on this path. Registering the bytes ahead at the plan stage gave
-  -312.7 ps in the core alone (`make synth-unit UNIT=ppu_dprs_rlgn_core`),
-  the best figure. A third form, with the product at its operand widths, the
-  add on the low base bits only and the word sum taken from the base's own
-  word sum, was proved equal to the release expressions but synthesized to
-  -418.5 ps in the core alone and was not taken. The synthesis tool spends
-  spare time on area and builds each operator only as fast as the layout
-  estimate asks, and the ideal-clock report, taken before repair with
-  fan-out wires, is about 10% more pessimistic on this path, so a faster
-  form of the logic alone does not show. Forming the product a cycle
-  earlier in the plan stage, which moves the PTP job one stage, was not
-  tried. The whole block was not synthesized again on
-  this release's RTL, whose changes only remove the header engine's unused
-  counts.
-- The header engine `ppu_dprs_eng` has not been laid out to the end.
-  Under the release 1.0 budget it did not route after two runs (240,000
-  hold buffers, then a global route overflow), and under the port clock
-  budget a first run was stopped by the machine's memory limit in the
-  clock tree step. The second run under that budget (2026-12-21, this
-  release's RTL, `make pnr-unit UNIT=ppu_dprs_eng` on two cores, 483,328
-  cells after synthesis) got through the clock tree and global routing
-  with 63,133 hold buffers, hold met and WC setup +69.47 ps after global
-  routing. Detailed routing then fell from 283,479 violations to 9,450 in
-  four passes of 5 to 6 minutes, mostly shorts and spacing on M2 to M7,
-  at a peak of 12.6 GB, and was stopped for this release. Its routed
-  timing, DRC and equivalence are therefore unknown. The congestion
-  reports place the crowding in the left part of the die (x below about
-  230 um), where most named nets are buffers that the repairs added, at
-  a placement density of 0.60. A lower placement density for this unit is
-  the next step to try.
-- The realigner core is laid out as three sub-units (pairing stage,
-  funnel with its register, skid buffer). The core's own registers outside
-  them, 91,752 of its 93,800 register bits (the 65,536-bit header table,
-  the 16,384-bit segment store, job and plan state, the PTP wire offset),
-  with their read multiplexers and the PTP preparation, are in no layout,
-  so the routed timing of the core is unknown. Laying the core out whole
-  is beyond an hour on this machine, and splitting those registers into a
-  unit of their own would change the core's structure, its checker binds
-  and its proofs, which was not done.
+<<KI_SYNTH>>
+- The header engine's layout (`ppu_dprs_eng`, density 0.40, 715,067 cells,
+  every check met) is of its RTL before the split into three units, and
+  its netlist was built at the synthesis aim of the whole period. The split
+  engine behaves the same cycle for cycle (its units were compared with the
+  unsplit engine in simulation over three seeds, and each unit's netlist is
+  proved equal to its RTL), but the split engine was not laid out. The
+  congestion after global routing did not move with the density (45,958
+  tracks of overflow, 9.4% of the die above 100%, mostly at x below 200
+  um), and detailed routing converged anyway. A unit that grows there may
+  need the three units laid out apart. Its BC hold margin (+6.45 ps) is
+  thin.
+<<KI_RLGN>>
 - There was no `make pnr` sweep from scratch on the final RTL. The table
   is assembled from single-unit runs of 2026-12-20 and 21, each on RTL that
   has not changed since for that unit, except where its row says so.
@@ -486,10 +451,16 @@ Configuration banks:
 
 PTP transparent clock:
 
-- The egress register `ppu_dprs_ptp` meets 333 MHz alone by only +20.6 ps
-  with ideal clocks (`make synth-unit UNIT=ppu_dprs_ptp`), on the path
-  from the `ts` port through its 600 ps input delay into the registered
-  word sum of the time. Its layout meets every check.
+- The egress register `ppu_dprs_ptp` met 333 MHz alone by only +20.6 ps
+  with ideal clocks in release 1.3, on the path from the `ts` port into
+  the registered word sum of the time. `ts` is now registered at the port,
+  and that path meets by +538.88 ps (`make synth-unit UNIT=ppu_dprs_ptp`,
+  at the synthesis aim of the whole period). The unit's worst path is now
+  from its `in_ptp` input port under the 600 ps port budget, +92.95 ps with
+  ideal clocks and +104 ps by the layout estimate at that aim, which is
+  under the 150 ps we aim at for the block. The change moved the PTP lag
+  from two cycles to three, which software folds into `PTP_DELAY` like the
+  other fixed latencies.
 - `top_ptp_arith` reaches some of its 38 corners with only one or two
   frames on seeds 1 and 2 (the product fraction at 0xFFFF, an IPv6 UDP
   result of 0x0000, a field word sum at a multiple of 0xFFFF), because the
@@ -521,12 +492,11 @@ CI time:
   summed 1,987 s in that run, which on 2 cores is about 1,000 s where
   release 1.2's took 460 s, so we estimate 74 minutes on 2 cores. This
   release was not timed on 2 cores.
-- `make regress` passed all its 116 runs on release 1.2's RTL on
-  2026-12-21 (7,072 s wall with 3 jobs on six shared cores, 15,764 s of
-  processor time). This release changes the header engine only by removing
-  its unused counts, and the tests that cover it passed again. The one run
-  it adds, `top_ptp_arith` seed 2, passed alone. `make regress` was not run
-  whole on this release's RTL.
+- `make regress` passed all its 119 runs on this release's RTL on
+  2026-12-21 (2,597 s wall with 3 jobs on six cores shared with layout and
+  synthesis runs, 9,348 s of processor time). The tree it ran on differs
+  from the release only in the synthesis aim, the formal file lists, the
+  mutant table and the documents.
 - Branch coverage fell from 96.7% to 92.5% because the unit benches left
   the coverage set (their Verilator coverage builds cost 5 to 17 CPU
   minutes each). Adding `lane` back would bring it to about 96%.
