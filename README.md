@@ -211,8 +211,8 @@ dates under Layout below.
 | Four Syncs in one receive beat and in one egress beat, every order of receive times | four times | all 24 orders seen, beats with four updated SOPs | `make coverage` (`top_ptp_beat`) |
 | 400 Gb/s with a PTP update in every segment, 20,000 packets, egress paced at 400 Gb/s | the throughput rule of the specification | no short run, 1.001 of 400 Gb/s over 11,558 owed cycles, 20,000 updates equal to the model, SOPs in segments 0 to 3 about 5,000 each | `make load` (`top_ptp_rate_load`), short form `make coverage` (`top_ptp_rate`) |
 | PTP registers, `ts` wrap, negative delay, writes under traffic, reset with a PTP frame waiting, `ptp` with no or a short slot, with drop and with a deparse error, bank switch between programs with and without a PTP slot | the outcomes of the specification | as specified, `PTP_MISSED` counted | `make coverage` (`top_ptp_regs`, `top_ptp_reset`, `top_ptp_edit`) |
-| Line coverage of `rtl/` | 90% | 98.7% (1,235 of 1,251 Verilator line points over 43 runs; bound checkers, RAM models and 3 listed exclusions left out) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 92.5% (1,345 of 1,454). The unit benches left the coverage set to save CI time, and release 1.1's 96.7% included them | `make coverage` |
+| Line coverage of `rtl/` | 90% | 98.7% (1,253 of 1,269 Verilator line points over 43 runs; bound checkers, RAM models and 3 listed exclusions left out) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 92.6% (1,373 of 1,482). The unit benches left the coverage set to save CI time, and release 1.1's 96.7% included them | `make coverage` |
 | Test plan cover points | every one hit | 115 of 115 hit, among them the bank and PTP cases, the 38 PTP arithmetic corners and the 8 parity meetings | `make coverage` |
 | PTP correction arithmetic corners: the carry of the wire-time add into the field's upper words, the field's word sum at multiples of 0xFFFF, the checksum word at 0x0000 and 0xFFFF on IPv4 and IPv6 UDP | equal to the model, every corner reached | equal on every updated frame, tshark clean, all 38 corners reached on seeds 1 and 2 under both simulators | `make coverage` (`top_ptp_arith`), `make regress` (seed 2) |
 | `PARITY_INFO` when detections meet in one cycle: wide-action reads of both lanes in one stage, of two and three stages, four reads in one cycle, and a commit that makes a TCAM word and a short action bad in either bank | the detection the specification keeps, every detection counted | as specified in nine phases and two commits, each meeting seen by a cover point | `make coverage` (`top_collide_parity_prio`) |
@@ -224,7 +224,7 @@ dates under Layout below.
 | C3: bad TCAM word in bank 0 above the match, switch under 64-byte traffic | every bank-0 PHV with the parity code, no bank-1 PHV | 262 of 262 bank-0 PHVs with the code, none of bank 1, PARITY_INFO names bank 0 | `make coverage` (`bank_c3`) |
 | Bank edges (queue discards at the switch, returns naming the wrong bank, drops and deparse errors on both sides, live commit while pending, readback of both banks, refused requests, reset while pending) | the outcomes of the specification | as specified | `make coverage` (`bank_hq`, `bank_returns`, `bank_regs`, `bank_reset`), `make load` (`bank_wrap`) |
 | End of a switch with the last old-bank packet paired together with two new-bank packets and the egress held on them | within 64 cycles of the last old finish | 5 cycles after the last old packet's last segment (release 1.1's RTL: 413 cycles) | `make coverage` (`bank_switch_end`) |
-| RTL mutants, 30 drawn in release 1.0, 10 drawn from the lines the banks changed and 10 from the lines the PTP feature changed, half of each draw in control logic | every one killed, proved equivalent or waived (at most two) | 48 in the table (two 1.0 rows left it when the banks removed their lines): 44 killed, 2 proved equivalent, 2 waived. This release changed no line that a mutant could be drawn from beyond the removed counts, so it adds none | `make mutants` |
+| RTL mutants, 30 drawn in release 1.0, 10 drawn from the lines the banks changed and 10 from the lines the PTP feature changed, half of each draw in control logic | every one killed, proved equivalent or waived (at most two) | 48 in the table (two 1.0 rows left it when the banks removed their lines): 44 killed, 2 proved equivalent, 2 waived. The splits moved rows m18, m19, m42, m49 and m50 to the units that now hold their lines, with the same text and fault, and each is killed there. No rows were drawn from this release's new lines, the beat register and the `ts` port register (see the known issues) | `make mutants` |
 | Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met | release 1.2 RTL (2026-12-21), not met with ideal clocks before repair: worst slack -364.2 ps (TNS -7,449.6 ps, 54 endpoints), every one on the realigner's PTP preparation ahead of the skid buffer (see the known issues); met by the layout estimate with +56 ps. The pairing count path of release 1.1 (-322.3 ps) no longer fails. The first run of release 1.2 had -127.0 ps, on the egress register's field add, since rebuilt | `make synth` |
 | Stage loop paths (c0 shift, c2 match with the bank select, c3 next offset) | 3.0 ns met | +559.3, +691.5 and +724.7 ps (release 1.1: +713.8, +684.7 and +743.7 ps); the header engine's checksum terms +23.6 ps | `make synth` |
 | Size | none | 4,473,591 cells, 968,731 registers, 788,760 um2 including 211 RAM macros (72 fakeram7_64x256 and 139 fakeregfile_64x64), against release 1.1's 4,362,447 cells, 956,703 registers, 774,244 um2 and 206 macros (+2.5% cells, +12,028 registers, +1.9% area, most of it the PTP jobs in the header records and the realigner and the egress register) | `make synth` |
@@ -479,25 +479,19 @@ PTP transparent clock:
 
 CI time:
 
-- `.ci/run` of release 1.2's tree took 3,835 s (64 minutes) under
+- `.ci/run` of this release's code took 2,660 s (44 minutes) under
   `taskset -c 0,1` on 2026-12-21, in a fresh clone with an empty HOME and
-  `CI=true`, while other work ran on the other six cores: lint 164 s, test
-  470 s, elab 6 s, coverage 1,890 s, formal 460 s, mutants 845 s. The CI
-  run of the release 1.2 landing took 1,390 s (23 minutes) on the CI
-  machine. This release's tree took 1,774 s (30 minutes) on 8 cores on
-  2026-12-21, in a fresh clone with an empty HOME and `CI=true`, with a
-  layout run on two of the cores for its first 19 minutes: lint 161 s,
-  test 205 s, elab 8 s, coverage 729 s, formal 281 s, mutants 390 s. It
-  adds seven formal tasks and two coverage tests. The 29 formal tasks
-  summed 1,987 s in that run, which on 2 cores is about 1,000 s where
-  release 1.2's took 460 s, so we estimate 74 minutes on 2 cores. This
-  release was not timed on 2 cores.
+  `CI=true`, with every other process of the machine held on the other six
+  cores: lint 142 s, test 281 s, elab 4 s, coverage 1,236 s, formal 531 s,
+  mutants 466 s. It passed every goal. The tree differs from the release
+  only in the synthesis aim, which CI does not use, and the documents. It
+  was not timed on 8 cores. Release 1.3's tree took 1,774 s on 8 cores.
 - `make regress` passed all its 119 runs on this release's RTL on
   2026-12-21 (2,597 s wall with 3 jobs on six cores shared with layout and
   synthesis runs, 9,348 s of processor time). The tree it ran on differs
   from the release only in the synthesis aim, the formal file lists, the
   mutant table and the documents.
-- Branch coverage fell from 96.7% to 92.5% because the unit benches left
+- Branch coverage fell from 96.7% to 92.6% because the unit benches left
   the coverage set (their Verilator coverage builds cost 5 to 17 CPU
   minutes each). Adding `lane` back would bring it to about 96%.
 - `bank_switch_mix` drew its eight switch gaps so that they could outlast
@@ -508,11 +502,12 @@ CI time:
   Verilator.
 - `top_cfg` and `top_collide_wait` ran past their 400 s limits on a machine
   loaded about 40 deep. Their limits may be tight on a slow machine.
-- The formal tasks `rlgn:bytes`, `pair:order`, `pair:order_wrap`,
-  `rlgn:deep_bytes` and `pair:sops` run close to their 600 s limit on a
-  loaded machine, and `rlgn:bytes` timed out there once (602 s) where it
-  took 256 s alone. `make formal` took 1,848 s on two cores shared with
-  layout runs, against the ten minutes we aim for.
+- The formal task `rlgn:bytes` runs one cycle deeper than in release 1.3
+  and took 416 s on one core of a machine loaded about 24 deep, against its
+  600 s limit (228 s in the two-core CI run). In release 1.3 it timed out
+  once at 602 s on a loaded machine at the shallower depth. `make formal`
+  took 1,095 s on two cores shared with layout runs, and 531 s in the
+  two-core CI run, against the ten minutes we aim for.
 
 Layout flow:
 
@@ -536,6 +531,11 @@ Verification:
   the start. The pairing checks are bounded at 8 cycles, and reach the ID
   wrap only at a 5-bit ID. The header queue is proved at a depth of 4, and
   its 16-window wait bound follows from the same rule without a proof.
+- No mutant rows were drawn from the lines this release adds (the beat
+  register of the realigner's output unit and the `ts` port register of
+  the egress register). A fault in the beat register's select is caught by
+  the realigner proofs at their new depth (a planted copy, see Formal
+  proofs), but not by a mutant row.
 - Mutant m04 is waived: with no valid segment the deparser's beat queue
   takes an empty beat, which changes only `pbr_ready` timing and no egress
   data. Mutant m29 is waived: the register port never reads deparse
