@@ -328,32 +328,40 @@ tree it has no latency, so the synthesis figures do not move. This replaces
 the release 1.0 budget, which measured minimum input delays from the ideal
 clock edge and gave every input bit of a wide unit a hold chain.
 
-The realigner core (about 930,000 cells) is beyond the layout run, so its
-pairing stage, its funnel with the funnel register behind it, and its skid
-buffer are laid out through wrappers in `syn/pnr` that give each the core's
-parameters. The pairing stage has a wide strip die (720 by 320 um) whose
-long edges face its neighbours, with pins on M4, M5 and M7, in place of a
-die sized by its 27,800 pins at 6% utilization.
+The realigner core (about 880,000 cells) is laid out as its units: the
+pairing stage, the store unit, the output unit and the plan unit. The
+pairing stage goes through a wrapper in `syn/pnr` that gives it the core's
+parameters from the package. The pairing stage and the store unit have wide
+strip dies (720 by 320 um and 720 by 400 um) whose long edges face their
+neighbours, with pins on M4, M5 and M7, in place of dies sized by their
+27,800 and 23,300 pins. The funnel and skid buffer wrappers of release 1.3
+are kept, although the output unit now holds both. The header engine is
+placed at a density of 0.40 instead of 0.60.
 
 Every row below was run by `make pnr-unit UNIT=name` under the port clock
 budget, unit by unit with two cores each while other work shared the
 machine, and read by `syn/pnr/check_reports.py`. The dates and RTL are in
-the last column. There was no single `make pnr` sweep.
+the last column. There was no single `make pnr` sweep. Every netlist laid
+out was synthesized before synthesis aimed at 0.90 of the period, so the
+rows keep the margins of a build at the whole period, and none was run
+again at the new aim. <<REG_SHARE>>
 
 | Unit | Cells after layout | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Equivalent | Run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `ppu_cfg` | 27,124 | +1542.17 ps | +32.12 ps | +1639.89 ps | +8.15 ps | 0 | 0 | yes | 2026-12-21, release 1.2 RTL, unchanged |
-| `ppu_seg` (second run) | 131,448 | +1468.05 ps | +84.07 ps | +1580.23 ps | +18.23 ps | 0 | 0 | yes | 2026-12-21, this release |
-| `ppu_stage` (both lanes) | 297,043 and 6 RAMs | +803.20 ps | +26.56 ps | +1569.06 ps | +5.15 ps | 0 | 0 | yes | 2026-12-21, this release |
-| `ppu_hq` | 315,526 | +821.66 ps | +18.17 ps | +1285.71 ps | +8.98 ps | 0 | 0 | yes | 2026-12-21, this release |
+| `ppu_seg` (second run) | 131,448 | +1468.05 ps | +84.07 ps | +1580.23 ps | +18.23 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
+| `ppu_stage` (both lanes) | 297,043 and 6 RAMs | +803.20 ps | +26.56 ps | +1569.06 ps | +5.15 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
+| `ppu_hq` | 315,526 | +821.66 ps | +18.17 ps | +1285.71 ps | +8.98 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
 | `ppu_phv` | 312,355 | +740.01 ps | +40.77 ps | +1522.32 ps | +4.33 ps | 0 | 0 | yes | 2026-12-21, release 1.2 RTL, unchanged |
-| `ppu_dprs_eng` (stopped in detailed routing, see the known issues) | not reached | +69.47 ps after global routing | met after global routing | not reached | not reached | 9,450 after the fourth pass, unfinished | not reached | not run | 2026-12-21, this release |
+| `ppu_dprs_eng` (density 0.40) | 715,067 | +343.79 ps | +60.92 ps | +1251.13 ps | +6.45 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL of the engine, the same logic as this release's split engine (see the known issues) |
 | `ppu_dprs_cmp` | 152,167 | +940.5 ps | +72.4 ps | +1986.1 ps | +10.8 ps | 0 | 0 | yes | 2026-12-20, release 1.1 RTL of the unit, before the PTP package changes |
 | `ppu_csum_upd` | 96,782 | +486.05 ps | +79.71 ps | +1443.00 ps | +9.32 ps | 0 | 0 | yes | 2026-12-21, release 1.2 RTL, unchanged |
-| `ppu_dprs_pair_pnr` (pairing stage) | 411,853 | +472.89 ps | +48.47 ps | +1092.66 ps | +24.88 ps | 0 | 0 | yes | 2026-12-21, this release before the ID width parameter of the proofs, which leaves its logic unchanged |
-| `ppu_dprs_fnl_pnr` (funnel and its register) | 8,685 | +1723.80 ps | +59.46 ps | +2045.46 ps | +8.32 ps | 0 | 0 | yes | 2026-12-21, this release |
-| `ppu_dprs_rlgn_skid_pnr` (skid buffer) | 37,644 | +1872.45 ps | +44.06 ps | +2100.49 ps | +9.83 ps | 0 | 0 | yes | 2026-12-21, this release |
-| `ppu_dprs_ptp` | 60,559 | +452.9 ps | +30.0 ps | +1385.6 ps | +10.4 ps | 0 | 0 | yes | 2026-12-21, release 1.2 RTL, unchanged |
+| `ppu_dprs_pair_pnr` (pairing stage) | 411,853 | +472.89 ps | +48.47 ps | +1092.66 ps | +24.88 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL before the ID width parameter of the proofs, which leaves its logic unchanged, and before its sizes moved to the package |
+| `ppu_dprs_fnl_pnr` (funnel and its register) | 8,685 | +1723.80 ps | +59.46 ps | +2045.46 ps | +8.32 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
+| `ppu_dprs_rlgn_skid_pnr` (skid buffer) | 37,644 | +1872.45 ps | +44.06 ps | +2100.49 ps | +9.83 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
+| `ppu_dprs_rlgn_store` (store unit, 720 by 400 um) | 861,065 | +199.03 ps | +14.76 ps | +870.11 ps | +1.99 ps | 0 | 0 | yes | 2026-12-21, this release |
+<<ROWS_OUTPUT_PLAN>>
+| `ppu_dprs_ptp` | 59,779 | +568.67 ps | +20.66 ps | +1312.57 ps | +7.10 ps | 0 | 0 | yes | 2026-12-21, this release |
 
 The pairing stage grew from 194,539 cells after synthesis to 411,853, of
 which 173,551 are hold buffers, and its BC hold margin is +24.88 ps. The
