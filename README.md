@@ -360,7 +360,8 @@ again at the new aim. <<REG_SHARE>>
 | `ppu_dprs_fnl_pnr` (funnel and its register) | 8,685 | +1723.80 ps | +59.46 ps | +2045.46 ps | +8.32 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
 | `ppu_dprs_rlgn_skid_pnr` (skid buffer) | 37,644 | +1872.45 ps | +44.06 ps | +2100.49 ps | +9.83 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
 | `ppu_dprs_rlgn_store` (store unit, 720 by 400 um) | 861,065 | +199.03 ps | +14.76 ps | +870.11 ps | +1.99 ps | 0 | 0 | yes | 2026-12-21, this release |
-<<ROWS_OUTPUT_PLAN>>
+| `ppu_dprs_rlgn_output` (output unit) | 104,629 | +413.64 ps | +22.44 ps | +1594.02 ps | +4.76 ps | 0 | 0 | yes | 2026-12-21, this release |
+| `ppu_dprs_rlgn_plan` (plan unit) | 2,912 | +1138.68 ps | +31.94 ps | +1756.95 ps | +9.64 ps | 0 | 0 | yes | 2026-12-21, this release |
 | `ppu_dprs_ptp` | 59,779 | +568.67 ps | +20.66 ps | +1312.57 ps | +7.10 ps | 0 | 0 | yes | 2026-12-21, this release |
 
 The pairing stage grew from 194,539 cells after synthesis to 411,853, of
