@@ -225,12 +225,12 @@ dates under Layout below.
 | Bank edges (queue discards at the switch, returns naming the wrong bank, drops and deparse errors on both sides, live commit while pending, readback of both banks, refused requests, reset while pending) | the outcomes of the specification | as specified | `make coverage` (`bank_hq`, `bank_returns`, `bank_regs`, `bank_reset`), `make load` (`bank_wrap`) |
 | End of a switch with the last old-bank packet paired together with two new-bank packets and the egress held on them | within 64 cycles of the last old finish | 5 cycles after the last old packet's last segment (release 1.1's RTL: 413 cycles) | `make coverage` (`bank_switch_end`) |
 | RTL mutants, 30 drawn in release 1.0, 10 drawn from the lines the banks changed and 10 from the lines the PTP feature changed, half of each draw in control logic | every one killed, proved equivalent or waived (at most two) | 48 in the table (two 1.0 rows left it when the banks removed their lines): 44 killed, 2 proved equivalent, 2 waived. The splits moved rows m18, m19, m42, m49 and m50 to the units that now hold their lines, with the same text and fault, and each is killed there. No rows were drawn from this release's new lines, the beat register and the `ts` port register (see the known issues) | `make mutants` |
-| Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met | release 1.2 RTL (2026-12-21), not met with ideal clocks before repair: worst slack -364.2 ps (TNS -7,449.6 ps, 54 endpoints), every one on the realigner's PTP preparation ahead of the skid buffer (see the known issues); met by the layout estimate with +56 ps. The pairing count path of release 1.1 (-322.3 ps) no longer fails. The first run of release 1.2 had -127.0 ps, on the egress register's field add, since rebuilt | `make synth` |
-| Stage loop paths (c0 shift, c2 match with the bank select, c3 next offset) | 3.0 ns met | +559.3, +691.5 and +724.7 ps (release 1.1: +713.8, +684.7 and +743.7 ps); the header engine's checksum terms +23.6 ps | `make synth` |
-| Size | none | 4,473,591 cells, 968,731 registers, 788,760 um2 including 211 RAM macros (72 fakeram7_64x256 and 139 fakeregfile_64x64), against release 1.1's 4,362,447 cells, 956,703 registers, 774,244 um2 and 206 macros (+2.5% cells, +12,028 registers, +1.9% area, most of it the PTP jobs in the header records and the realigner and the egress register) | `make synth` |
+| Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met with ideal clocks, and by the layout estimate with 150 ps to spare | this release's RTL (2026-12-21): met with ideal clocks before repair, worst slack +142.3 ps (TNS 0), on the realigner's PTP wire time into the beat register; met by the layout estimate with +313 ps, the worst path there in the header engine's checksum update. Release 1.2 RTL missed by 364.2 ps with ideal clocks and met the estimate by +56 ps. Synthesis aims at 0.90 of the period (see `tools/README.rst`) | `make synth` |
+| Stage loop paths (c0 shift, c2 match with the bank select, c3 next offset) | 3.0 ns met | +914.3, +834.6 and +726.4 ps (release 1.2: +559.3, +691.5 and +724.7 ps); the header engine's checksum terms +289.2 ps | `make synth` |
+| Size | none | 4,488,867 cells, 971,340 registers, 790,829 um2 including 211 RAM macros (72 fakeram7_64x256 and 139 fakeregfile_64x64), against release 1.2's 4,473,591 cells, 968,731 registers and 788,760 um2 (+0.3% cells, +2,609 registers, +0.3% area: the beat register and the `ts` port register, and the synthesis aim) | `make synth` |
 | Control outputs after reset from an unknown state | every one known | every valid, ready, AXI response and irq known from the first cycle after reset, on the RTL and on the 12-stage netlist | `make gates` |
 | Gate-level smoke test, 12 stages | passes | passes on seeds 1 and 2, 120 packets each, every PHV and egress packet equal to the model, lane latency 55 cycles, no unknown handshake or field of a valid segment | `make gates` |
-| Realigner core and header unit netlists from an unknown state | pass | pass in their unit testbenches on seeds 1 and 2 on this release's RTL (2026-12-21), with no unknown value on a handshake or valid field, and fail when one output bit of a copy of each netlist is made unknown | `make gates-units` |
+| Realigner core and header unit netlists from an unknown state | pass | pass in their unit testbenches on seeds 1 and 2 on this release's RTL (2026-12-21, netlists at a synthesis aim of 0.95), with no unknown value on a handshake or valid field. Release 1.3 showed that they fail when one output bit of a copy of each netlist is made unknown; that was not repeated | `make gates-units` |
 | Register commit or readback naming a stage that is not built, 4-stage build | SLVERR and no slot | SLVERR and no slot for stages 4 to 15 on every table but the start entry | `make test` (`cfg_stages`) |
 | Whole block at 11 stages, the fewest the fixed parse graph allows | passes | passes on seed 1 in CI (release 1.1: seeds 1 and 2 under both simulators), lane entry to PHV valid 51 cycles | `make test` (`top_smoke_s11`, `top_errors_s11`), `make regress` (seed 2) |
 | Soak with every stress at once (sizes 64 to 9,216 bytes, packet sets, receive errors, bus faults, egress ready dropped, match-action delays and edits, register reads, deparse bank switches, one or two resets) | no data corruption or hang | none on seeds 1 to 3 on this release. Release 1.1: none on seeds 1 to 8 (1,500 packets each), and before its last deparser changes none on seeds 9 to 16, on 20,000 packets (seed 1) and on 3 seeds under Verilator | `make coverage` (`top_soak`), `make regress` (seeds 1 to 3) |
