@@ -19,7 +19,10 @@ it otherwise leaves no path any margin for the layout. The header engine
 now routes at a lower placement density, and the realigner's store, plan
 and output units have layouts of their own. Every feature of the
 requirements is built and runs at the top level, and no data corruption or
-hang is known. <<INTRO_MISSES>>
+hang is known. The known issues list what is still open: a fifth of the
+registers (mostly the parser's result delay lines) lie in no layout, the
+layouts were run on netlists built before the new synthesis aim, and `make
+load` and `make gates` were not run on this release.
 
 ```
  rx bus, rx_ts ──► ppu_seg ──► ppu_hq ──► lane 0: stage 0 … stage 11 ──► ppu_phv ──► PHV out (2 slots)
@@ -344,7 +347,7 @@ machine, and read by `syn/pnr/check_reports.py`. The dates and RTL are in
 the last column. There was no single `make pnr` sweep. Every netlist laid
 out was synthesized before synthesis aimed at 0.90 of the period, so the
 rows keep the margins of a build at the whole period, and none was run
-again at the new aim. <<REG_SHARE>>
+again at the new aim. Of the block's registers, 80.4% lie in units of this table (see the known issues).
 
 | Unit | Cells after layout | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Equivalent | Run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -384,7 +387,24 @@ these units can need a larger margin.
 
 Layout and timing:
 
-<<KI_SYNTH>>
+- The whole block meets 333 MHz because synthesis now aims at 0.90 of the
+  period (`make synth`, +142.3 ps with ideal clocks, +313 ps by the layout
+  estimate). Two forms of the PTP wire time were tried first at the whole
+  period. The plain multiply and add behind the new beat register met the
+  estimate by +17 ps but missed the ideal-clock report by 314.7 ps on the
+  whole block, and a carry-save tree with a prefix add, which synthesis
+  again mapped to ripples, missed it by 174.0 ps in the output unit alone.
+  At an aim of 0.95 the realigner core met the estimate by +158 ps and
+  still missed the ideal clock by 124.6 ps, because the ideal-clock report
+  loads the multiply's high fan-out nets with unbuffered wire. The aim of
+  0.90 costs 3.4% of the core's area. The carry-save form was removed. Its
+  equality with the plain expression had not been proved (the solvers did
+  not finish in 15 minutes), and the plain form keeps the release 1.3
+  expressions, retimed by one register.
+- No layout row was run on a netlist built at the new aim. Every laid-out
+  unit was synthesized at the whole period, so the margins in the layout
+  table are those of that build, and the layout runs would place and route
+  somewhat more area at the new aim.
 - The header engine's layout (`ppu_dprs_eng`, density 0.40, 715,067 cells,
   every check met) is of its RTL before the split into three units, and
   its netlist was built at the synthesis aim of the whole period. The split
@@ -396,7 +416,21 @@ Layout and timing:
   um), and detailed routing converged anyway. A unit that grows there may
   need the three units laid out apart. Its BC hold margin (+6.45 ps) is
   thin.
-<<KI_RLGN>>
+- Of the block's 971,340 register bits, 781,270 (80.4%) lie in units that
+  have a layout (counted on the netlist of `make synth` by instance path).
+  The rest are the stage result delay lines of `ppu_parser` (158,400 bits),
+  the parser's lane entry and start entries (19,218), the deparse programs
+  of `ppu_dprs_prog` (12,320), the bank state (88), the header unit's
+  queue pointers (29) and the realigner core's two event counts (15).
+  `ppu_parser` whole is about 2.4 million cells, beyond a layout run here.
+  Its delay lines are plain shift registers between stages, and a unit of
+  their own is the next step. The realigner core's units have layouts of
+  their own, but the core was not laid out whole.
+- The split of the realigner core puts the window read (plan to store to
+  plan) and the plan read (plan to store to output) through the store unit
+  within one cycle. The unit layouts time each port against the same
+  600 ps budget, which does not add up across the units, so the routed
+  timing of those two paths through the three units has not been checked.
 - There was no `make pnr` sweep from scratch on the final RTL. The table
   is assembled from single-unit runs of 2026-12-20 and 21, each on RTL that
   has not changed since for that unit, except where its row says so.
@@ -418,11 +452,18 @@ Equivalence and gate level:
   given on its command line. The unit gate-level runs need the unit's
   `make synth-unit` first.
 - The 12-stage top netlist that `make gates` runs is not proved equal to
-  the RTL, and `make gates` was not run on releases 1.1 to 1.3. Its
-  figures in the table are release 1.0's.
-- Synthesis made 5,843 register bits constant by taking a power-up value
-  for registers that no reset sets. Whether the header engine's 624 of
-  them can show after reset is not proved, because the check ran out of
+  the RTL, and `make gates` was not run on releases 1.1 to 1.4. Its
+  figures in the table are release 1.0's. On this release only
+  `make gates-units` ran.
+- `make load` was not run on this release, for want of machine time beside
+  the layout and synthesis runs. Its rows in the table are from release
+  1.0's RTL (throughput), release 1.1's (bank runs) and release 1.2's
+  (PTP at 400 Gb/s), and the tests that CI and `make regress` run on the
+  same paths pass on this release.
+- Synthesis made 5,886 register bits constant by taking a power-up value
+  for registers that no reset sets (`make synth`, this release). Whether
+  the 594 of them in the header engine's own synthesis can show after
+  reset is not proved, because the check ran out of
   memory. In a simulation from an unknown state they remove unknown
   values rather than add them.
 - The unit gate-level runs do not reach a single record in the pairing
