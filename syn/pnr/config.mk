@@ -58,6 +58,19 @@ export IO_PLACER_H = M4
 export IO_PLACER_V = M5 M7
 endif
 
+# The store unit has about 23,300 pins and 606,000 cells after synthesis. Its
+# die is a strip as long as the pairing stage's, whose long edges face the
+# pairing stage and the output unit, with pins on the same layers, which
+# gives some 34,500 places. At 400 um high its cell area after synthesis
+# takes 30% of the core.
+ifneq ($(filter $(PNR_UNIT),ppu_dprs_rlgn_store),)
+export CORE_UTILIZATION =
+export DIE_AREA    = 0 0 720 400
+export CORE_AREA   = 2 2 718 398
+export IO_PLACER_H = M4
+export IO_PLACER_V = M5 M7
+endif
+
 # TIMING REPAIR
 # Hold is repaired with some slack in hand, because the detailed routes add
 # delay that the global routes did not show.
