@@ -71,6 +71,10 @@ export IO_PLACER_H = M4
 export IO_PLACER_V = M5 M7
 endif
 
+# The output unit's 9,600 pins on the default layers need a 275 um square,
+# which its 9,100 um2 of cells fill to 12%.
+PNR_UTILIZATION_ppu_dprs_rlgn_output = 12
+
 # TIMING REPAIR
 # Hold is repaired with some slack in hand, because the detailed routes add
 # delay that the global routes did not show.
