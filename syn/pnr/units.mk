@@ -1,12 +1,13 @@
 # Units laid out one by one (make pnr). The realigner core (some 930,000
-# cells) is beyond the layout run, so its pairing stage, funnel and skid
-# buffer are laid out in its place, each through a wrapper in syn/pnr that
-# gives it the core's parameters. The compaction network and the checksum
-# update of the header engine are also laid out alone, with their inputs at
-# the port budget.
+# cells) is beyond the layout run, so its pairing stage, store, plan and
+# output units are laid out in its place, the pairing stage through a wrapper
+# in syn/pnr that gives it the core's parameters. The funnel and skid buffer,
+# now inside the output unit, are also laid out alone through wrappers. The
+# compaction network and the checksum update of the header engine are laid
+# out alone too, with their inputs at the port budget.
 PNR_UNITS ?= ppu_cfg ppu_seg ppu_stage ppu_phv ppu_hq ppu_dprs_pair_pnr ppu_dprs_cmp ppu_csum_upd \
     ppu_dprs_eng ppu_dprs_ptp ppu_dprs_fnl_pnr ppu_dprs_rlgn_skid_pnr \
-    ppu_dprs_rlgn_store ppu_dprs_rlgn_output
+    ppu_dprs_rlgn_store ppu_dprs_rlgn_plan ppu_dprs_rlgn_output
 
 UNIT_FILES_ppu_dprs_pair ?= rtl/common.f rtl/rlgn.f
 UNIT_FILES_ppu_dprs_cmp  ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
@@ -14,7 +15,7 @@ UNIT_FILES_ppu_csum_upd  ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
 UNIT_FILES_ppu_dprs_eng  ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
 UNIT_FILES_ppu_dprs_ptp  ?= rtl/common.f rtl/rlgn.f
 
-# The realigner core's store, plan and output units, not yet laid out
+# The realigner core's store, plan and output units
 UNIT_FILES_ppu_dprs_rlgn_store  ?= rtl/common.f rtl/rlgn.f
 UNIT_FILES_ppu_dprs_rlgn_plan   ?= rtl/common.f rtl/rlgn.f
 UNIT_FILES_ppu_dprs_rlgn_output ?= rtl/common.f rtl/rlgn.f
