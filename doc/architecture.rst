@@ -73,9 +73,10 @@ Most units are split into modules of their own:
   ppu_csum_l4.
 - ppu_dprs holds the bank state and switch end (ppu_dprs_bank), the deparse
   programs of both banks (ppu_dprs_prog), the return port and
-  header engines (ppu_dprs_hdr, with two ppu_dprs_eng engines that hold
-  the Benes columns, the compaction ppu_dprs_cmp and the checksum rewrite
-  ppu_csum_upd) and the realigner (ppu_dprs_rlgn around the datapath
+  header engines (ppu_dprs_hdr, with two ppu_dprs_eng engines, each of a
+  template unit ppu_dprs_eng_tmpl with the Benes columns, a region unit
+  ppu_dprs_eng_region with the compaction ppu_dprs_cmp, and a checksum unit
+  ppu_dprs_eng_csum with the checksum rewrite ppu_csum_upd) and the realigner (ppu_dprs_rlgn around the datapath
   ppu_dprs_rlgn_core, which holds the pairing stage ppu_dprs_pair, the
   store ppu_dprs_rlgn_store, the egress plan ppu_dprs_rlgn_plan and the
   output stage ppu_dprs_rlgn_output with the funnel shifters ppu_dprs_fnl
@@ -88,7 +89,11 @@ Most units are split into modules of their own:
 Units talk through SystemVerilog interfaces with modports (ppu_win_if,
 ppu_lane_if, ppu_slot_if, ppu_lane_out_if, ppu_rdbk_if, ppu_phv_if,
 ppu_hdr_if, ppu_dcfg_if, ppu_evt_if, ppu_axil_if and the segment bus
-ppu_sbus_if). Only ppu_top has flat ports.
+ppu_sbus_if). Inside the header engine the units meet on ppu_tmpl_if,
+ppu_tmpl_read_if and ppu_region_if, and inside the realigner core on
+ppu_dprs_rlgn_fill_if, ppu_dprs_rlgn_window_if, ppu_dprs_rlgn_plan_if and
+ppu_dprs_rlgn_egress_if. Only ppu_top has flat ports. The realigner core
+keeps flat ports too, for its unit bench and its proofs.
 
 Ingress
 -------
@@ -155,6 +160,42 @@ rewrite runs on that region. The engines are non-stalling pipelines that
 feed a header-record queue in RAM, and the return port is given credit only
 for what the queue can hold. The checksum words are patched into a record
 as it leaves the queue.
+
+Each engine is split along its pipeline into three units that can each be
+laid out alone, and every cut sits where the pipeline is registered anyway.
+ppu_dprs_eng keeps its ports and its latency of 13 stages after the input
+register, and holds only the three units and the slot fields that each of
+them reads.
+
+=================== ==============================================================
+Unit                Contents
+=================== ==============================================================
+ppu_dprs_eng_tmpl   Input register, Benes columns into the template image, emit
+                    flags and length bytes, the bank up to stage 4, the read of
+                    the PTP correctionField from the image
+ppu_dprs_eng_region Slot lengths and capacity, prefix sums, slot boundaries, the
+                    compaction ppu_dprs_cmp
+ppu_dprs_eng_csum   Control pipeline, checksum slot picks and positions, PTP
+                    times, slot and job, the checksum rewrite ppu_csum_upd, the
+                    record
+=================== ==============================================================
+
+=================== =================== ==================================================
+Interface           From, to            Signals (stage)
+=================== =================== ==================================================
+ppu_tmpl_if         template, region    emit flags and length bytes (1), bank (1, 2),
+                                        no-program flag (3), template image (5)
+ppu_tmpl_read_if    template, checksum  bank (2, 4), field position (5, back to the
+                                        template unit), field bytes (6)
+ppu_region_if       region, checksum    emit flags (2), prefix sums, slot lengths, header
+                                        length and error (4), region (8)
+=================== =================== ==================================================
+
+The prefix sums cross to the checksum unit cut to their low 10 bits, which
+is all that a slot start (sum less length) needs, and a bound checker
+asserts that they are the running sums of the lengths that cross with them.
+Checksum kinds added later belong in ppu_dprs_eng_csum, next to the PTP
+ones.
 
 The realigner pairs each header record with its buffer packet by ID,
 discards dropped packets, and builds up to four egress segments a beat

@@ -7,19 +7,19 @@ packet header vector (PHV), and rebuilds each packet from the PHV returned
 by the match-action pipeline and the packet held in an external buffer. One
 333 MHz clock drives the whole block, with ASAP7 as the reference PDK.
 
-This is release 1.3. It lays out again, under the port clock budget, the
-units that releases 1.1 and 1.2 changed. Every unit whose layout finished
-meets every layout check, the realigner core's pairing stage, funnel and
-skid buffer among them. It removes the header engine's unused drop and
-deparse-error counts, extends the realigner and pairing proofs to a packet
-over three egress beats and across the 16-bit ID wrap at reduced sizes, and
-adds top-level tests of the PTP correction arithmetic corners and of the
-`PARITY_INFO` priority. Every feature of the requirements is built and runs
-at the top level, and no data corruption or hang is known. The whole-block
-synthesis still misses 333 MHz with ideal clocks on the realigner's PTP
-preparation after three attempts, the header engine's layout did not finish
-detailed routing, and the realigner core's own registers are in no layout
-(see the known issues).
+This is release 1.4. It closes the deparser's timing and layout gaps of
+release 1.3. The realigner core and the header engine are split along their
+pipelines into units of their own, joined by interfaces with modports. The
+realigner forms the PTP wire time and its word sum in two cycles, with a
+beat register ahead of the skid buffer, which adds one cycle to the
+deparser latency (25 to 27 cycles against the limit of 32). The egress
+register samples `ts` at its port, which makes the PTP lag three cycles
+where release 1.3 had two. Synthesis aims at 0.90 of the period, because
+it otherwise leaves no path any margin for the layout. The header engine
+now routes at a lower placement density, and the realigner's store, plan
+and output units have layouts of their own. Every feature of the
+requirements is built and runs at the top level, and no data corruption or
+hang is known. <<INTRO_MISSES>>
 
 ```
  rx bus, rx_ts ──► ppu_seg ──► ppu_hq ──► lane 0: stage 0 … stage 11 ──► ppu_phv ──► PHV out (2 slots)
@@ -188,22 +188,21 @@ figures are from the synthesis tool's own timing before placement, with the
 constraints in `syn/ppu.sdc`. `make regress`, `make load`, `make synth`,
 `make gates`, `make gates-units`, `make eq-unit` and `make pnr-unit` run by
 hand and are not part of CI. The CI figures (coverage, mutants) are from
-the `.ci/run` of this release's tree on 2026-12-21. `make regress` last ran
-whole on release 1.2's RTL, which differs from this release's only in the
-header engine's removed counts (see the known issues). The synthesis rows
-are release 1.2's, and the bank figures release 1.1's, from tests that
-pass again on this release. The non-PTP throughput runs of `make load` and
-`make gates` are from release 1.0's RTL of 2026-12-20 and were not run
-again. The layout runs are listed with their dates under Layout below.
+the `.ci/run` of this release's code on 2026-12-21, on two cores. `make
+regress` ran whole on this release's RTL on 2026-12-21. The bank figures are
+release 1.1's, from tests that pass again on this release. The non-PTP
+throughput runs of `make load` and `make gates` are from release 1.0's RTL
+of 2026-12-20 and were not run again. The layout runs are listed with their
+dates under Layout below.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Lane entry to PHV valid | one constant, at most 56 cycles | 55 cycles on every packet and error path, unchanged by the banks and the PTP update | `make test` (`top_smoke`, `lane`), `make coverage` (`top_errors`, `bank_*`, `top_ptp_*`) |
 | Receive SOP beat to PHV valid at line rate | at most 72 cycles | 60 to 61 cycles (64-byte frames), at most 62 in the mix and the uniform mix, at most 67 in the other tests; 60 to 61 with a PTP update in every segment | `make regress` (`top_line64`, `top_mix`), `make load` (`top_uniform`, `top_ptp_rate_load`) |
 | Header queue overflow, 20,000 64-byte frames at 595.2 Mpps | 0, every PHV delivered | 0, 20,000 PHVs, bus to PHV 60 to 61 cycles, lane latency 55 cycles | `make regress` (`top_line64`) |
-| Header queue overflow, 20,000-packet mix at 400 Gb/s, 90% 64-byte frames | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, bus to PHV 60 to 62 cycles | `make regress` (`top_mix`) |
+| Header queue overflow, 20,000-packet mix at 400 Gb/s, 90% 64-byte frames | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, bus to PHV 60 to 61 cycles | `make regress` (`top_mix`) |
 | Header queue overflow, 20,000 frames drawn uniformly from 64 to 9,216 bytes at 400 Gb/s | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, every packet out once, in order, bodies unchanged | `make load` (`top_uniform`) |
-| Return accepted to first egress segment | at most 32 cycles | 24 to 26 cycles over 300 isolated packets (no edit, 64 bytes inserted, 64 removed, largest header region), one more than release 1.1 for the PTP egress register; 24 cycles with PTP updates | `make coverage` (`top_dp_latency`, `top_ptp_latency`) |
+| Return accepted to first egress segment | at most 32 cycles | 25 to 27 cycles over 300 isolated packets (no edit, 64 bytes inserted, 64 removed, largest header region), one more than release 1.3 for the beat register; 25 cycles with PTP updates | `make coverage` (`top_dp_latency`, `top_ptp_latency`) |
 | Deparser throughput, egress ready paced at 400 Gb/s, 1 to 64 bytes inserted in every packet | the throughput rule of the specification | no short run, 1.000 of 400 Gb/s over the owed cycles, small-frame and uniform mix | `make load` (`top_insert_small_load`, `top_insert_uniform_load`) |
 | Deparser throughput, 1 to 64 bytes removed from every packet | the throughput rule of the specification | no short run, 0.983 to 1.004 of 400 Gb/s over the owed cycles | `make load` (`top_remove_small_load`, `top_remove_uniform_load`) |
 | tshark re-dissection of the egress with checksum validation | clean | clean on every top-level run that edits, and the correctionField of every updated PTP frame equal to the model's | `make test`, `make coverage`, `make load` |
@@ -212,8 +211,8 @@ again. The layout runs are listed with their dates under Layout below.
 | Four Syncs in one receive beat and in one egress beat, every order of receive times | four times | all 24 orders seen, beats with four updated SOPs | `make coverage` (`top_ptp_beat`) |
 | 400 Gb/s with a PTP update in every segment, 20,000 packets, egress paced at 400 Gb/s | the throughput rule of the specification | no short run, 1.001 of 400 Gb/s over 11,558 owed cycles, 20,000 updates equal to the model, SOPs in segments 0 to 3 about 5,000 each | `make load` (`top_ptp_rate_load`), short form `make coverage` (`top_ptp_rate`) |
 | PTP registers, `ts` wrap, negative delay, writes under traffic, reset with a PTP frame waiting, `ptp` with no or a short slot, with drop and with a deparse error, bank switch between programs with and without a PTP slot | the outcomes of the specification | as specified, `PTP_MISSED` counted | `make coverage` (`top_ptp_regs`, `top_ptp_reset`, `top_ptp_edit`) |
-| Line coverage of `rtl/` | 90% | 98.7% (1,235 of 1,251 Verilator line points over 43 runs; bound checkers, RAM models and 3 listed exclusions left out) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 92.5% (1,345 of 1,454). The unit benches left the coverage set to save CI time, and release 1.1's 96.7% included them | `make coverage` |
+| Line coverage of `rtl/` | 90% | 98.7% (1,253 of 1,269 Verilator line points over 43 runs; bound checkers, RAM models and 3 listed exclusions left out) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 92.6% (1,373 of 1,482). The unit benches left the coverage set to save CI time, and release 1.1's 96.7% included them | `make coverage` |
 | Test plan cover points | every one hit | 115 of 115 hit, among them the bank and PTP cases, the 38 PTP arithmetic corners and the 8 parity meetings | `make coverage` |
 | PTP correction arithmetic corners: the carry of the wire-time add into the field's upper words, the field's word sum at multiples of 0xFFFF, the checksum word at 0x0000 and 0xFFFF on IPv4 and IPv6 UDP | equal to the model, every corner reached | equal on every updated frame, tshark clean, all 38 corners reached on seeds 1 and 2 under both simulators | `make coverage` (`top_ptp_arith`), `make regress` (seed 2) |
 | `PARITY_INFO` when detections meet in one cycle: wide-action reads of both lanes in one stage, of two and three stages, four reads in one cycle, and a commit that makes a TCAM word and a short action bad in either bank | the detection the specification keeps, every detection counted | as specified in nine phases and two commits, each meeting seen by a cover point | `make coverage` (`top_collide_parity_prio`) |
@@ -225,7 +224,7 @@ again. The layout runs are listed with their dates under Layout below.
 | C3: bad TCAM word in bank 0 above the match, switch under 64-byte traffic | every bank-0 PHV with the parity code, no bank-1 PHV | 262 of 262 bank-0 PHVs with the code, none of bank 1, PARITY_INFO names bank 0 | `make coverage` (`bank_c3`) |
 | Bank edges (queue discards at the switch, returns naming the wrong bank, drops and deparse errors on both sides, live commit while pending, readback of both banks, refused requests, reset while pending) | the outcomes of the specification | as specified | `make coverage` (`bank_hq`, `bank_returns`, `bank_regs`, `bank_reset`), `make load` (`bank_wrap`) |
 | End of a switch with the last old-bank packet paired together with two new-bank packets and the egress held on them | within 64 cycles of the last old finish | 5 cycles after the last old packet's last segment (release 1.1's RTL: 413 cycles) | `make coverage` (`bank_switch_end`) |
-| RTL mutants, 30 drawn in release 1.0, 10 drawn from the lines the banks changed and 10 from the lines the PTP feature changed, half of each draw in control logic | every one killed, proved equivalent or waived (at most two) | 48 in the table (two 1.0 rows left it when the banks removed their lines): 44 killed, 2 proved equivalent, 2 waived. This release changed no line that a mutant could be drawn from beyond the removed counts, so it adds none | `make mutants` |
+| RTL mutants, 30 drawn in release 1.0, 10 drawn from the lines the banks changed and 10 from the lines the PTP feature changed, half of each draw in control logic | every one killed, proved equivalent or waived (at most two) | 48 in the table (two 1.0 rows left it when the banks removed their lines): 44 killed, 2 proved equivalent, 2 waived. The splits moved rows m18, m19, m42, m49 and m50 to the units that now hold their lines, with the same text and fault, and each is killed there. No rows were drawn from this release's new lines, the beat register and the `ts` port register (see the known issues) | `make mutants` |
 | Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met | release 1.2 RTL (2026-12-21), not met with ideal clocks before repair: worst slack -364.2 ps (TNS -7,449.6 ps, 54 endpoints), every one on the realigner's PTP preparation ahead of the skid buffer (see the known issues); met by the layout estimate with +56 ps. The pairing count path of release 1.1 (-322.3 ps) no longer fails. The first run of release 1.2 had -127.0 ps, on the egress register's field add, since rebuilt | `make synth` |
 | Stage loop paths (c0 shift, c2 match with the bank select, c3 next offset) | 3.0 ns met | +559.3, +691.5 and +724.7 ps (release 1.1: +713.8, +684.7 and +743.7 ps); the header engine's checksum terms +23.6 ps | `make synth` |
 | Size | none | 4,473,591 cells, 968,731 registers, 788,760 um2 including 211 RAM macros (72 fakeram7_64x256 and 139 fakeregfile_64x64), against release 1.1's 4,362,447 cells, 956,703 registers, 774,244 um2 and 206 macros (+2.5% cells, +12,028 registers, +1.9% area, most of it the PTP jobs in the header records and the realigner and the egress register) | `make synth` |
@@ -234,7 +233,7 @@ again. The layout runs are listed with their dates under Layout below.
 | Realigner core and header unit netlists from an unknown state | pass | pass in their unit testbenches on seeds 1 and 2 on this release's RTL (2026-12-21), with no unknown value on a handshake or valid field, and fail when one output bit of a copy of each netlist is made unknown | `make gates-units` |
 | Register commit or readback naming a stage that is not built, 4-stage build | SLVERR and no slot | SLVERR and no slot for stages 4 to 15 on every table but the start entry | `make test` (`cfg_stages`) |
 | Whole block at 11 stages, the fewest the fixed parse graph allows | passes | passes on seed 1 in CI (release 1.1: seeds 1 and 2 under both simulators), lane entry to PHV valid 51 cycles | `make test` (`top_smoke_s11`, `top_errors_s11`), `make regress` (seed 2) |
-| Soak with every stress at once (sizes 64 to 9,216 bytes, packet sets, receive errors, bus faults, egress ready dropped, match-action delays and edits, register reads, deparse bank switches, one or two resets) | no data corruption or hang | none on seed 1 on this release. Release 1.1: none on seeds 1 to 8 (1,500 packets each), and before its last deparser changes none on seeds 9 to 16, on 20,000 packets (seed 1) and on 3 seeds under Verilator | `make coverage` (`top_soak`), `make regress` (seeds 1 to 3) |
+| Soak with every stress at once (sizes 64 to 9,216 bytes, packet sets, receive errors, bus faults, egress ready dropped, match-action delays and edits, register reads, deparse bank switches, one or two resets) | no data corruption or hang | none on seeds 1 to 3 on this release. Release 1.1: none on seeds 1 to 8 (1,500 packets each), and before its last deparser changes none on seeds 9 to 16, on 20,000 packets (seed 1) and on 3 seeds under Verilator | `make coverage` (`top_soak`), `make regress` (seeds 1 to 3) |
 | Requests that meet on one register, counter or bank (the table of the specification) | the stated outcome | as stated, including parity at commit and on short and wide actions, discarded dropped returns, pairing waits of 5,000 cycles and a bank switch with returns in flight | `make coverage` (`top_collide_*`) |
 | Deparser netlists equal to their RTL after synthesis | equal | equal on this release's RTL (2026-12-21): `ppu_dprs_pair`, and with sub-units as black boxes `ppu_dprs_rlgn` (core boxed), `ppu_dprs_hdr` (engines boxed, pulse guard off) and `ppu_dprs` (header unit and realigner boxed). The realigner core with its pairing stage boxed gave no answer in 58 minutes and was stopped. `ppu_dprs_cmp`, `ppu_csum_upd` and `ppu_dprs_eng` were proved on earlier RTL, and every laid-out unit's routed netlist is proved by `make pnr-unit` | `make eq-unit`, `make pnr-unit` |
 
@@ -243,8 +242,8 @@ again. The layout runs are listed with their dates under Layout below.
 | Property | Engine | Depth | Result |
 | --- | --- | --- | --- |
 | Header queue: windows leave in write order, none lost or duplicated, count at most the depth, a slot takes both lanes with no packet, wait at most DEPTH/2 + 1 cycles plus one a slot | abc pdr, smtbmc k-induction | unbounded, DEPTH 4 | proved |
-| Realigner core: every header and body byte in its place, every other byte zero, kept packets in order with their port, dropped packets emit nothing, length max(minimum, H' + L - H), error flag | abc bmc3 | bounded, 10 cycles, 2 read and 2 egress segments of 8 bytes | holds |
-| Realigner core, deep: the same properties at segments of 2 bytes, header regions of 8 bytes, a store of 4 segments and 4 jobs, at most 3 packets a run, egress held ready and every packet kept (`rlgn:deep_bytes`, `rlgn:deep_packets`). The bound holds a packet leaving over three egress beats behind another (`rlgn:deep_reach`, step 11) and chunks that read across the store's last entry, but no reused store entry or job slot | abc bmc3 after dc2 and scorr | bounded, 12 cycles | holds |
+| Realigner core: every header and body byte in its place, every other byte zero, kept packets in order with their port, dropped packets emit nothing, length max(minimum, H' + L - H), error flag. The first packet leaves the core at step 10 (`rlgn:reach`) | abc bmc3 | bounded, 11 cycles, 2 read and 2 egress segments of 8 bytes | holds |
+| Realigner core, deep: the same properties at segments of 2 bytes, header regions of 8 bytes, a store of 4 segments and 4 jobs, at most 3 packets a run, egress held ready and every packet kept (`rlgn:deep_bytes`, `rlgn:deep_packets`). The bound holds a packet leaving over three egress beats behind another (`rlgn:deep_reach`, step 12) and chunks that read across the store's last entry, but no reused store entry or job slot | abc bmc3 after dc2 and scorr | bounded, 13 cycles | holds |
 | Register port, AXI4-Lite slave: no response without an accepted request, one write and one read in progress at most, B and R held with their data until taken, only OKAY or SLVERR, every ready and valid low in reset, a request taken in the first cycle after reset | abc pdr | unbounded, whole unit, other ports free | proved |
 | Register port, no deadlock: a write response within 16 cycles not spent waiting for a slot, a read response within 16, AW, W and AR taken within 16 cycles of the previous response | abc pdr | unbounded, whole unit, other ports free | proved |
 | Register port: no combinational path from an input other than `rst_n` to an AXI output | structural check in Yosys | not applicable | holds |
@@ -262,33 +261,36 @@ banks differ is never kept, and that a pairing cycle takes one bank. The
 bank checker asserts the end of a switch within its bound. The checksum
 shortcut is also a concurrent assertion next to every sum unit of the
 egress register. Pairing order is checked end to end by the realigner
-checker. `make formal` runs 29 tasks. In the `.ci/run` of this release on 8 cores
-(2026-12-21) all 29 passed in 281 s, the longest being `rlgn:bytes`
-(281 s), `pair:order` (238 s), `pair:order_wrap` (232 s),
-`rlgn:deep_bytes` (217 s) and `pair:sops` (217 s).
+checker. `make formal` runs 29 tasks.
 
-We ran the whole set on 2026-12-21 with `taskset -c 6,7 make formal
-JOBS=2`, while other work (layout and equivalence runs, two of them free
-to use cores 6 and 7) shared the machine. It took 1,848 s, against the
-ten minutes we aim for, and 28 tasks passed. `rlgn:bytes` timed out at the
-limit of 600 s a task, so the run failed. Run again alone on one of those
-cores straight after, it passed in 256 s. The costliest tasks were
-`rlgn:bytes` (602 s), `pair:order_wrap` (497 s), `pair:order` (471 s),
-`rlgn:deep_bytes` (405 s), `pair:sops` (403 s), `pair:sops_wrap` (260 s)
-and `ptp_sum:equal` (207 s), and the seven tasks added for the deep
-realigner and the ID wrap took 1,317 s of the 3,671 s summed over all
-tasks. Run two at a time before that, on the same loaded machine, the
-seven new tasks passed, the longest being `pair:sops_wrap` (227 s) and
-`rlgn:deep_bytes` (198 s).
+The beat register of this release delays every packet by one cycle on its
+way out of the realigner core, so the realigner tasks run one cycle deeper
+than in release 1.3 (11, 13 and, for `rlgn:wrap_reach`, 18 cycles). At the
+old depth of 10 no packet left the core at all, and `rlgn:bytes` and
+`rlgn:packets` passed a planted fault in the beat register (the skid buffer
+fed from the merged beat instead of the register) that they fail at depth
+11 (step 10, `a_length`, `a_error_flag`, `a_tx_framing`). Nothing in
+`make formal` ties a check's depth to the step its covers reach, so a
+later pipeline stage must raise the depths again.
+
+`make formal JOBS=2` on the split design passed all 29 tasks in 1,095 s
+on 2026-12-21, on a machine loaded 16 to 25 deep, against the ten minutes
+we aim for. The costliest tasks were `rlgn:bytes` (410 s), `pair:order_wrap`
+(230 s), `pair:order` (219 s), `rlgn:deep_bytes` (202 s), `pair:sops`
+(192 s) and `pair:sops_wrap` (159 s). On one core under a load of about 24,
+`rlgn:bytes` took 416 s at depth 11, against 160 s at depth 10 on the
+design before the beat register, so it is the task closest to its 600 s
+limit.
 
 The deep realigner tasks do not reach a wrap of the store or of the job
 table. With 3 packets a run and 4 jobs the job index cannot wrap, and a
 cover run of their harness with the wrap covers (`RLGN_WRAP`) at depth 12
 reached no packet with a segment in a reused store entry. At 7 packets a
 run, `rlgn:wrap_reach` reaches the fifth packet of a run in job 0 again,
-with segments in reused store entries, at step 14, and the same packet
-leaving over three egress beats behind the others at step 16 (413 s, run
-alone and not part of `make formal`). The byte and packet checks at that
+with segments in reused store entries, at step 15, and the same packet
+leaving over three egress beats behind the others at step 17 (230 s at
+depth 18 before the split, not part of `make formal`). The release 1.3
+figures below were taken one cycle shallower, before the beat register. The byte and packet checks at that
 size to depth 17 were tried and stopped. abc bmc3 spent 74 s of solver
 time to reach frame 10 of the byte check and over 2 minutes on frame 12
 of the packet check, and abc pdr had not converged on the byte check
@@ -326,32 +328,40 @@ tree it has no latency, so the synthesis figures do not move. This replaces
 the release 1.0 budget, which measured minimum input delays from the ideal
 clock edge and gave every input bit of a wide unit a hold chain.
 
-The realigner core (about 930,000 cells) is beyond the layout run, so its
-pairing stage, its funnel with the funnel register behind it, and its skid
-buffer are laid out through wrappers in `syn/pnr` that give each the core's
-parameters. The pairing stage has a wide strip die (720 by 320 um) whose
-long edges face its neighbours, with pins on M4, M5 and M7, in place of a
-die sized by its 27,800 pins at 6% utilization.
+The realigner core (about 880,000 cells) is laid out as its units: the
+pairing stage, the store unit, the output unit and the plan unit. The
+pairing stage goes through a wrapper in `syn/pnr` that gives it the core's
+parameters from the package. The pairing stage and the store unit have wide
+strip dies (720 by 320 um and 720 by 400 um) whose long edges face their
+neighbours, with pins on M4, M5 and M7, in place of dies sized by their
+27,800 and 23,300 pins. The funnel and skid buffer wrappers of release 1.3
+are kept, although the output unit now holds both. The header engine is
+placed at a density of 0.40 instead of 0.60.
 
 Every row below was run by `make pnr-unit UNIT=name` under the port clock
 budget, unit by unit with two cores each while other work shared the
 machine, and read by `syn/pnr/check_reports.py`. The dates and RTL are in
-the last column. There was no single `make pnr` sweep.
+the last column. There was no single `make pnr` sweep. Every netlist laid
+out was synthesized before synthesis aimed at 0.90 of the period, so the
+rows keep the margins of a build at the whole period, and none was run
+again at the new aim. <<REG_SHARE>>
 
 | Unit | Cells after layout | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Equivalent | Run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `ppu_cfg` | 27,124 | +1542.17 ps | +32.12 ps | +1639.89 ps | +8.15 ps | 0 | 0 | yes | 2026-12-21, release 1.2 RTL, unchanged |
-| `ppu_seg` (second run) | 131,448 | +1468.05 ps | +84.07 ps | +1580.23 ps | +18.23 ps | 0 | 0 | yes | 2026-12-21, this release |
-| `ppu_stage` (both lanes) | 297,043 and 6 RAMs | +803.20 ps | +26.56 ps | +1569.06 ps | +5.15 ps | 0 | 0 | yes | 2026-12-21, this release |
-| `ppu_hq` | 315,526 | +821.66 ps | +18.17 ps | +1285.71 ps | +8.98 ps | 0 | 0 | yes | 2026-12-21, this release |
+| `ppu_seg` (second run) | 131,448 | +1468.05 ps | +84.07 ps | +1580.23 ps | +18.23 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
+| `ppu_stage` (both lanes) | 297,043 and 6 RAMs | +803.20 ps | +26.56 ps | +1569.06 ps | +5.15 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
+| `ppu_hq` | 315,526 | +821.66 ps | +18.17 ps | +1285.71 ps | +8.98 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
 | `ppu_phv` | 312,355 | +740.01 ps | +40.77 ps | +1522.32 ps | +4.33 ps | 0 | 0 | yes | 2026-12-21, release 1.2 RTL, unchanged |
-| `ppu_dprs_eng` (stopped in detailed routing, see the known issues) | not reached | +69.47 ps after global routing | met after global routing | not reached | not reached | 9,450 after the fourth pass, unfinished | not reached | not run | 2026-12-21, this release |
+| `ppu_dprs_eng` (density 0.40) | 715,067 | +343.79 ps | +60.92 ps | +1251.13 ps | +6.45 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL of the engine, the same logic as this release's split engine (see the known issues) |
 | `ppu_dprs_cmp` | 152,167 | +940.5 ps | +72.4 ps | +1986.1 ps | +10.8 ps | 0 | 0 | yes | 2026-12-20, release 1.1 RTL of the unit, before the PTP package changes |
 | `ppu_csum_upd` | 96,782 | +486.05 ps | +79.71 ps | +1443.00 ps | +9.32 ps | 0 | 0 | yes | 2026-12-21, release 1.2 RTL, unchanged |
-| `ppu_dprs_pair_pnr` (pairing stage) | 411,853 | +472.89 ps | +48.47 ps | +1092.66 ps | +24.88 ps | 0 | 0 | yes | 2026-12-21, this release before the ID width parameter of the proofs, which leaves its logic unchanged |
-| `ppu_dprs_fnl_pnr` (funnel and its register) | 8,685 | +1723.80 ps | +59.46 ps | +2045.46 ps | +8.32 ps | 0 | 0 | yes | 2026-12-21, this release |
-| `ppu_dprs_rlgn_skid_pnr` (skid buffer) | 37,644 | +1872.45 ps | +44.06 ps | +2100.49 ps | +9.83 ps | 0 | 0 | yes | 2026-12-21, this release |
-| `ppu_dprs_ptp` | 60,559 | +452.9 ps | +30.0 ps | +1385.6 ps | +10.4 ps | 0 | 0 | yes | 2026-12-21, release 1.2 RTL, unchanged |
+| `ppu_dprs_pair_pnr` (pairing stage) | 411,853 | +472.89 ps | +48.47 ps | +1092.66 ps | +24.88 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL before the ID width parameter of the proofs, which leaves its logic unchanged, and before its sizes moved to the package |
+| `ppu_dprs_fnl_pnr` (funnel and its register) | 8,685 | +1723.80 ps | +59.46 ps | +2045.46 ps | +8.32 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
+| `ppu_dprs_rlgn_skid_pnr` (skid buffer) | 37,644 | +1872.45 ps | +44.06 ps | +2100.49 ps | +9.83 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
+| `ppu_dprs_rlgn_store` (store unit, 720 by 400 um) | 861,065 | +199.03 ps | +14.76 ps | +870.11 ps | +1.99 ps | 0 | 0 | yes | 2026-12-21, this release |
+<<ROWS_OUTPUT_PLAN>>
+| `ppu_dprs_ptp` | 59,779 | +568.67 ps | +20.66 ps | +1312.57 ps | +7.10 ps | 0 | 0 | yes | 2026-12-21, this release |
 
 The pairing stage grew from 194,539 cells after synthesis to 411,853, of
 which 173,551 are hold buffers, and its BC hold margin is +24.88 ps. The
@@ -373,54 +383,19 @@ these units can need a larger margin.
 
 Layout and timing:
 
-- Whole-block synthesis misses 333 MHz with ideal clocks before repair by
-  364.2 ps (TNS -7,449.6 ps, 54 endpoints, release 1.2 RTL, `make synth`),
-  all in the realigner's PTP preparation, where a beat is formed ahead of
-  the skid buffer: the bytes ahead of each SOP times the packet's byte
-  time, the add to `base` and the word sum of the result, about 3.1 ns in
-  one cycle. By the layout estimate it meets with +56 ps, short of the
-  +150 ps margin we aim at so that routed units keep their slack. Three
-  attempts were made. The first run of release 1.2 missed by 127.0 ps on
-  the egress register's field add (fixed by a parallel-prefix adder) and by
-  89.0 ps on this path. Registering the bytes ahead at the plan stage gave
-  -312.7 ps in the core alone (`make synth-unit UNIT=ppu_dprs_rlgn_core`),
-  the best figure. A third form, with the product at its operand widths, the
-  add on the low base bits only and the word sum taken from the base's own
-  word sum, was proved equal to the release expressions but synthesized to
-  -418.5 ps in the core alone and was not taken. The synthesis tool spends
-  spare time on area and builds each operator only as fast as the layout
-  estimate asks, and the ideal-clock report, taken before repair with
-  fan-out wires, is about 10% more pessimistic on this path, so a faster
-  form of the logic alone does not show. Forming the product a cycle
-  earlier in the plan stage, which moves the PTP job one stage, was not
-  tried. The whole block was not synthesized again on
-  this release's RTL, whose changes only remove the header engine's unused
-  counts.
-- The header engine `ppu_dprs_eng` has not been laid out to the end.
-  Under the release 1.0 budget it did not route after two runs (240,000
-  hold buffers, then a global route overflow), and under the port clock
-  budget a first run was stopped by the machine's memory limit in the
-  clock tree step. The second run under that budget (2026-12-21, this
-  release's RTL, `make pnr-unit UNIT=ppu_dprs_eng` on two cores, 483,328
-  cells after synthesis) got through the clock tree and global routing
-  with 63,133 hold buffers, hold met and WC setup +69.47 ps after global
-  routing. Detailed routing then fell from 283,479 violations to 9,450 in
-  four passes of 5 to 6 minutes, mostly shorts and spacing on M2 to M7,
-  at a peak of 12.6 GB, and was stopped for this release. Its routed
-  timing, DRC and equivalence are therefore unknown. The congestion
-  reports place the crowding in the left part of the die (x below about
-  230 um), where most named nets are buffers that the repairs added, at
-  a placement density of 0.60. A lower placement density for this unit is
-  the next step to try.
-- The realigner core is laid out as three sub-units (pairing stage,
-  funnel with its register, skid buffer). The core's own registers outside
-  them, 91,752 of its 93,800 register bits (the 65,536-bit header table,
-  the 16,384-bit segment store, job and plan state, the PTP wire offset),
-  with their read multiplexers and the PTP preparation, are in no layout,
-  so the routed timing of the core is unknown. Laying the core out whole
-  is beyond an hour on this machine, and splitting those registers into a
-  unit of their own would change the core's structure, its checker binds
-  and its proofs, which was not done.
+<<KI_SYNTH>>
+- The header engine's layout (`ppu_dprs_eng`, density 0.40, 715,067 cells,
+  every check met) is of its RTL before the split into three units, and
+  its netlist was built at the synthesis aim of the whole period. The split
+  engine behaves the same cycle for cycle (its units were compared with the
+  unsplit engine in simulation over three seeds, and each unit's netlist is
+  proved equal to its RTL), but the split engine was not laid out. The
+  congestion after global routing did not move with the density (45,958
+  tracks of overflow, 9.4% of the die above 100%, mostly at x below 200
+  um), and detailed routing converged anyway. A unit that grows there may
+  need the three units laid out apart. Its BC hold margin (+6.45 ps) is
+  thin.
+<<KI_RLGN>>
 - There was no `make pnr` sweep from scratch on the final RTL. The table
   is assembled from single-unit runs of 2026-12-20 and 21, each on RTL that
   has not changed since for that unit, except where its row says so.
@@ -484,10 +459,16 @@ Configuration banks:
 
 PTP transparent clock:
 
-- The egress register `ppu_dprs_ptp` meets 333 MHz alone by only +20.6 ps
-  with ideal clocks (`make synth-unit UNIT=ppu_dprs_ptp`), on the path
-  from the `ts` port through its 600 ps input delay into the registered
-  word sum of the time. Its layout meets every check.
+- The egress register `ppu_dprs_ptp` met 333 MHz alone by only +20.6 ps
+  with ideal clocks in release 1.3, on the path from the `ts` port into
+  the registered word sum of the time. `ts` is now registered at the port,
+  and that path meets by +538.88 ps (`make synth-unit UNIT=ppu_dprs_ptp`,
+  at the synthesis aim of the whole period). The unit's worst path is now
+  from its `in_ptp` input port under the 600 ps port budget, +92.95 ps with
+  ideal clocks and +104 ps by the layout estimate at that aim, which is
+  under the 150 ps we aim at for the block. The change moved the PTP lag
+  from two cycles to three, which software folds into `PTP_DELAY` like the
+  other fixed latencies.
 - `top_ptp_arith` reaches some of its 38 corners with only one or two
   frames on seeds 1 and 2 (the product fraction at 0xFFFF, an IPv6 UDP
   result of 0x0000, a field word sum at a multiple of 0xFFFF), because the
@@ -506,26 +487,19 @@ PTP transparent clock:
 
 CI time:
 
-- `.ci/run` of release 1.2's tree took 3,835 s (64 minutes) under
+- `.ci/run` of this release's code took 2,660 s (44 minutes) under
   `taskset -c 0,1` on 2026-12-21, in a fresh clone with an empty HOME and
-  `CI=true`, while other work ran on the other six cores: lint 164 s, test
-  470 s, elab 6 s, coverage 1,890 s, formal 460 s, mutants 845 s. The CI
-  run of the release 1.2 landing took 1,390 s (23 minutes) on the CI
-  machine. This release's tree took 1,774 s (30 minutes) on 8 cores on
-  2026-12-21, in a fresh clone with an empty HOME and `CI=true`, with a
-  layout run on two of the cores for its first 19 minutes: lint 161 s,
-  test 205 s, elab 8 s, coverage 729 s, formal 281 s, mutants 390 s. It
-  adds seven formal tasks and two coverage tests. The 29 formal tasks
-  summed 1,987 s in that run, which on 2 cores is about 1,000 s where
-  release 1.2's took 460 s, so we estimate 74 minutes on 2 cores. This
-  release was not timed on 2 cores.
-- `make regress` passed all its 116 runs on release 1.2's RTL on
-  2026-12-21 (7,072 s wall with 3 jobs on six shared cores, 15,764 s of
-  processor time). This release changes the header engine only by removing
-  its unused counts, and the tests that cover it passed again. The one run
-  it adds, `top_ptp_arith` seed 2, passed alone. `make regress` was not run
-  whole on this release's RTL.
-- Branch coverage fell from 96.7% to 92.5% because the unit benches left
+  `CI=true`, with every other process of the machine held on the other six
+  cores: lint 142 s, test 281 s, elab 4 s, coverage 1,236 s, formal 531 s,
+  mutants 466 s. It passed every goal. The tree differs from the release
+  only in the synthesis aim, which CI does not use, and the documents. It
+  was not timed on 8 cores. Release 1.3's tree took 1,774 s on 8 cores.
+- `make regress` passed all its 119 runs on this release's RTL on
+  2026-12-21 (2,597 s wall with 3 jobs on six cores shared with layout and
+  synthesis runs, 9,348 s of processor time). The tree it ran on differs
+  from the release only in the synthesis aim, the formal file lists, the
+  mutant table and the documents.
+- Branch coverage fell from 96.7% to 92.6% because the unit benches left
   the coverage set (their Verilator coverage builds cost 5 to 17 CPU
   minutes each). Adding `lane` back would bring it to about 96%.
 - `bank_switch_mix` drew its eight switch gaps so that they could outlast
@@ -536,11 +510,12 @@ CI time:
   Verilator.
 - `top_cfg` and `top_collide_wait` ran past their 400 s limits on a machine
   loaded about 40 deep. Their limits may be tight on a slow machine.
-- The formal tasks `rlgn:bytes`, `pair:order`, `pair:order_wrap`,
-  `rlgn:deep_bytes` and `pair:sops` run close to their 600 s limit on a
-  loaded machine, and `rlgn:bytes` timed out there once (602 s) where it
-  took 256 s alone. `make formal` took 1,848 s on two cores shared with
-  layout runs, against the ten minutes we aim for.
+- The formal task `rlgn:bytes` runs one cycle deeper than in release 1.3
+  and took 416 s on one core of a machine loaded about 24 deep, against its
+  600 s limit (228 s in the two-core CI run). In release 1.3 it timed out
+  once at 602 s on a loaded machine at the shallower depth. `make formal`
+  took 1,095 s on two cores shared with layout runs, and 531 s in the
+  two-core CI run, against the ten minutes we aim for.
 
 Layout flow:
 
@@ -564,6 +539,11 @@ Verification:
   the start. The pairing checks are bounded at 8 cycles, and reach the ID
   wrap only at a 5-bit ID. The header queue is proved at a depth of 4, and
   its 16-window wait bound follows from the same rule without a proof.
+- No mutant rows were drawn from the lines this release adds (the beat
+  register of the realigner's output unit and the `ts` port register of
+  the egress register). A fault in the beat register's select is caught by
+  the realigner proofs at their new depth (a planted copy, see Formal
+  proofs), but not by a mutant row.
 - Mutant m04 is waived: with no valid segment the deparser's beat queue
   takes an empty beat, which changes only `pbr_ready` timing and no egress
   data. Mutant m29 is waived: the register port never reads deparse
