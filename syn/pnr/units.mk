@@ -1,4 +1,4 @@
-# Units laid out one by one (make pnr). The realigner core (some 930,000
+# Units laid out one by one (make pnr). The realigner core (some 880,000
 # cells) is beyond the layout run, so its pairing stage, store, plan and
 # output units are laid out in its place, the pairing stage through a wrapper
 # in syn/pnr that gives it the core's parameters. The funnel and skid buffer,
