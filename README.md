@@ -238,7 +238,7 @@ dates under Layout below.
 | Whole block at 11 stages, the fewest the fixed parse graph allows | passes | passes on seed 1 in CI (release 1.1: seeds 1 and 2 under both simulators), lane entry to PHV valid 51 cycles | `make test` (`top_smoke_s11`, `top_errors_s11`), `make regress` (seed 2) |
 | Soak with every stress at once (sizes 64 to 9,216 bytes, packet sets, receive errors, bus faults, egress ready dropped, match-action delays and edits, register reads, deparse bank switches, one or two resets) | no data corruption or hang | none on seeds 1 to 3 on this release. Release 1.1: none on seeds 1 to 8 (1,500 packets each), and before its last deparser changes none on seeds 9 to 16, on 20,000 packets (seed 1) and on 3 seeds under Verilator | `make coverage` (`top_soak`), `make regress` (seeds 1 to 3) |
 | Requests that meet on one register, counter or bank (the table of the specification) | the stated outcome | as stated, including parity at commit and on short and wide actions, discarded dropped returns, pairing waits of 5,000 cycles and a bank switch with returns in flight | `make coverage` (`top_collide_*`) |
-| Deparser netlists equal to their RTL after synthesis | equal | equal on this release's RTL (2026-12-21): `ppu_dprs_pair`, and with sub-units as black boxes `ppu_dprs_rlgn` (core boxed), `ppu_dprs_hdr` (engines boxed, pulse guard off) and `ppu_dprs` (header unit and realigner boxed). The realigner core with its pairing stage boxed gave no answer in 58 minutes and was stopped. `ppu_dprs_cmp`, `ppu_csum_upd` and `ppu_dprs_eng` were proved on earlier RTL, and every laid-out unit's routed netlist is proved by `make pnr-unit` | `make eq-unit`, `make pnr-unit` |
+| Deparser netlists equal to their RTL after synthesis | equal | equal on this release's RTL (2026-12-21, synthesis aim 0.90): the realigner's store unit (1 min 54 s of checking), output unit (27 s) and plan unit (2 s), and the realigner core with those three as black boxes, its pairing stage included (1 min 22 s). The header engine's template, region and checksum units are equal on this release's RTL at the whole-period aim. `ppu_dprs_rlgn` (core boxed), `ppu_dprs_hdr` (engines boxed, pulse guard off) and `ppu_dprs` were proved on release 1.3's RTL, and `ppu_dprs_cmp` and `ppu_csum_upd` on earlier RTL. Every laid-out unit's routed netlist is proved by `make pnr-unit` | `make eq-unit`, `make pnr-unit` |
 
 ### Formal proofs
 
@@ -437,13 +437,10 @@ Layout and timing:
 
 Equivalence and gate level:
 
-- The whole realigner core does not fit an equivalence check here. It is
-  proved in parts: the pairing stage alone, and the core with that stage
-  as a black box, a different synthesis from the whole core's. On this
-  release the second check gave no answer in 58 minutes (stopped when the
-  machine's memory ran low), so the core's own logic has no equivalence
-  proof on this release's RTL. Its netlist passes its unit testbench from
-  an unknown state (`make gates-units`).
+- The realigner core is proved in parts: its store, output and plan units
+  alone, and the core with those three as black boxes (`make eq-unit`).
+  The whole core was not checked in one piece, and the split header engine
+  is proved unit by unit, not whole.
 - The header unit passes only with the checker's output pulse guard off.
   With it on, the check gives no answer, because the record bit 8,421
   (the last header bit of the second record, from the checksum patch
