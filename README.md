@@ -276,11 +276,13 @@ fed from the merged beat instead of the register) that they fail at depth
 `make formal` ties a check's depth to the step its covers reach, so a
 later pipeline stage must raise the depths again.
 
-`make formal JOBS=2` on the split design passed all 29 tasks in 1,095 s
-on 2026-12-21, on a machine loaded 16 to 25 deep, against the ten minutes
-we aim for. The costliest tasks were `rlgn:bytes` (410 s), `pair:order_wrap`
-(230 s), `pair:order` (219 s), `rlgn:deep_bytes` (202 s), `pair:sops`
-(192 s) and `pair:sops_wrap` (159 s). On one core under a load of about 24,
+`make formal JOBS=8` on this release's tree passed all 29 tasks in 259 s
+on 2026-12-21 on a quiet machine of 8 cores, within the ten minutes we aim
+for. The costliest tasks there were `rlgn:bytes` (258 s), `pair:order`
+(146 s), `pair:order_wrap` (143 s), `rlgn:deep_bytes` (130 s) and
+`pair:sops` (125 s). The two-core CI run took 531 s, and `make formal
+JOBS=2` on the split design took 1,095 s on a machine loaded 16 to 25 deep,
+with `rlgn:bytes` at 410 s. On one core under a load of about 24,
 `rlgn:bytes` took 416 s at depth 11, against 160 s at depth 10 on the
 design before the beat register, so it is the task closest to its 600 s
 limit.
@@ -557,8 +559,9 @@ CI time:
   and took 416 s on one core of a machine loaded about 24 deep, against its
   600 s limit (228 s in the two-core CI run). In release 1.3 it timed out
   once at 602 s on a loaded machine at the shallower depth. `make formal`
-  took 1,095 s on two cores shared with layout runs, and 531 s in the
-  two-core CI run, against the ten minutes we aim for.
+  took 1,095 s on two cores shared with layout runs and 531 s in the
+  two-core CI run, against the ten minutes we aim for, and 259 s on a quiet
+  machine of 8 cores.
 
 Layout flow:
 
