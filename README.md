@@ -20,9 +20,9 @@ now routes at a lower placement density, and the realigner's store, plan
 and output units have layouts of their own. Every feature of the
 requirements is built and runs at the top level, and no data corruption or
 hang is known. The known issues list what is still open: a fifth of the
-registers (mostly the parser's result delay lines) lie in no layout, the
+registers (mostly the parser's result delay lines) lie in no layout, most
 layouts were run on netlists built before the new synthesis aim, and `make
-load` and `make gates` were not run on this release.
+gates` was not run on this release.
 
 ```
  rx bus, rx_ts ──► ppu_seg ──► ppu_hq ──► lane 0: stage 0 … stage 11 ──► ppu_phv ──► PHV out (2 slots)
@@ -238,7 +238,7 @@ dates under Layout below.
 | Whole block at 11 stages, the fewest the fixed parse graph allows | passes | passes on seed 1 in CI (release 1.1: seeds 1 and 2 under both simulators), lane entry to PHV valid 51 cycles | `make test` (`top_smoke_s11`, `top_errors_s11`), `make regress` (seed 2) |
 | Soak with every stress at once (sizes 64 to 9,216 bytes, packet sets, receive errors, bus faults, egress ready dropped, match-action delays and edits, register reads, deparse bank switches, one or two resets) | no data corruption or hang | none on seeds 1 to 3 on this release. Release 1.1: none on seeds 1 to 8 (1,500 packets each), and before its last deparser changes none on seeds 9 to 16, on 20,000 packets (seed 1) and on 3 seeds under Verilator | `make coverage` (`top_soak`), `make regress` (seeds 1 to 3) |
 | Requests that meet on one register, counter or bank (the table of the specification) | the stated outcome | as stated, including parity at commit and on short and wide actions, discarded dropped returns, pairing waits of 5,000 cycles and a bank switch with returns in flight | `make coverage` (`top_collide_*`) |
-| Deparser netlists equal to their RTL after synthesis | equal | equal on this release's RTL (2026-12-21, synthesis aim 0.90): the realigner's store unit (1 min 54 s of checking), output unit (27 s) and plan unit (2 s), and the realigner core with those three as black boxes, its pairing stage included (1 min 22 s). The header engine's template, region and checksum units are equal on this release's RTL at the whole-period aim. `ppu_dprs_rlgn` (core boxed), `ppu_dprs_hdr` (engines boxed, pulse guard off) and `ppu_dprs` were proved on release 1.3's RTL, and `ppu_dprs_cmp` and `ppu_csum_upd` on earlier RTL. Every laid-out unit's routed netlist is proved by `make pnr-unit` | `make eq-unit`, `make pnr-unit` |
+| Deparser netlists equal to their RTL after synthesis | equal | equal on this release's RTL (2026-12-21, netlists built at the whole-period aim): the realigner's store unit (231 s), output unit (37 s) and plan unit (4 s), and the realigner core with those three as black boxes, its pairing stage included (117 s, 194,422 cells), and the header engine's template, region and checksum units. `ppu_dprs_rlgn` (core boxed), `ppu_dprs_hdr` (engines boxed, pulse guard off) and `ppu_dprs` were proved on release 1.3's RTL, and `ppu_dprs_cmp` and `ppu_csum_upd` on earlier RTL. Every laid-out unit's routed netlist is proved by `make pnr-unit` | `make eq-unit`, `make pnr-unit` |
 
 ### Formal proofs
 
@@ -346,10 +346,10 @@ placed at a density of 0.40 instead of 0.60.
 Every row below was run by `make pnr-unit UNIT=name` under the port clock
 budget, unit by unit with two cores each while other work shared the
 machine, and read by `syn/pnr/check_reports.py`. The dates and RTL are in
-the last column. There was no single `make pnr` sweep. Every netlist laid
-out was synthesized before synthesis aimed at 0.90 of the period, so the
-rows keep the margins of a build at the whole period, and none was run
-again at the new aim. Of the block's registers, 80.4% lie in units of this table (see the known issues).
+the last column. There was no single `make pnr` sweep. The egress register
+and the realigner's output and plan units were laid out again on netlists
+built at the synthesis aim of 0.90. Every other row is of a netlist built
+at the whole period, so it keeps the margins of that build. Of the block's registers, 80.4% lie in units of this table (see the known issues).
 
 | Unit | Cells after layout | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Equivalent | Run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -365,9 +365,9 @@ again at the new aim. Of the block's registers, 80.4% lie in units of this table
 | `ppu_dprs_fnl_pnr` (funnel and its register) | 8,685 | +1723.80 ps | +59.46 ps | +2045.46 ps | +8.32 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
 | `ppu_dprs_rlgn_skid_pnr` (skid buffer) | 37,644 | +1872.45 ps | +44.06 ps | +2100.49 ps | +9.83 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
 | `ppu_dprs_rlgn_store` (store unit, 720 by 400 um) | 861,065 | +199.03 ps | +14.76 ps | +870.11 ps | +1.99 ps | 0 | 0 | yes | 2026-12-21, this release |
-| `ppu_dprs_rlgn_output` (output unit) | 104,629 | +413.64 ps | +22.44 ps | +1594.02 ps | +4.76 ps | 0 | 0 | yes | 2026-12-21, this release |
-| `ppu_dprs_rlgn_plan` (plan unit) | 2,912 | +1138.68 ps | +31.94 ps | +1756.95 ps | +9.64 ps | 0 | 0 | yes | 2026-12-21, this release |
-| `ppu_dprs_ptp` | 59,779 | +568.67 ps | +20.66 ps | +1312.57 ps | +7.10 ps | 0 | 0 | yes | 2026-12-21, this release |
+| `ppu_dprs_rlgn_output` (output unit) | 105,622 | +535.57 ps | +23.02 ps | +1525.68 ps | +5.82 ps | 0 | 0 | yes | 2026-12-21, this release, synthesis aim 0.90 (at the whole period: 104,629 cells, WC +413.64/+22.44 ps, BC +1594.02/+4.76 ps) |
+| `ppu_dprs_rlgn_plan` (plan unit) | 2,865 | +1205.23 ps | +32.10 ps | +1797.07 ps | +9.27 ps | 0 | 0 | yes | 2026-12-21, this release, synthesis aim 0.90 |
+| `ppu_dprs_ptp` | 61,911 | +626.26 ps | +21.84 ps | +1432.55 ps | +6.76 ps | 0 | 0 | yes | 2026-12-21, this release, synthesis aim 0.90 (at the whole period: 59,779 cells, WC +568.67/+20.66 ps, BC +1312.57/+7.10 ps) |
 
 The pairing stage grew from 194,539 cells after synthesis to 411,853, of
 which 173,551 are hold buffers, and its BC hold margin is +24.88 ps. The
@@ -407,10 +407,13 @@ Layout and timing:
   equality with the plain expression had not been proved (the solvers did
   not finish in 15 minutes), and the plain form keeps the release 1.3
   expressions, retimed by one register.
-- No layout row was run on a netlist built at the new aim. Every laid-out
-  unit was synthesized at the whole period, so the margins in the layout
-  table are those of that build, and the layout runs would place and route
-  somewhat more area at the new aim.
+- Only the egress register and the realigner's output and plan units were
+  laid out on netlists built at the new synthesis aim. The other rows of
+  the layout table, the store unit and the header engine among them, are
+  of netlists built at the whole period, so their margins are those of
+  that build, and at the new aim they would place and route somewhat more
+  area. A rerun of the store unit at the new aim was stopped unfinished,
+  for machine time.
 - The header engine's layout (`ppu_dprs_eng`, density 0.40, 715,067 cells,
   every check met) is of its RTL before the split into three units, and
   its netlist was built at the synthesis aim of the whole period. The split
