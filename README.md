@@ -431,8 +431,8 @@ Layout and timing:
   the parser's lane entry and start entries (19,218), the deparse programs
   of `ppu_dprs_prog` (12,320), the bank state (88), the header unit's
   queue pointers (29) and the realigner core's two event counts (15).
-  `ppu_parser` whole is about 2.4 million cells, beyond a layout run here.
-  Its delay lines are plain shift registers between stages, and a unit of
+  `ppu_parser` holds the twelve stages and was not laid out whole. Its
+  delay lines are plain shift registers between stages, and a unit of
   their own is the next step. The realigner core's units have layouts of
   their own, but the core was not laid out whole.
 - The split of the realigner core puts the window read (plan to store to
