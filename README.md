@@ -192,27 +192,28 @@ constraints in `syn/ppu.sdc`. `make regress`, `make load`, `make synth`,
 `make gates`, `make gates-units`, `make eq-unit` and `make pnr-unit` run by
 hand and are not part of CI. The CI figures (coverage, mutants) are from
 the `.ci/run` of this release's code on 2026-12-21, on two cores. `make
-regress` ran whole on this release's RTL on 2026-12-21. The bank figures are
-release 1.1's, from tests that pass again on this release. The non-PTP
-throughput runs of `make load` and `make gates` are from release 1.0's RTL
-of 2026-12-20 and were not run again. The layout runs are listed with their
-dates under Layout below.
+regress` ran whole on this release's RTL on 2026-12-21. The bank figures
+other than `bank_c1` are release 1.1's, from tests that pass again on this
+release. `make load` ran
+whole on this release's RTL on 2026-12-21 (13 runs, all passed). `make
+gates` is from release 1.0's RTL of 2026-12-20 and was not run again. The
+layout runs are listed with their dates under Layout below.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Lane entry to PHV valid | one constant, at most 56 cycles | 55 cycles on every packet and error path, unchanged by the banks and the PTP update | `make test` (`top_smoke`, `lane`), `make coverage` (`top_errors`, `bank_*`, `top_ptp_*`) |
-| Receive SOP beat to PHV valid at line rate | at most 72 cycles | 60 to 61 cycles (64-byte frames), at most 62 in the mix and the uniform mix, at most 67 in the other tests; 60 to 61 with a PTP update in every segment | `make regress` (`top_line64`, `top_mix`), `make load` (`top_uniform`, `top_ptp_rate_load`) |
+| Receive SOP beat to PHV valid at line rate | at most 72 cycles | 60 to 61 cycles with 64-byte frames, in the mix and in the uniform mix, at most 67 in the other tests; 60 to 61 with a PTP update in every segment | `make regress` (`top_line64`, `top_mix`), `make load` (`top_uniform`, `top_ptp_rate_load`) |
 | Header queue overflow, 20,000 64-byte frames at 595.2 Mpps | 0, every PHV delivered | 0, 20,000 PHVs, bus to PHV 60 to 61 cycles, lane latency 55 cycles | `make regress` (`top_line64`) |
 | Header queue overflow, 20,000-packet mix at 400 Gb/s, 90% 64-byte frames | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, bus to PHV 60 to 61 cycles | `make regress` (`top_mix`) |
-| Header queue overflow, 20,000 frames drawn uniformly from 64 to 9,216 bytes at 400 Gb/s | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, every packet out once, in order, bodies unchanged | `make load` (`top_uniform`) |
+| Header queue overflow, 20,000 frames drawn uniformly from 64 to 9,216 bytes at 400 Gb/s | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, every packet out once, in order, bodies unchanged, bus to PHV 60 to 61 cycles, lane latency 55 cycles | `make load` (`top_uniform`) |
 | Return accepted to first egress segment | at most 32 cycles | 25 to 27 cycles over 300 isolated packets (no edit, 64 bytes inserted, 64 removed, largest header region), one more than release 1.3 for the beat register; 25 cycles with PTP updates | `make coverage` (`top_dp_latency`, `top_ptp_latency`) |
 | Deparser throughput, egress ready paced at 400 Gb/s, 1 to 64 bytes inserted in every packet | the throughput rule of the specification | no short run, 1.000 of 400 Gb/s over the owed cycles, small-frame and uniform mix | `make load` (`top_insert_small_load`, `top_insert_uniform_load`) |
-| Deparser throughput, 1 to 64 bytes removed from every packet | the throughput rule of the specification | no short run, 0.983 to 1.004 of 400 Gb/s over the owed cycles | `make load` (`top_remove_small_load`, `top_remove_uniform_load`) |
+| Deparser throughput, 1 to 64 bytes removed from every packet | the throughput rule of the specification | no short run, 0.985 to 1.001 of 400 Gb/s over the owed cycles on seeds 1 and 2 | `make load` (`top_remove_small_load`, `top_remove_uniform_load`) |
 | tshark re-dissection of the egress with checksum validation | clean | clean on every top-level run that edits, and the correctionField of every updated PTP frame equal to the model's | `make test`, `make coverage`, `make load` |
 | PTP correctionField and checksum against the model, the P1 packets of the design review (inner checksum adjusted, and the outer one when the inner UDP checksum is zero) | equal, tshark clean | equal on every updated frame, both P1 cases | `make coverage` (`top_ptp_mix`) |
 | PTP stamping at the take: `tx_ready` held 0, 1, 2, 3 and 3,000 cycles on a Sync's SOP beat, field partly in a later beat, checksum word in the SOP beat, an IPv6 UDP result of 0x0000 | field and checksum as the rule gives for the take cycle, every held cycle, nothing else changes | as stated, checked in every held cycle | `make test` (`top_ptp_hold`) |
 | Four Syncs in one receive beat and in one egress beat, every order of receive times | four times | all 24 orders seen, beats with four updated SOPs | `make coverage` (`top_ptp_beat`) |
-| 400 Gb/s with a PTP update in every segment, 20,000 packets, egress paced at 400 Gb/s | the throughput rule of the specification | no short run, 1.001 of 400 Gb/s over 11,558 owed cycles, 20,000 updates equal to the model, SOPs in segments 0 to 3 about 5,000 each | `make load` (`top_ptp_rate_load`), short form `make coverage` (`top_ptp_rate`) |
+| 400 Gb/s with a PTP update in every segment, 20,000 packets, egress paced at 400 Gb/s | the throughput rule of the specification | no short run, 1.001 of 400 Gb/s over 11,584 owed cycles, 20,000 updates equal to the model, SOPs in segments 0 to 3 about 5,000 each | `make load` (`top_ptp_rate_load`), short form `make coverage` (`top_ptp_rate`) |
 | PTP registers, `ts` wrap, negative delay, writes under traffic, reset with a PTP frame waiting, `ptp` with no or a short slot, with drop and with a deparse error, bank switch between programs with and without a PTP slot | the outcomes of the specification | as specified, `PTP_MISSED` counted | `make coverage` (`top_ptp_regs`, `top_ptp_reset`, `top_ptp_edit`) |
 | Line coverage of `rtl/` | 90% | 98.7% (1,253 of 1,269 Verilator line points over 43 runs; bound checkers, RAM models and 3 listed exclusions left out) | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 92.6% (1,373 of 1,482). The unit benches left the coverage set to save CI time, and release 1.1's 96.7% included them | `make coverage` |
@@ -221,7 +222,7 @@ dates under Layout below.
 | `PARITY_INFO` when detections meet in one cycle: wide-action reads of both lanes in one stage, of two and three stages, four reads in one cycle, and a commit that makes a TCAM word and a short action bad in either bank | the detection the specification keeps, every detection counted | as specified in nine phases and two commits, each meeting seen by a cover point | `make coverage` (`top_collide_parity_prio`) |
 | Bank switches back and forth under 64-byte line rate and under the uniform mix | header queue overflow 0, every PHV delivered, every packet once and in order, lane latency unchanged, tshark clean | as stated on seeds 1 and 2, every PHV and egress packet checked against the bank of its lane entry | `make coverage` (`bank_switch_line64`), `make test` (`bank_switch_mix`) |
 | Whole standby bank loaded under 64-byte line rate, then switched | as above | as above | `make coverage` (`bank_load_line64`) |
-| C1 of the design review: egress held 30,000 cycles at 64-byte line rate, switch at cycle 29,000, then 40,000 packets | every packet checked against its own bank, old-bank writes refused until the last old packet finished | switch requested 29,008 cycles into the hold with about 51,800 old-bank packets in flight, ended at cycle 70,539, 130 old-bank writes refused while pending and 2 taken after the end, 140,992 egress frames each checked against the bank of its lane entry. Run on 2026-12-21 before the correction of the top-level bank checker, whose buffer assertion, since removed as a checker fault, also fired | `make load` (`bank_c1`) |
+| C1 of the design review: egress held 30,000 cycles at 64-byte line rate, switch at cycle 29,000, then 40,000 packets | every packet checked against its own bank, old-bank writes refused until the last old packet finished | switch requested 29,008 cycles into the hold with 51,797 old-bank packets unfinished, ended by cycle 70,540, 130 old-bank writes refused while pending and 2 taken after the end, 140,994 packets each checked against the bank of its lane entry, lane latency 55 cycles | `make load` (`bank_c1`) |
 | C1 in a shorter form: egress held 24,000 cycles, switch at cycle 23,000, then 5,000 packets | as above, with more than 2^15 old packets in flight and the IDs wrapping while the switch is pending | 41,083 old-bank packets in flight at the request, 105 old-bank writes refused while pending and 2 taken after the end, lane latency 55 cycles over 85,588 packets, header queue overflow 0 | `make coverage` (`bank_c1_short`) |
 | C2: last old return lost and traffic stopped | switch held pending, force-complete ends it and counts the mismatch, new-bank traffic correct after | pending held with traffic stopped, force-complete taken and the switch ended, the discard counted in `MAU_MISMATCH`, new-bank traffic correct after, and switches with no traffic after them ended, on seeds 1 and 2 | `make coverage` (`bank_c2`) |
 | C3: bad TCAM word in bank 0 above the match, switch under 64-byte traffic | every bank-0 PHV with the parity code, no bank-1 PHV | 262 of 262 bank-0 PHVs with the code, none of bank 1, PARITY_INFO names bank 0 | `make coverage` (`bank_c3`) |
@@ -461,11 +462,6 @@ Equivalence and gate level:
   the RTL, and `make gates` was not run on releases 1.1 to 1.4. Its
   figures in the table are release 1.0's. On this release only
   `make gates-units` ran.
-- `make load` was not run on this release, for want of machine time beside
-  the layout and synthesis runs. Its rows in the table are from release
-  1.0's RTL (throughput), release 1.1's (bank runs) and release 1.2's
-  (PTP at 400 Gb/s), and the tests that CI and `make regress` run on the
-  same paths pass on this release.
 - Synthesis made 5,886 register bits constant by taking a power-up value
   for registers that no reset sets (`make synth`, this release). Whether
   the 594 of them in the header engine's own synthesis can show after
