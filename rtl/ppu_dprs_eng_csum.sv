@@ -363,14 +363,6 @@ module ppu_dprs_eng_csum
 
   // CORRECTION FIELD
   // The template unit reads the field from its image at field_at_q5.
-  function automatic logic [15:0] word_sum(logic [63:0] field);
-    logic [17:0] total;
-    logic [16:0] folded;
-    total  = 18'(field[63:48]) + 18'(field[47:32]) + 18'(field[31:16]) + 18'(field[15:0]);
-    folded = 17'(total[15:0]) + 17'(total[17:16]);
-    return folded[15:0] + 16'(folded[16]);
-  endfunction
-
   logic [   TS_HALF:0] base_low_q7;  // with its carry
   logic [ TS_HALF-1:0] field_high_q7;
   logic [ TS_HALF-1:0] offset_high_q7;
@@ -384,7 +376,7 @@ module ppu_dprs_eng_csum
     offset_high_q7 <= offset_q[6][TS_W-1:TS_HALF];
     base_q[8]      <= ptp_q[7].en ? {field_high_q7 + offset_high_q7 + TS_HALF'(base_low_q7[TS_HALF]),
                                      base_low_q7[TS_HALF-1:0]} : '0;
-    field_sum_q7 <= word_sum(read.field);
+    field_sum_q7 <= ptp_word_sum(read.field);
     byte_time_q[6] <= ptp_en_q5 ? byte_time_in[5] : '0;
     for (int s = 9; s <= LATENCY; s++) begin
       base_q[s] <= base_q[s-1];

@@ -92,14 +92,6 @@ module ppu_dprs_ptp
     end
   endfunction
 
-  function automatic logic [15:0] word_sum(logic [63:0] value);
-    logic [17:0] total;
-    logic [16:0] once;
-    total = 18'(value[15:0]) + 18'(value[31:16]) + 18'(value[47:32]) + 18'(value[63:48]);
-    once  = 17'(total[15:0]) + 17'(total[17:16]);
-    return once[15:0] + 16'(once[16]);
-  endfunction
-
   // TIME
   // The time is registered at the port, again with its word sum and once
   // more with the beat, which gives the lag of three cycles from the sample
@@ -111,7 +103,7 @@ module ppu_dprs_ptp
   always_ff @(posedge clk) begin
     ts_port_q <= ts;
     ts_q      <= ts_port_q;
-    ts_sum_q  <= word_sum(ts_port_q);
+    ts_sum_q  <= ptp_word_sum(ts_port_q);
   end
 
   // BEAT REGISTER STATE

@@ -127,14 +127,6 @@ module ppu_dprs_rlgn_output
   localparam int AHEAD_W = $clog2(EGRESS_SEGS * (SEGMENT_BYTES + 24) + 1);
   localparam int PRODUCT_W = AHEAD_W + PTP_BT_W;
 
-  function automatic logic [15:0] word_sum(logic [TS_W-1:0] value);
-    logic [17:0] total;
-    logic [16:0] once;
-    total = 18'(value[15:0]) + 18'(value[31:16]) + 18'(value[47:32]) + 18'(value[63:48]);
-    once  = 17'(total[15:0]) + 17'(total[17:16]);
-    return once[15:0] + 16'(once[16]);
-  endfunction
-
   logic [EGRESS_SEGS-1:0][  AHEAD_W-1:0] plan_ahead;
   logic [EGRESS_SEGS-1:0][  AHEAD_W-1:0] wire_ahead;
   logic [EGRESS_SEGS-1:0][PRODUCT_W-1:0] wire_time;
@@ -211,7 +203,7 @@ module ppu_dprs_rlgn_output
 
   always_comb begin
     timed = beat_q;
-    for (int s = 0; s < EGRESS_SEGS; s++) timed.ptp_sum[s] = word_sum(beat_q.ptp[s].base);
+    for (int s = 0; s < EGRESS_SEGS; s++) timed.ptp_sum[s] = ptp_word_sum(beat_q.ptp[s].base);
   end
 
   // EGRESS SKID

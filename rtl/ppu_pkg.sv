@@ -383,6 +383,15 @@ package ppu_pkg;
 
   localparam int PTP_JOB_W = $bits(ptp_job_t);
 
+  // Ones' complement sum of the four 16-bit words of a PTP time or field
+  function automatic logic [15:0] ptp_word_sum(logic [TS_W-1:0] value);
+    logic [17:0] total;
+    logic [16:0] once;
+    total = 18'(value[15:0]) + 18'(value[31:16]) + 18'(value[47:32]) + 18'(value[63:48]);
+    once  = 17'(total[15:0]) + 17'(total[17:16]);
+    return once[15:0] + 16'(once[16]);
+  endfunction
+
   // Header record from the header engines to the realigner
   typedef struct packed {
     ptp_job_t          ptp;
