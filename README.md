@@ -536,13 +536,19 @@ CI time:
   `CI=true`, with every other process of the machine held on the other six
   cores: lint 142 s, test 281 s, elab 4 s, coverage 1,236 s, formal 531 s,
   mutants 466 s. It passed every goal. The tree differs from the release
-  only in the synthesis aim, which CI does not use, and the documents. It
-  was not timed on 8 cores. Release 1.3's tree took 1,774 s on 8 cores.
+  in the synthesis aim and layout settings, which CI does not use, the
+  documents, and the PTP word sum, which the release takes from one
+  package function where that tree had three equal copies (two mutant rows
+  moved with it). After that change `make lint` and `make elab` are clean,
+  `rlgn`, `rlgn_randinit`, `dprs_hdr`, `top_ptp_hold`, `top_ptp_arith` and
+  `top_smoke` pass on seed 1, `rlgn:reach` and `rlgn:deep_packets` pass,
+  and both moved mutants are killed. It was not timed on 8 cores. Release 1.3's tree took 1,774 s on 8 cores.
 - `make regress` passed all its 119 runs on this release's RTL on
   2026-12-21 (2,597 s wall with 3 jobs on six cores shared with layout and
   synthesis runs, 9,348 s of processor time). The tree it ran on differs
-  from the release only in the synthesis aim, the formal file lists, the
-  mutant table and the documents.
+  from the release in the synthesis aim, the formal file lists, the mutant
+  table, the documents and the one PTP word sum function, whose logic is
+  that of the copies it replaced.
 - Branch coverage fell from 96.7% to 92.6% because the unit benches left
   the coverage set (their Verilator coverage builds cost 5 to 17 CPU
   minutes each). Adding `lane` back would bring it to about 96%.
