@@ -407,7 +407,10 @@ Layout and timing:
   0.90 costs 3.4% of the core's area. The carry-save form was removed. Its
   equality with the plain expression had not been proved (the solvers did
   not finish in 15 minutes), and the plain form keeps the release 1.3
-  expressions, retimed by one register.
+  expressions, retimed by one register. The synthesis, layout, equivalence
+  and gate-level figures of this release were taken before the PTP word
+  sum became one package function. That change moves no logic, but it was
+  not synthesized again.
 - Only the egress register and the realigner's output and plan units were
   laid out on netlists built at the new synthesis aim. The other rows of
   the layout table, the store unit and the header engine among them, are
