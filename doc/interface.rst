@@ -153,7 +153,7 @@ Port         Width    Dir Description
 ============ ======== === ==============================================
 phv_valid    2        out Slot valid, ``phv_valid[1]`` only with ``[0]``
 phv_data     2x4096   out PHV containers, slot ``k`` at bits ``4096k+4095:4096k``
-phv_meta     2x358    out Metadata, slot ``k`` at bits ``358k+357:358k``
+phv_meta     2x359    out Metadata, slot ``k`` at bits ``359k+358:359k``
 ============ ======== === ==============================================
 
 Slot 0 is older than slot 1. PHVs leave in packet ID order, one for every
@@ -168,7 +168,7 @@ Port         Width    Dir Description
 rtn_valid    2        in  Slot valid, ``rtn_valid[1]`` only with ``[0]``
 rtn_ready    1        out Both slots are taken when ``rtn_ready`` and ``rtn_valid[0]``
 rtn_data     2x4096   in  PHV containers
-rtn_meta     2x358    in  Metadata
+rtn_meta     2x359    in  Metadata
 ============ ======== === ==============================================
 
 Returns come back in packet order, one for each PHV, at most two a cycle.
@@ -268,7 +268,11 @@ egr_port   354:347   Egress port, 0 from the parser, set by match-action
 drop       355       Drop, 0 from the parser, set by match-action
 bank       356       Configuration bank that parsed the packet, read only
 ptp        357       PTP correction update, 0 from the parser, set by match-action
+int_md     358       INT time fields, 0 from the parser, set by match-action
 ========== ========= ==============================================================
+
+Release 1.5 added ``int_md``, which moved the metadata from 358 to 359 bits a
+slot. Every other field keeps its bits.
 
 The ``csum`` field holds, from its least significant bit:
 
@@ -285,7 +289,7 @@ sum[3]         99:84   Inner L4 body sum
 ============== ======= ==========================================================
 
 On return the deparser reads ``id``, ``ts``, ``hv``, ``hv_parse``,
-``pay_off``, ``csum``, ``egr_port``, ``drop``, ``bank`` and ``ptp``. A return
+``pay_off``, ``csum``, ``egr_port``, ``drop``, ``bank``, ``ptp`` and ``int_md``. A return
 must give back ``id``, ``ts``, ``hv_parse``, ``pay_off``, ``csum`` and
 ``bank`` unchanged.
 
@@ -376,10 +380,13 @@ Kind  Header           Level
 7     UDP              inner
 8     TCP              inner
 9     PTP              deparse slots only
+10    INT hop latency  deparse slots only
+11    INT egress time  deparse slots only
 ===== ================ =====
 
 Kind 9 marks the PTP header of a deparse program (see PTP correction
-update). In a parse entry it acts as kind 0.
+update), and kinds 10 and 11 mark the INT time fields (see In-band
+telemetry). In a parse entry each of them acts as kind 0.
 
 Start entry (269 bits): ``state`` in bits 7:0 and the key control in bits
 268:8. Stack limits (8 bits): VLAN limit in bits 3:0, MPLS limit in bits 7:4.
@@ -660,6 +667,113 @@ whole.
 correctionField unit). Its reset value ``0x051EB852`` is 20 ps, the time of
 a byte at 400 Gb/s.
 
+In-band telemetry
+~~~~~~~~~~~~~~~~~
+
+The block can be the data plane of an INT-MD source or transit hop (In-band
+Network Telemetry Dataplane Specification, version 2.1, embedded data), with
+INT over UDP or TCP on IPv4 and IPv6, also inside VXLAN or GENEVE. The parse
+graph, the match-action pipeline and the deparse program place the hop's
+metadata with the deparser's ordinary insertion, compaction and checksum
+rewrite. The block itself writes the two fields that only the egress can
+know, the hop latency and the egress timestamp, when the packet leaves.
+
+The work is divided as follows:
+
+- The parse graph recognises INT as version 2.1 allows (by DSCP or by a UDP
+  destination port), extracts the shim and the INT-MD metadata header, and
+  sets the payload mark after the INT-MD header. Earlier hops' metadata
+  stays in the body, so the new hop's metadata lands on top of the stack.
+  A transit hop re-emits every header up to the end of the INT-MD header,
+  so all of them must be extracted, within the lanes' 16 bytes a stage
+  (192 bytes a packet). Deeper stacks, such as IPv6 in VXLAN over IPv6 with
+  TCP options, can't be INT transit hops.
+- The deparse program holds, after the INT-MD header's slot, one slot for
+  each metadata field that the block supports, in instruction bitmap order,
+  each emitted by a header-valid bit of its own. The hop latency slot has
+  kind 10, the egress timestamp slot kind 11, and the other field slots
+  kind 0.
+- At a transit hop whose remaining hop count is above zero, match-action
+  fills the containers of the hop's fields and sets the header-valid bit of
+  each field slot that the instruction bitmap asks for. It fills the hop
+  latency and egress timestamp containers with all ones, so a field that
+  the block does not write reads as not available. It decrements the
+  remaining hop count, adds the hop's words to the shim length and its bytes
+  to the UDP length and to the IPv4 total length or IPv6 payload length of
+  every header that encloses the stack, and sets ``int_md`` when it marks
+  a time field slot valid.
+- At a transit hop whose remaining hop count is zero, match-action sets the
+  E bit, inserts nothing and leaves ``int_md`` clear.
+- At a source, match-action also marks an inserted shim and INT-MD header
+  valid, with the instruction bitmap, hop metadata length and remaining hop
+  count of its domain, and marks INT in the DSCP or UDP port as the domain
+  does. The lengths grow by the shim, the header and the hop's metadata.
+
+A return has an INT job when ``int_md`` is set, ``ptp`` is clear, it is kept
+(no drop and no deparse error), and the program that serves it emits a
+usable INT slot. The first emitted slot of kind 10 is the latency slot,
+usable when its emitted length is at least 4 bytes, and the first emitted
+slot of kind 11 is the timestamp slot, usable at 8 bytes or more. The field
+of a usable slot is its first 4 or 8 bytes in the new header region, and it
+is written big-endian. A field whose slot is not emitted, or is emitted
+shorter than the field, leaves as the template has it.
+
+A kept return with ``int_md`` set counts once in ``INT_MISSED`` when
+``ptp`` is set too, when the program emits no slot of kind 10 or 11, or
+when a slot of either kind is emitted shorter than its field. A return with
+both ``ptp`` and ``int_md`` gets the PTP update alone, as if ``int_md`` were
+clear, and can count in ``PTP_MISSED`` as well. A usable field is written
+even when the other slot is short. A return with ``int_md`` clear is never
+given INT fields.
+
+With ``E`` the egress time of the packet exactly as under PTP correction
+update (the take of the SOP beat with the three-cycle lag, plus the wire
+time of the bytes ahead), ``I`` the ``ts`` metadata field of the return,
+``D`` the value of ``PTP_DELAY`` and ``G`` the value of ``TS_EGRESS_DELAY``
+extended from 32 to 64 bits by its sign:
+
+``R = (E - I + D) mod 2^64``, read as a two's complement number
+
+============== ================================================================
+Field          Value
+============== ================================================================
+Hop latency    ``0`` when ``R < 0``, ``0xFFFFFFFF`` when ``R >= 2^48``,
+               otherwise ``floor(R / 2^16)``, in nanoseconds
+Egress time    ``floor(((E + G) mod 2^64) / 2^16)`` as a 64-bit number, in
+               nanoseconds of the ``ts`` time base
+============== ================================================================
+
+The top 16 bits of the egress timestamp are always zero, and it wraps every
+2^48 ns (about 78 hours), as ``ts`` does. ``TS_EGRESS_DELAY`` holds the
+egress MAC's latency and the lag in units of 2^-16 ns. It is not a
+time-of-day offset. ``PTP_DELAY`` serves both the PTP update and the hop
+latency, because both measure residence time from the same receive and
+egress points.
+
+Exactly one checksum word is adjusted, or none, by the PTP rule. It is the
+L4 checksum of the innermost level whose slot comes ahead of the first
+written INT field's slot in emit order and whose checksum the rewrite step
+wrote. A zero UDP checksum is never written, on IPv4 or on IPv6 (see
+Checksum state), so inside a tunnel whose inner UDP checksum is zero the
+enclosing written checksum is adjusted. With ``C`` the word as the rewrite
+step wrote it, ``M`` the sum of the 16-bit words of the written fields as
+the template has them and ``M'`` as they leave, the word becomes
+``~sum(~C, ~M, M')``, and a UDP result of ``0x0000`` is sent as ``0xFFFF``.
+Each written field must start an even number of bytes after the first byte
+of that L4 header, which every INT stack meets because its words are 4-byte
+aligned. Otherwise the word is undefined, and so are bytes where an INT
+field overlaps the other field or a checksum word that the rewrite step
+writes.
+
+A beat that holds the SOP of a packet with an INT job follows ``ts`` while
+it waits for ``tx_ready``, as under PTP correction update. Both fields and
+the adjusted word follow every cycle where they lie in the SOP beat, and
+bytes in later beats carry the values fixed at the take of the SOP beat.
+
+``TS_EGRESS_DELAY`` is taken when the return is accepted, with the same
+two-cycle window as ``PTP_DELAY`` (see PTP correction update), so a packet
+sees the old or the new value whole.
+
 Pairing and resynchronisation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -733,26 +847,27 @@ Registers
 Map
 ~~~
 
-============= ============= ====== =========================================================
-Address       Name          Type   Description
-============= ============= ====== =========================================================
-0x0000        ID            RO     0x50505531
-0x0004        STATUS        RO     Status bits (below)
-0x0008        IRQ_STATUS    W1C    Interrupt status (below)
-0x000C        IRQ_ENABLE    RW     Interrupt enable, same bits
-0x0010        PARITY_INFO   RO     Last table parity fault
-0x0014        DP_CTRL       WO     Bit 0 requests a bank switch, bit 1 forces its end
-0x0018        CNT_CLEAR     WO     Bit ``n`` clears counter ``n``
-0x0020        CMD           WO     Commit or readback command (below)
-0x0030        PTP_DELAY_LO  RW     ``PTP_DELAY`` bits 31:0, staged until ``PTP_DELAY_HI`` is written
-0x0034        PTP_DELAY_HI  RW     ``PTP_DELAY`` bits 63:32, takes both words into use
-0x0038        PTP_BYTE_TIME RW     Byte time of the egress port, reset ``0x051EB852``
-0x0100-0x01FC STAGE         RW     Entry staging buffer, 64 words
-0x0200-0x02FC RDBK          RO     Readback buffer, 64 words
-0x0400-0x0440 COUNT         RO     Counters 0 to 16
-0x1000-0x131C DP0           RW     Deparse program of bank 0, 200 words
-0x1800-0x1B1C DP1           RW     Deparse program of bank 1, 200 words
-============= ============= ====== =========================================================
+============= =============== ====== =========================================================
+Address       Name            Type   Description
+============= =============== ====== =========================================================
+0x0000        ID              RO     0x50505531
+0x0004        STATUS          RO     Status bits (below)
+0x0008        IRQ_STATUS      W1C    Interrupt status (below)
+0x000C        IRQ_ENABLE      RW     Interrupt enable, same bits
+0x0010        PARITY_INFO     RO     Last table parity fault
+0x0014        DP_CTRL         WO     Bit 0 requests a bank switch, bit 1 forces its end
+0x0018        CNT_CLEAR       WO     Bit ``n`` clears counter ``n``
+0x0020        CMD             WO     Commit or readback command (below)
+0x0030        PTP_DELAY_LO    RW     ``PTP_DELAY`` bits 31:0, staged until ``PTP_DELAY_HI`` is written
+0x0034        PTP_DELAY_HI    RW     ``PTP_DELAY`` bits 63:32, takes both words into use
+0x0038        PTP_BYTE_TIME   RW     Byte time of the egress port, reset ``0x051EB852``
+0x003C        TS_EGRESS_DELAY RW     Egress latency of the INT timestamp, signed, units of 2^-16 ns
+0x0100-0x01FC STAGE           RW     Entry staging buffer, 64 words
+0x0200-0x02FC RDBK            RO     Readback buffer, 64 words
+0x0400-0x0444 COUNT           RO     Counters 0 to 17
+0x1000-0x131C DP0             RW     Deparse program of bank 0, 200 words
+0x1800-0x1B1C DP1             RW     Deparse program of bank 1, 200 words
+============= =============== ====== =========================================================
 
 Reads of write-only registers return zero. ``PTP_DELAY_LO`` and
 ``PTP_DELAY_HI`` read the value in use, not the staged low word. Any access outside the map, a write
@@ -801,6 +916,9 @@ Index Name             Counts                                       Event
 15    TBL_PARITY       Table parity detections (below)              The detection
 16    PTP_MISSED       Packets sent with ``ptp`` set and no usable  Cycle the SOP segment is taken
                        PTP slot (see PTP correction update)
+17    INT_MISSED       Packets sent with ``int_md`` set whose INT   Cycle the SOP segment is taken
+                       request is not served whole (see In-band
+                       telemetry)
 ===== ================ ============================================ ==========================================
 
 A counter moves no earlier than the cycle of its event and at most 64
@@ -1010,6 +1128,19 @@ A ``PKTS_OUT`` read and a SOP held on the egress The packet is not counted befor
                                                  taken (see Counters).
 ``PTP_DELAY`` or ``PTP_BYTE_TIME`` written while Each packet uses the old or the new value whole, as its
 PTP frames are in the deparser                   return's acceptance decides (see PTP correction update).
+``TS_EGRESS_DELAY`` or ``PTP_DELAY`` written     Each packet uses the old or the new value of each whole,
+while INT packets are in the deparser            as its return's acceptance decides (see In-band
+                                                 telemetry).
+An INT packet's SOP beat held by ``tx_ready``    Both fields and the adjusted word in that beat follow
+low                                              ``ts`` until the take, and the rest of the beat holds.
+A return with both ``ptp`` and ``int_md``        The PTP update alone, and one count in ``INT_MISSED``
+                                                 (and in ``PTP_MISSED`` too when it has no usable PTP
+                                                 slot).
+A bank switch between programs with and without  Each packet uses the program of the bank its return
+INT slots                                        names. An ``int_md`` return served by a program with no
+                                                 INT slot leaves unchanged and counts in ``INT_MISSED``.
+A return with ``int_md`` and ``drop``, or with   The packet is discarded as without ``int_md``, and it is
+``int_md`` and a deparse error                   not counted in ``INT_MISSED``.
 A PTP frame's SOP beat held by ``tx_ready`` low  Its field and checksum bytes in that beat follow ``ts``
                                                  until the take, and the rest of the beat holds (see PTP
                                                  correction update).
@@ -1064,7 +1195,7 @@ the first cycle after reset the block accepts an AXI request and a receive
 SOP. Reset clears the packet IDs (the next packet gets 0), the header queue,
 both lanes, the deparser, every counter, ``STATUS``, ``IRQ_STATUS``,
 ``IRQ_ENABLE``, ``PARITY_INFO``, the entry staging buffer, the start entry,
-the stack limits, ``PTP_DELAY`` and its staged low word, and every TCAM
+the stack limits, ``PTP_DELAY`` and its staged low word, ``TS_EGRESS_DELAY``, and every TCAM
 word and short action to zero with good parity, so every lookup misses
 until entries are committed. ``PTP_BYTE_TIME`` returns to ``0x051EB852``. Wide action
 contents are not cleared. Both banks are cleared in this way, neither deparse
@@ -1087,7 +1218,8 @@ Lane entry to PHV valid                 One constant of at most 56 cycles, on ev
                                         path and for every error
 Receive SOP beat to PHV valid           At most 72 cycles at line rate
 Return accepted to first egress segment At most 32 cycles, with egress ready and the
-                                        packet's data waiting, PTP updates included
+                                        packet's data waiting, PTP updates and INT
+                                        fields included
 ======================================= ============================================
 
 The testbench observes lane entry on the dispatcher interface instance

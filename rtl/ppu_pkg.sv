@@ -80,9 +80,14 @@ package ppu_pkg;
   // PTP TRANSPARENT CLOCK
   localparam int PTP_BT_W = 32;  // byte time, units of 2^-32 ns
   localparam logic [PTP_BT_W-1:0] PTP_BT_RESET = 32'h051E_B852;  // 20 ps, 400 Gb/s
-  localparam int PTP_LAG = 2;  // cycles from the ts sample to the take
+  localparam int PTP_LAG = 3;  // cycles from the ts sample to the take
   localparam int PTP_MIN_SLOT = 16;  // shortest PTP slot that holds the correctionField
   localparam int PTP_FIELD_OFF = 8;  // correctionField within the PTP header
+
+  // IN-BAND TELEMETRY
+  localparam int INT_TS_BYTES = 8;  // egress timestamp field
+  localparam int INT_LAT_BYTES = 4;  // hop latency field
+  localparam int TS_DELAY_W = 32;  // TS_EGRESS_DELAY, signed
 
   // ERROR CODES
   typedef enum logic [2:0] {
@@ -121,7 +126,9 @@ package ppu_pkg;
     CK_OUTER_TCP  = 4'd6,
     CK_INNER_UDP  = 4'd7,
     CK_INNER_TCP  = 4'd8,
-    CK_PTP        = 4'd9   // deparse slots only, none in a parse entry
+    CK_PTP        = 4'd9,  // deparse slots only, none in a parse entry
+    CK_INT_LAT    = 4'd10, // deparse slots only, INT hop latency
+    CK_INT_TS     = 4'd11  // deparse slots only, INT egress timestamp
   } csum_kind_e;
 
   // checksum roles carried in the PHV metadata
@@ -325,6 +332,7 @@ package ppu_pkg;
 
   // PHV METADATA (output and return)
   typedef struct packed {
+    logic                   int_md;  // INT time fields requested, set by match-action
     logic                   ptp;   // correction update requested, set by match-action
     logic                   bank;  // read only, the configuration bank that parsed it
     logic                   drop;
@@ -367,19 +375,37 @@ package ppu_pkg;
     DPE_NO_PROG  = 2'd2   // the active bank was never loaded
   } dp_err_e;
 
-  // PTP update of one packet, prepared by a header engine. The time of the
-  // egress take is the only term left for the egress register.
+  typedef enum logic {
+    JOB_PTP = 1'b0,
+    JOB_INT = 1'b1
+  } job_kind_e;
+
+  // Time job of one packet, a PTP update or the INT time fields, prepared by
+  // a header engine. The time of the egress take is the only term left for
+  // the egress register.
   typedef struct packed {
     logic [PTP_BT_W-1:0] byte_time;  // PTP_BYTE_TIME taken with the return
-    logic [TS_W-1:0]   base;       // c - ingress time + PTP_DELAY
-    logic [15:0]       csum_part;  // sum(~C, ~m) of the word to adjust
+    job_kind_e         kind;
+    logic [TS_W-1:0]   base;       // PTP c - I + PTP_DELAY, INT TS_EGRESS_DELAY
+    logic [TS_W-1:0]   lat_base;   // INT PTP_DELAY - I, zero for PTP
+    logic [15:0]       csum_part;  // sum(~C, ~M) over the words of every field written
     logic              csum_udp;   // a 0x0000 result goes out as 0xFFFF
     logic [HLEN_W-1:0] csum_pos;   // first byte of that word in the new header region
     logic              csum_en;
-    logic [HLEN_W-1:0] field_pos;  // first byte of the correctionField
-    logic              en;
+    logic [HLEN_W-1:0] field_pos;  // first byte of the correctionField or INT timestamp
+    logic              field_en;   // that 8-byte field is written
+    logic [HLEN_W-1:0] lat_pos;    // first byte of the INT hop latency
+    logic              lat_en;     // that 4-byte field is written
+    logic              en;         // some field is written
     logic              miss;       // ptp set and no usable PTP slot
+    logic              int_miss;   // int_md set and counted in INT_MISSED
   } ptp_job_t;
+
+  // Word sums of a job's bases with the wire offset, from the realigner
+  typedef struct packed {
+    logic [15:0] base;  // PTP words 3 to 0 of base, INT words 3 to 1
+    logic [15:0] lat;   // INT words 2 and 1 of lat_base
+  } job_sum_t;
 
   localparam int PTP_JOB_W = $bits(ptp_job_t);
 
@@ -423,10 +449,11 @@ package ppu_pkg;
     CNT_MAU_MISMATCH  = 5'd13,
     CNT_DROPS         = 5'd14,
     CNT_TBL_PARITY    = 5'd15,
-    CNT_PTP_MISSED    = 5'd16
+    CNT_PTP_MISSED    = 5'd16,
+    CNT_INT_MISSED    = 5'd17
   } counter_e;
 
-  localparam int COUNTERS = 17;
+  localparam int COUNTERS = 18;
   localparam int CNT_INC_W = 3;  // up to 6 events a cycle
 
   // parity report from a stage
