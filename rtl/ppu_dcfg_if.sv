@@ -18,16 +18,17 @@ interface ppu_dcfg_if;
   logic [    BANKS-1:0] loaded;  // deparse program loaded
   logic [     TS_W-1:0] ptp_delay;  // PTP_DELAY, both words committed together
   logic [ PTP_BT_W-1:0] ptp_byte_time;
+  logic [TS_DELAY_W-1:0] ts_egress_delay;  // TS_EGRESS_DELAY, signed
 
   modport cfg(
       output we, wbank, waddr, wdata, re, rbank, raddr, switch_req, force_req,
-      output ptp_delay, ptp_byte_time,
+      output ptp_delay, ptp_byte_time, ts_egress_delay,
       input rdata, active, pending, switch_done, loaded
   );
 
   modport dprs(
       input we, wbank, waddr, wdata, re, rbank, raddr, switch_req, force_req,
-      input ptp_delay, ptp_byte_time,
+      input ptp_delay, ptp_byte_time, ts_egress_delay,
       output rdata, active, pending, switch_done, loaded
   );
 
@@ -35,7 +36,7 @@ interface ppu_dcfg_if;
 
   modport mon(
       input we, wbank, waddr, wdata, re, rbank, raddr, switch_req, force_req,
-      input ptp_delay, ptp_byte_time,
+      input ptp_delay, ptp_byte_time, ts_egress_delay,
       input rdata, active, pending, switch_done, loaded
   );
 endinterface

@@ -30,15 +30,16 @@ interface ppu_evt_if;
   logic       [               1:0]      mau_mismatch;
   logic       [               1:0]      drops;
   logic       [               2:0]      ptp_missed;  // SOPs taken a beat, up to four
+  logic       [               2:0]      int_missed;
 
   modport seg(output pkts_in, bus_idle_data, bus_sop_open, bus_eop_idle);
   modport hq(output hq_overflow);
   modport lane(output tbl_parity, par_stage, par_table, par_index, par_bank);
   modport phv(output phvs_out, err_class);
-  modport dprs(output pkts_out, dp_err, mau_mismatch, drops, ptp_missed);
+  modport dprs(output pkts_out, dp_err, mau_mismatch, drops, ptp_missed, int_missed);
   modport cfg(
       input pkts_in, bus_idle_data, bus_sop_open, bus_eop_idle, hq_overflow,
       input tbl_parity, par_stage, par_table, par_index, par_bank, phvs_out, err_class,
-      input pkts_out, dp_err, mau_mismatch, drops, ptp_missed
+      input pkts_out, dp_err, mau_mismatch, drops, ptp_missed, int_missed
   );
 endinterface

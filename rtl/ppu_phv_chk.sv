@@ -8,6 +8,7 @@ module ppu_phv_chk
     input logic     [ID_W-1:0] id0,
     input logic     [ID_W-1:0] id1,
     input logic     [     1:0] ptp,
+    input logic     [     1:0] int_md,
     input logic                lane0_slot,
     input slot_op_e            lane0_op,
     input logic                rdbk_valid
@@ -53,10 +54,12 @@ module ppu_phv_chk
       id0, last_id
   ));
 
-  // Match-action alone sets the PTP update bit.
+  // Match-action alone sets the PTP update and INT bits.
   for (genvar k = 0; k < 2; k++) begin : g_ptp
     a_ptp_clear :
     assert property (@(posedge clk) disable iff (!rst_n) phv_valid[k] |-> !ptp[k]);
+    a_int_clear :
+    assert property (@(posedge clk) disable iff (!rst_n) phv_valid[k] |-> !int_md[k]);
   end
 
   // READBACK
