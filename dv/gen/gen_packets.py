@@ -12,12 +12,15 @@ from scapy.contrib.geneve import GENEVE
 from scapy.contrib.mpls import MPLS
 from scapy.contrib.ptp_v2 import PTP
 
+from int_layers import (ALL_BITMAP, BIT_EGRESS_TIME, BIT_HOP_LATENCY, BITS, GENEVE_PORT, INT_DSCP, INT_PORT,
+                        VXLAN_PORT, INTMD, INTShim, bitmap_of, build_stack, hop_words, random_hop)
+
 conf.verb = 0
 bind_layers(Ether, PTP, type=0x88F7)
 
 MIN_FRAME = 60
 MAX_FRAME = 9216
-LAYERS = ("Ether", "Dot1Q", "IP", "IPv6", "TCP", "UDP", "MPLS", "VXLAN", "GENEVE", "GRE", "PTP")
+LAYERS = ("Ether", "Dot1Q", "IP", "IPv6", "TCP", "UDP", "MPLS", "VXLAN", "GENEVE", "GRE", "PTP", "INTShim", "INTMD")
 WINDOW = 256
 
 # Destination ports stay clear of the ones scapy binds to a further layer,
@@ -625,6 +628,186 @@ def corner_packets(rng):
     return packets
 
 
+# INT PACKETS
+# INT-MD transit packets and source candidates. Every INT packet keeps its
+# headers up to the end of the INT-MD header within the 192 bytes the lanes
+# extract, and tunnels carry option-free inner IPv4 and TCP and option-free
+# GENEVE, as the tunnel graph needs. The carrier's DSCP is never 0x17 and
+# its port never 5000 unless the packet is marked as INT.
+
+INT_EXTRACT = 192
+INT_SINGLE_BITS = list(BITS)
+
+
+def int_tos(rng, marked):
+    dscp = INT_DSCP if marked else rng.choice([value for value in range(64) if value != INT_DSCP])
+    return dscp << 2 | rng.randrange(4)
+
+
+def int_size(rng):
+    if rng.random() < 0.4:
+        return rng.randrange(64, 129)
+    return rng.randrange(129, 1501)
+
+
+def int_bitmap(rng):
+    draw = rng.random()
+    if draw < 0.45:
+        return bitmap_of([rng.choice(INT_SINGLE_BITS)])
+    if draw < 0.75:
+        return ALL_BITMAP
+    bits = [bit for bit in BITS if rng.random() < 0.5]
+    return bitmap_of(bits or [rng.choice(INT_SINGLE_BITS)])
+
+
+def int_rhc(rng):
+    draw = rng.random()
+    if draw < 0.25:
+        return 0
+    if draw < 0.5:
+        return 1
+    return rng.randrange(2, 65)
+
+
+def int_packet(rng, transport, version, tunnel=None, outer_version=None, mark=None, bitmap=0, hops=0, rhc=0,
+               size=64, options=True, inner_zero=False, outer_zero=False):
+    """One packet and its carrier name. mark is "dscp", "port" or None for a packet without INT."""
+    original_dscp = rng.choice([value for value in range(64) if value != INT_DSCP])
+    original_port = rng.randrange(PORT_LOW, PORT_HIGH)
+    ethertype = 0x0800 if version == 4 else 0x86DD
+    proto = 6 if transport == "tcp" else 17
+    tos = int_tos(rng, mark == "dscp")
+    if tunnel is None:
+        layers = [Ether(dst=mac(rng), src=mac(rng), type=ethertype)]
+        if version == 4:
+            layers.append(IP(src=ipv4_addr(rng), dst=ipv4_addr(rng), tos=tos, id=rng.randrange(65536),
+                             ttl=rng.randrange(2, 256), proto=proto, flags=rng.choice([0, 2]),
+                             options=ip_options(rng) if options and rng.random() < 0.5 else []))
+        else:
+            layers.append(IPv6(src=ipv6_addr(rng), dst=ipv6_addr(rng), tc=tos, fl=rng.randrange(1 << 20),
+                               hlim=rng.randrange(2, 256), nh=proto))
+        carrier = f"{transport}{version}"
+    else:
+        outer_ethertype = 0x0800 if outer_version == 4 else 0x86DD
+        port = VXLAN_PORT if tunnel == "vxlan" else GENEVE_PORT
+        header = VXLAN(vni=rng.randrange(1 << 24)) if tunnel == "vxlan" else \
+            GENEVE(vni=rng.randrange(1 << 24), proto=0x6558)
+        inner_ip = ip_layer(rng, version, proto)
+        if version == 4:
+            inner_ip.tos = tos
+        else:
+            inner_ip.tc = tos
+        layers = [Ether(dst=mac(rng), src=mac(rng), type=outer_ethertype), ip_layer(rng, outer_version, 17),
+                  UDP(sport=rng.randrange(PORT_LOW, PORT_HIGH), dport=port), header,
+                  Ether(dst=mac(rng), src=mac(rng), type=ethertype), inner_ip]
+        carrier = f"{tunnel}{outer_version}_{transport}{version}"
+        options = False
+
+    if transport == "tcp":
+        layers.append(TCP(sport=rng.randrange(PORT_LOW, PORT_HIGH), dport=original_port, seq=rng.randrange(1 << 32),
+                          ack=rng.randrange(1 << 32), flags=rng.choice(["A", "PA"]), window=rng.randrange(65536),
+                          options=tcp_options(rng) if options else []))
+    else:
+        layers.append(UDP(sport=rng.randrange(PORT_LOW, PORT_HIGH),
+                          dport=INT_PORT if mark == "port" else original_port))
+
+    if mark is not None:
+        hop_ml = hop_words(bitmap)
+        stack_bytes = build_stack([random_hop(rng, bitmap) for _ in range(hops)], bitmap)
+        info = original_port if mark == "port" else original_dscp << 10
+        layers.append(INTShim(type=1, npt=1 if mark == "port" else 0, length=4 + hops * hop_ml, info=info))
+        layers.append(INTMD(ver=2, hop_ml=hop_ml, rhc=rhc, bitmap=bitmap, ds_id=rng.randrange(65536),
+                            ds_instr=rng.randrange(65536), ds_flags=rng.randrange(65536)))
+        if stack_bytes:
+            layers.append(Raw(stack_bytes))
+        if len(bytes(stack(layers[:-1] if stack_bytes else layers))) > INT_EXTRACT:
+            raise RuntimeError(f"INT headers of a {carrier} packet pass byte {INT_EXTRACT}")
+
+    pkt = stack(layers)
+    header = len(bytes(pkt))
+    pkt = pkt / Raw(bytes(rng.randrange(256) for _ in range(max(size - header, 4))))
+    if outer_zero:
+        pkt[UDP].chksum = 0
+    if inner_zero:
+        pkt.getlayer(UDP, 2).chksum = 0
+    return bytes(pkt), carrier
+
+
+def int_label(role, carrier, mark=None, rhc=None, extra=()):
+    words = ["int", role, carrier]
+    if mark:
+        words.append(mark)
+    words += list(extra)
+    if role == "transit" and rhc == 0:
+        words.append("rhc0")
+    return "_".join(words)
+
+
+def build_int(rng, index):
+    transport = rng.choice(["udp", "udp", "tcp"])
+    version = rng.choice([4, 6])
+    tunnel = rng.choice([None, None, "vxlan", "geneve"])
+    outer_version = rng.choice([4, 6]) if tunnel else None
+    source = rng.random() < 0.25
+    mark = None if source else ("dscp" if transport == "tcp" else rng.choice(["dscp", "port"]))
+
+    # zero UDP checksums, outer over IPv4 and inner on either version
+    extra = []
+    outer_zero = inner_zero = False
+    draw = rng.random()
+    if tunnel and outer_version == 4 and draw < 0.1:
+        outer_zero = True
+        extra.append("udp0")
+    elif tunnel and transport == "udp" and draw < 0.25:
+        inner_zero = True
+        extra.append("iudp0")
+    elif not tunnel and version == 4 and transport == "udp" and draw < 0.1:
+        outer_zero = True
+        extra.append("udp0")
+
+    bitmap = int_bitmap(rng)
+    hops = rng.randrange(5)
+    rhc = int_rhc(rng)
+    data, carrier = int_packet(rng, transport, version, tunnel, outer_version, mark, bitmap, hops, rhc,
+                               int_size(rng), inner_zero=inner_zero, outer_zero=outer_zero)
+    return int_label("source" if source else "transit", carrier, mark, rhc, extra), data
+
+
+# The design review's case: INT marked by port in VXLAN over IPv6, outer UDP
+# checksum written and inner UDP checksum zero (RFC 6936), asking for the hop
+# latency, the egress timestamp or both.
+def int_i2_packets(rng):
+    packets = []
+    bitmaps = (("lat", bitmap_of([BIT_HOP_LATENCY])), ("ts", bitmap_of([BIT_EGRESS_TIME])),
+               ("latts", bitmap_of([BIT_HOP_LATENCY, BIT_EGRESS_TIME])))
+    for name, bitmap in bitmaps:
+        for hops in (1, 2, 3):
+            data, carrier = int_packet(rng, "udp", 6, "vxlan", 6, "port", bitmap, hops, rng.randrange(1, 8),
+                                       int_size(rng), inner_zero=True)
+            if int.from_bytes(data[14 + 40 + 6:14 + 40 + 8], "big") == 0:
+                raise RuntimeError("outer UDP checksum of the review packet came out zero")
+            packets.append((int_label("transit", carrier, "port", None, ["iudp0", "i2", name]), data))
+    return packets
+
+
+# Each bitmap bit alone and all ten, over UDP on IPv4, TCP on IPv6 and UDP
+# on IPv4 in VXLAN over IPv6: a transit packet with a remaining hop count of
+# one, one with zero, and a source candidate.
+def int_bitmap_packets(rng):
+    packets = []
+    cases = [(f"bit{bit}", bitmap_of([bit])) for bit in BITS] + [("all", ALL_BITMAP)]
+    carriers = (("udp", 4, None, None, "port"), ("tcp", 6, None, None, "dscp"), ("udp", 4, "vxlan", 6, "dscp"))
+    for name, bitmap in cases:
+        for transport, version, tunnel, outer_version, mark in carriers:
+            for rhc in (1, 0):
+                data, carrier = int_packet(rng, transport, version, tunnel, outer_version, mark, bitmap,
+                                           rng.randrange(4), rhc, int_size(rng))
+                packets.append((int_label("transit", carrier, mark, rhc, [name]), data))
+            data, carrier = int_packet(rng, transport, version, tunnel, outer_version, None, size=int_size(rng))
+            packets.append((int_label("source", carrier, None, None, [name]), data))
+    return packets
+
+
 # DISSECTION
 
 def field_text(layer, field):
@@ -649,11 +832,26 @@ def field_text(layer, field):
         return None
 
 
-def dissect(data):
+def int_marked(layer):
+    """True when an L4 layer carries INT by its port or by the DSCP of the IP header around it."""
+    if isinstance(layer, UDP) and layer.dport in (VXLAN_PORT, GENEVE_PORT):
+        return False
+    if isinstance(layer, UDP) and layer.dport == INT_PORT:
+        return True
+    ip = layer.underlayer
+    if isinstance(ip, IP):
+        return ip.tos >> 2 == INT_DSCP
+    if isinstance(ip, IPv6):
+        return ip.tc >> 2 == INT_DSCP
+    return False
+
+
+def dissect(data, with_int=False):
     lines = []
     layer = Ether(data)
+    shift = 0
     while layer and not isinstance(layer, (Raw,)):
-        offset = len(data) - len(layer)
+        offset = len(data) - len(layer) - shift
         # an 802.1ad tag has the 802.1Q fields and is compared as one
         name = "Dot1Q" if isinstance(layer, Dot1Q) else layer.__class__.__name__
         if name in LAYERS:
@@ -665,6 +863,14 @@ def dissect(data):
             lines.append(" ".join([name, f"@={offset}"] + pairs))
         else:
             lines.append(f"{name} @={offset}")
+
+        # scapy has no binding by DSCP, so the L4 payload is parsed again as INT
+        if with_int and isinstance(layer, (UDP, TCP)) and int_marked(layer):
+            inner = bytes(layer.payload)
+            shim_at = offset + len(layer) - len(inner)
+            shift = len(data) - len(inner) - shim_at
+            layer = INTShim(inner)
+            continue
         layer = layer.payload
     return lines
 
@@ -675,15 +881,19 @@ def dissect(data):
 # IPv4 checksum error. <set>dissect.txt holds a block a packet: "packet N",
 # a line a layer with its offset (@=N) and field=value pairs in hex (options
 # as raw bytes, "-" when empty), and "end". The fixed set has no prefix, the
-# others are tunnel_, corner_, ptp_ and ptp_arith_.
+# others are tunnel_, corner_, ptp_, ptp_arith_, int_, int_i2_ and
+# int_bitmap_. In the INT sets an L4 header marked as INT is followed by
+# INTShim and INTMD, and the dissection ends there.
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--count", type=int, default=300)
-    parser.add_argument("--set", choices=["fixed", "tunnel", "corner", "ptp", "ptp_arith", "all"], default="all",
+    parser.add_argument("--set", choices=["fixed", "tunnel", "corner", "ptp", "ptp_arith", "int", "int_i2",
+                                          "int_bitmap", "all"], default="all",
                         help="packets for the fixed graph, the tunnel graph, its corner cases, the PTP graph,"
-                             " the PTP arithmetic corners or all five")
+                             " the PTP arithmetic corners, INT transit and source packets, the INT review"
+                             " packets, the INT bitmap cases, or the first five")
     parser.add_argument("--out", default=".")
     args = parser.parse_args()
 
@@ -701,7 +911,10 @@ def main():
     sets = {"fixed": ("", random_set(build)), "tunnel": ("tunnel_", tunnel_set),
             "corner": ("corner_", corner_packets), "ptp": ("ptp_", ptp_set),
             "ptp_arith": ("ptp_arith_", lambda rng: ptp_arith_packets(rng, args.count))}
+    int_sets = {"int": ("int_", random_set(build_int)), "int_i2": ("int_i2_", int_i2_packets),
+                "int_bitmap": ("int_bitmap_", int_bitmap_packets)}
     chosen = list(sets) if args.set == "all" else [args.set]
+    sets.update(int_sets)
     for name in chosen:
         prefix, maker = sets[name]
         rng = random.Random(args.seed)
@@ -710,7 +923,7 @@ def main():
             for index, (kind, data) in enumerate(maker(rng)):
                 packets.write(f"{kind} {data.hex()}\n")
                 dissection.write(f"packet {index}\n")
-                for line in dissect(data):
+                for line in dissect(data, name in int_sets):
                     dissection.write(line + "\n")
                 dissection.write("end\n")
     return 0
