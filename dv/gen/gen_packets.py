@@ -636,7 +636,6 @@ def corner_packets(rng):
 # its port never 5000 unless the packet is marked as INT.
 
 INT_EXTRACT = 192
-INT_SINGLE_BITS = list(BITS)
 
 
 def int_tos(rng, marked):
@@ -653,11 +652,11 @@ def int_size(rng):
 def int_bitmap(rng):
     draw = rng.random()
     if draw < 0.45:
-        return bitmap_of([rng.choice(INT_SINGLE_BITS)])
+        return bitmap_of([rng.choice(BITS)])
     if draw < 0.75:
         return ALL_BITMAP
     bits = [bit for bit in BITS if rng.random() < 0.5]
-    return bitmap_of(bits or [rng.choice(INT_SINGLE_BITS)])
+    return bitmap_of(bits or [rng.choice(BITS)])
 
 
 def int_rhc(rng):
