@@ -50,15 +50,16 @@ module ppu_dprs
 
   // HEADER ENGINES
   ppu_dprs_hdr u_hdr (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .rtn          (rtn),
-      .hdr          (hdr.src),
-      .benes        (benes),
-      .slots        (slots),
-      .loaded       (dcfg.loaded),
-      .ptp_delay    (dcfg.ptp_delay),
-      .ptp_byte_time(dcfg.ptp_byte_time)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .rtn            (rtn),
+      .hdr            (hdr.src),
+      .benes          (benes),
+      .slots          (slots),
+      .loaded         (dcfg.loaded),
+      .ptp_delay      (dcfg.ptp_delay),
+      .ptp_byte_time  (dcfg.ptp_byte_time),
+      .ts_egress_delay(dcfg.ts_egress_delay)
   );
 
   // REALIGNER

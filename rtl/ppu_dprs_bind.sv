@@ -16,11 +16,18 @@ bind ppu_dprs_hdr ppu_dprs_chk #(
     .in_flight(in_flight)
 );
 
-// Binding of the slot offset checker into the checksum unit of each header engine.
+// Binding of the slot offset and time job checker into the checksum unit of each header engine.
 bind ppu_dprs_eng_csum ppu_dprs_eng_chk u_chk (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .valid (carry[4].valid),
-    .prefix(rgn.prefix),
-    .len   (rgn.len)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .valid       (carry[4].valid),
+    .prefix      (rgn.prefix),
+    .len         (rgn.len),
+    .out_valid   (out_valid),
+    .out_ptp_flag(carry[LATENCY].ptp),
+    .out_int_md  (carry[LATENCY].int_md),
+    .out_drop    (out_drop),
+    .out_err     (out_err),
+    .out_hlen_new(out_hlen_new),
+    .job         (out_ptp)
 );

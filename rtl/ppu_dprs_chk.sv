@@ -47,8 +47,9 @@ module ppu_dprs_chk
       hdr_rec
   ));
 
-  // PTP JOBS
-  // The job fields other than en and miss are zero when they carry nothing.
+  // TIME JOBS
+  // The job fields other than en and the miss flags are zero when they
+  // carry nothing.
   for (genvar r = 0; r < 2; r++) begin : g_ptp
     ptp_job_t job;
 
@@ -59,12 +60,23 @@ module ppu_dprs_chk
 
     a_ptp_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-      hdr_valid[r] && (job.en || job.miss) |-> !hdr_rec[r].drop && hdr_rec[r].err == DPE_NONE);
+      hdr_valid[r] && (job.en || job.miss || job.int_miss) |-> !hdr_rec[r].drop
+                                                               && hdr_rec[r].err == DPE_NONE);
 
     a_ptp_field :
     assert property (@(posedge clk) disable iff (!rst_n)
-      hdr_valid[r] && job.en |-> (HLEN_W + 1)'(job.field_pos) + (HLEN_W + 1)'(PTP_FIELD_OFF)
-                                 <= (HLEN_W + 1)'(hdr_rec[r].hlen_new));
+      hdr_valid[r] && job.field_en |-> (HLEN_W + 1)'(job.field_pos) + (HLEN_W + 1)'(INT_TS_BYTES)
+                                       <= (HLEN_W + 1)'(hdr_rec[r].hlen_new));
+
+    a_int_lat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_valid[r] && job.lat_en |-> job.kind == JOB_INT
+                                     && (HLEN_W + 1)'(job.lat_pos) + (HLEN_W + 1)'(INT_LAT_BYTES)
+                                        <= (HLEN_W + 1)'(hdr_rec[r].hlen_new));
+
+    a_job_en :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      hdr_valid[r] |-> job.en == (job.field_en || job.lat_en));
 
     a_ptp_csum :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -73,8 +85,9 @@ module ppu_dprs_chk
 
     a_ptp_quiet :
     assert property (@(posedge clk) disable iff (!rst_n)
-      hdr_valid[r] && !job.en |-> job.field_pos == '0 && job.base == '0 && job.byte_time == '0
-                                  && !job.csum_en);
+      hdr_valid[r] && !job.en |-> job.kind == JOB_PTP && job.field_pos == '0 && job.base == '0
+                                  && job.lat_base == '0 && job.lat_pos == '0
+                                  && job.byte_time == '0 && !job.csum_en);
 
     a_ptp_csum_quiet :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -19,10 +19,12 @@ module ppu_dprs_eng
     input logic                    in_no_prog,
     input logic       [  TS_W-1:0] in_ts,
     input logic                    in_ptp,
+    input logic                    in_int_md,
 
-    // PTP REGISTERS, taken with the return
-    input logic [    TS_W-1:0] ptp_delay,
-    input logic [PTP_BT_W-1:0] ptp_byte_time,
+    // TIME REGISTERS, taken with the return
+    input logic [      TS_W-1:0] ptp_delay,
+    input logic [  PTP_BT_W-1:0] ptp_byte_time,
+    input logic [TS_DELAY_W-1:0] ts_egress_delay,
 
     // PROGRAM
     input logic     [1:0][DP_BENES_CTL_W-1:0] benes,
@@ -78,9 +80,9 @@ module ppu_dprs_eng
   end
 
   // UNITS
-  ppu_tmpl_if      tmpl ();
+  ppu_tmpl_if tmpl ();
   ppu_tmpl_read_if read ();
-  ppu_region_if    rgn ();
+  ppu_region_if rgn ();
 
   ppu_dprs_eng_tmpl u_tmpl (
       .clk          (clk),
@@ -122,8 +124,10 @@ module ppu_dprs_eng
       .in_drop        (in_drop),
       .in_ts          (in_ts),
       .in_ptp         (in_ptp),
+      .in_int_md      (in_int_md),
       .ptp_delay      (ptp_delay),
       .ptp_byte_time  (ptp_byte_time),
+      .ts_egress_delay(ts_egress_delay),
       .slot_csum_kind (slot_csum_kind),
       .slot_hv_idx    (slot_hv_idx),
       .slot_pos       (slot_pos),

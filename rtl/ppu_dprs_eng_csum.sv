@@ -1,4 +1,4 @@
-// Checksum and PTP preparation of a header engine, and the record it hands on.
+// Checksum and time job preparation of a header engine, and the record it hands on.
 module ppu_dprs_eng_csum
   import ppu_pkg::*;
 #(
@@ -17,10 +17,12 @@ module ppu_dprs_eng_csum
     input logic                    in_drop,
     input logic       [  TS_W-1:0] in_ts,
     input logic                    in_ptp,
+    input logic                    in_int_md,
 
-    // PTP REGISTERS, taken with the return
-    input logic [    TS_W-1:0] ptp_delay,
-    input logic [PTP_BT_W-1:0] ptp_byte_time,
+    // TIME REGISTERS, taken with the return
+    input logic [      TS_W-1:0] ptp_delay,
+    input logic [  PTP_BT_W-1:0] ptp_byte_time,
+    input logic [TS_DELAY_W-1:0] ts_egress_delay,
 
     // PROGRAM
     input csum_kind_e [1:0][DP_SLOTS-1:0]               slot_csum_kind,
@@ -54,11 +56,14 @@ module ppu_dprs_eng_csum
   localparam int UNIT_L4 = 2;
   localparam int UNIT_PSEUDO = 4;
   localparam int UNIT_PTP = 6;
-  localparam int UNITS = 7;
+  localparam int UNIT_LAT = 7;
+  localparam int UNIT_TS = 8;
+  localparam int UNITS = 9;
 
   typedef struct packed {
     logic              valid;
     logic              ptp;
+    logic              int_md;
     logic              drop;
     logic [PORT_W-1:0] egr_port;
     logic [ID_W-1:0]   id;
@@ -83,6 +88,7 @@ module ppu_dprs_eng_csum
       carry[0].valid <= in_valid;
     end
     carry[0].ptp      <= in_ptp;
+    carry[0].int_md   <= in_int_md;
     carry[0].drop     <= in_drop;
     carry[0].egr_port <= in_egr_port;
     carry[0].id       <= in_id;
@@ -97,6 +103,7 @@ module ppu_dprs_eng_csum
         carry[s].valid <= carry[s-1].valid;
       end
       carry[s].ptp      <= carry[s-1].ptp;
+      carry[s].int_md   <= carry[s-1].int_md;
       carry[s].drop     <= carry[s-1].drop;
       carry[s].egr_port <= carry[s-1].egr_port;
       carry[s].id       <= carry[s-1].id;
@@ -152,6 +159,8 @@ module ppu_dprs_eng_csum
       UNIT_L4 + 1:     return kind == CK_INNER_UDP || kind == CK_INNER_TCP;
       UNIT_PSEUDO:     return kind == CK_OUTER_IPV4 || kind == CK_OUTER_IPV6;
       UNIT_PSEUDO + 1: return kind == CK_INNER_IPV4 || kind == CK_INNER_IPV6;
+      UNIT_LAT:        return kind == CK_INT_LAT;
+      UNIT_TS:         return kind == CK_INT_TS;
       default:         return kind == CK_PTP;
     endcase
   endfunction
@@ -282,11 +291,16 @@ module ppu_dprs_eng_csum
   logic [TS_HALF-1:0] ts_high_inv_q1;
   logic [   TS_W-1:0] offset_q[2:6];  // PTP_DELAY - receive time
   logic [PTP_BT_W-1:0] byte_time_in[0:5];
+  logic [TS_DELAY_W-1:0] egress_delay_q[0:7];
 
   always_ff @(posedge clk) begin
     ts_q <= in_ts;
     delay_q <= ptp_delay;
     byte_time_in[0] <= ptp_byte_time;
+    egress_delay_q[0] <= ts_egress_delay;
+    for (int s = 1; s <= 7; s++) begin
+      egress_delay_q[s] <= egress_delay_q[s-1];
+    end
     offset_low_q1 <= {1'b0, delay_q[TS_HALF-1:0]} + {1'b0, ~ts_q[TS_HALF-1:0]} + (TS_HALF + 1)'(1);
     delay_high_q1 <= delay_q[TS_W-1:TS_HALF];
     ts_high_inv_q1 <= ~ts_q[TS_W-1:TS_HALF];
@@ -301,72 +315,147 @@ module ppu_dprs_eng_csum
     end
   end
 
-  // PTP SLOT
+  // TIME FIELD SLOTS
+  // A return with both ptp and int_md set gets the PTP job alone. Every
+  // position is taken for both jobs and picked by the job afterwards, which
+  // keeps the slot compare off the position adders.
   typedef struct packed {
+    job_kind_e         kind;
     logic              en;
     logic              miss;
+    logic              int_miss;
     logic [HLEN_W-1:0] field_pos;
+    logic              field_en;
+    logic [HLEN_W-1:0] lat_pos;
+    logic              lat_en;
     logic              csum_en;
     logic              csum_inner;
     logic              csum_udp;
     logic [HLEN_W-1:0] csum_pos;
-  } ptp_ctl_t;
+  } job_ctl_t;
 
-  logic                  ptp_en_q5;
+  logic                  int_job_q5;
+  logic                  field_en_q5;
+  logic                  lat_en_q5;
   logic                  ptp_miss_q5;
+  logic                  int_miss_q5;
   logic     [HLEN_W-1:0] field_pos_q5;
+  logic     [HLEN_W-1:0] lat_pos_q5;
   logic     [HLEN_W-1:0] field_at_q5;  // template byte of the field
-  logic     [       1:0] l4_ahead_q5;  // L4 role slot comes before the PTP slot
-  ptp_ctl_t              ptp_q                                                  [6:LATENCY];
+  logic     [HLEN_W-1:0] lat_at_q5;
+  logic     [       1:0] l4_ahead_q5;  // L4 role slot comes before every written field
+  job_ctl_t              job_q                                                  [6:LATENCY];
 
   always_ff @(posedge clk) begin
     logic [SLOT_IDX_W-1:0] ptp_slot;
-    logic                  usable;
-    logic                  wanted;
-    ptp_slot = pick_q4[UNIT_PTP];
-    usable   = found_q4[UNIT_PTP] && rgn.len[ptp_slot] >= 9'(PTP_MIN_SLOT);
-    wanted   = carry[4].ptp && !carry[4].drop && rgn.err == DPE_NONE;
-    ptp_en_q5    <= wanted && usable;
-    ptp_miss_q5  <= wanted && !usable;
-    field_pos_q5 <= slot_start(rgn.prefix, rgn.len, ptp_slot) + HLEN_W'(PTP_FIELD_OFF);
-    field_at_q5  <= HLEN_W'(pos[ptp_slot]) + HLEN_W'(PTP_FIELD_OFF);
+    logic [SLOT_IDX_W-1:0] lat_slot;
+    logic [SLOT_IDX_W-1:0] ts_slot;
+    logic                  kept;
+    logic                  ptp_usable;
+    logic                  lat_usable;
+    logic                  ts_usable;
+    logic                  lat_short;
+    logic                  ts_short;
+    logic                  int_wanted;
+    logic                  lat_on;
+    logic                  ts_on;
+    ptp_slot   = pick_q4[UNIT_PTP];
+    lat_slot   = pick_q4[UNIT_LAT];
+    ts_slot    = pick_q4[UNIT_TS];
+    kept       = !carry[4].drop && rgn.err == DPE_NONE;
+    ptp_usable = found_q4[UNIT_PTP] && rgn.len[ptp_slot] >= 9'(PTP_MIN_SLOT);
+    lat_usable = found_q4[UNIT_LAT] && rgn.len[lat_slot] >= 9'(INT_LAT_BYTES);
+    ts_usable  = found_q4[UNIT_TS] && rgn.len[ts_slot] >= 9'(INT_TS_BYTES);
+    lat_short  = found_q4[UNIT_LAT] && !lat_usable;
+    ts_short   = found_q4[UNIT_TS] && !ts_usable;
+    int_wanted = kept && carry[4].int_md && !carry[4].ptp;
+    lat_on     = int_wanted && lat_usable;
+    ts_on      = int_wanted && ts_usable;
+
+    int_job_q5   <= lat_on || ts_on;
+    field_en_q5  <= (kept && carry[4].ptp && ptp_usable) || ts_on;
+    lat_en_q5    <= lat_on;
+    ptp_miss_q5  <= kept && carry[4].ptp && !ptp_usable;
+    int_miss_q5  <= kept && carry[4].int_md
+                    && (carry[4].ptp || !(found_q4[UNIT_LAT] || found_q4[UNIT_TS])
+                        || lat_short || ts_short);
+    field_pos_q5 <= carry[4].ptp ? slot_start(rgn.prefix, rgn.len, ptp_slot) + HLEN_W'(PTP_FIELD_OFF)
+                                 : slot_start(rgn.prefix, rgn.len, ts_slot);
+    lat_pos_q5   <= slot_start(rgn.prefix, rgn.len, lat_slot);
+    field_at_q5  <= carry[4].ptp ? HLEN_W'(pos[ptp_slot]) + HLEN_W'(PTP_FIELD_OFF)
+                                 : HLEN_W'(pos[ts_slot]);
+    lat_at_q5    <= HLEN_W'(pos[lat_slot]);
     for (int v = 0; v < 2; v++) begin
-      l4_ahead_q5[v] <= pick_q4[UNIT_L4+v] < ptp_slot;
+      logic [SLOT_IDX_W-1:0] l4_slot;
+      l4_slot = pick_q4[UNIT_L4+v];
+      if (carry[4].ptp) begin
+        l4_ahead_q5[v] <= l4_slot < ptp_slot;
+      end else begin
+        l4_ahead_q5[v] <= (!lat_usable || l4_slot < lat_slot) && (!ts_usable || l4_slot < ts_slot);
+      end
     end
   end
 
-  assign read.at = field_at_q5;
+  assign read.at     = field_at_q5;
+  assign read.lat_at = lat_at_q5;
 
-  // Only the innermost L4 word written ahead of the PTP slot is adjusted,
+  // Only the innermost L4 word written ahead of the fields is adjusted,
   // because an outer sum that covers the inner word already balances the
   // field change through it.
   always_ff @(posedge clk) begin
+    logic en;
     logic use_inner;
     logic use_outer;
     logic level;
+    logic csum_en;
+    en        = field_en_q5 || lat_en_q5;
     use_inner = l4_act_q[5][1] && l4_ahead_q5[1];
     use_outer = l4_act_q[5][0] && l4_ahead_q5[0];
     level     = use_inner;
-    ptp_q[6].en <= ptp_en_q5;
-    ptp_q[6].miss <= ptp_miss_q5;
-    ptp_q[6].field_pos <= ptp_en_q5 ? field_pos_q5 : '0;
-    ptp_q[6].csum_en <= ptp_en_q5 && (use_inner || use_outer);
-    ptp_q[6].csum_inner <= use_inner;
-    ptp_q[6].csum_udp <= ptp_en_q5 && (use_inner || use_outer) && l4_udp_q[5][level];
-    ptp_q[6].csum_pos   <= (ptp_en_q5 && (use_inner || use_outer))
-                           ? l4_start_q[5][level] + (l4_udp_q[5][level] ? HLEN_W'(6) : HLEN_W'(16))
-                           : '0;
+    csum_en   = en && (use_inner || use_outer);
+    job_q[6].kind       <= int_job_q5 ? JOB_INT : JOB_PTP;
+    job_q[6].en         <= en;
+    job_q[6].miss       <= ptp_miss_q5;
+    job_q[6].int_miss   <= int_miss_q5;
+    job_q[6].field_pos  <= field_en_q5 ? field_pos_q5 : '0;
+    job_q[6].field_en   <= field_en_q5;
+    job_q[6].lat_pos    <= lat_en_q5 ? lat_pos_q5 : '0;
+    job_q[6].lat_en     <= lat_en_q5;
+    job_q[6].csum_en    <= csum_en;
+    job_q[6].csum_inner <= use_inner;
+    job_q[6].csum_udp   <= csum_en && l4_udp_q[5][level];
+    job_q[6].csum_pos   <= csum_en ? l4_start_q[5][level]
+                                     + (l4_udp_q[5][level] ? HLEN_W'(6) : HLEN_W'(16)) : '0;
     for (int s = 7; s <= LATENCY; s++) begin
-      ptp_q[s] <= ptp_q[s-1];
+      job_q[s] <= job_q[s-1];
     end
   end
 
-  // CORRECTION FIELD
-  // The template unit reads the field from its image at field_at_q5.
+  // FIELD WORDS AND BASES
+  // The template unit reads the fields from its image at field_at_q5 and
+  // lat_at_q5. A PTP job adds the correctionField to its offset, and an INT
+  // job keeps TS_EGRESS_DELAY and the offset apart for the egress.
+  function automatic logic [15:0] field_word_sum(logic [TS_W-1:0] field, logic field_on,
+                                                 logic [31:0] lat, logic lat_on);
+    logic [18:0] total;
+    logic [16:0] once;
+    total = '0;
+    if (field_on) begin
+      total = 19'(field[15:0]) + 19'(field[31:16]) + 19'(field[47:32]) + 19'(field[63:48]);
+    end
+    if (lat_on) begin
+      total = total + 19'(lat[15:0]) + 19'(lat[31:16]);
+    end
+    once = 17'(total[15:0]) + 17'(total[18:16]);
+    return once[15:0] + 16'(once[16]);
+  endfunction
+
   logic [   TS_HALF:0] base_low_q7;  // with its carry
   logic [ TS_HALF-1:0] field_high_q7;
   logic [ TS_HALF-1:0] offset_high_q7;
+  logic [ TS_HALF-1:0] offset_low_q7;
   logic [    TS_W-1:0] base_q                         [8:LATENCY];
+  logic [    TS_W-1:0] lat_base_q                     [8:LATENCY];
   logic [        15:0] field_sum_q7;
   logic [PTP_BT_W-1:0] byte_time_q                    [6:LATENCY];
 
@@ -374,12 +463,20 @@ module ppu_dprs_eng_csum
     base_low_q7 <= {1'b0, read.field[TS_HALF-1:0]} + {1'b0, offset_q[6][TS_HALF-1:0]};
     field_high_q7 <= read.field[TS_W-1:TS_HALF];
     offset_high_q7 <= offset_q[6][TS_W-1:TS_HALF];
-    base_q[8]      <= ptp_q[7].en ? {field_high_q7 + offset_high_q7 + TS_HALF'(base_low_q7[TS_HALF]),
-                                     base_low_q7[TS_HALF-1:0]} : '0;
-    field_sum_q7 <= ptp_word_sum(read.field);
-    byte_time_q[6] <= ptp_en_q5 ? byte_time_in[5] : '0;
+    offset_low_q7 <= offset_q[6][TS_HALF-1:0];
+    if (job_q[7].en && job_q[7].kind == JOB_INT) begin
+      base_q[8]     <= TS_W'($signed(egress_delay_q[7]));
+      lat_base_q[8] <= {offset_high_q7, offset_low_q7};
+    end else begin
+      base_q[8]     <= job_q[7].en ? {field_high_q7 + offset_high_q7 + TS_HALF'(base_low_q7[TS_HALF]),
+                                      base_low_q7[TS_HALF-1:0]} : '0;
+      lat_base_q[8] <= '0;
+    end
+    field_sum_q7 <= field_word_sum(read.field, job_q[6].field_en, read.lat_field, job_q[6].lat_en);
+    byte_time_q[6] <= (field_en_q5 || lat_en_q5) ? byte_time_in[5] : '0;
     for (int s = 9; s <= LATENCY; s++) begin
-      base_q[s] <= base_q[s-1];
+      base_q[s]     <= base_q[s-1];
+      lat_base_q[s] <= lat_base_q[s-1];
     end
     for (int s = 7; s <= LATENCY; s++) begin
       byte_time_q[s] <= byte_time_q[s-1];
@@ -428,15 +525,21 @@ module ppu_dprs_eng_csum
   end
 
   always_comb begin
-    out_ptp.en        = ptp_q[LATENCY].en;
-    out_ptp.miss      = ptp_q[LATENCY].miss;
-    out_ptp.field_pos = ptp_q[LATENCY].field_pos;
+    out_ptp.kind      = job_q[LATENCY].kind;
+    out_ptp.en        = job_q[LATENCY].en;
+    out_ptp.miss      = job_q[LATENCY].miss;
+    out_ptp.int_miss  = job_q[LATENCY].int_miss;
+    out_ptp.field_pos = job_q[LATENCY].field_pos;
+    out_ptp.field_en  = job_q[LATENCY].field_en;
+    out_ptp.lat_pos   = job_q[LATENCY].lat_pos;
+    out_ptp.lat_en    = job_q[LATENCY].lat_en;
     out_ptp.base      = base_q[LATENCY];
+    out_ptp.lat_base  = lat_base_q[LATENCY];
     out_ptp.byte_time = byte_time_q[LATENCY];
-    out_ptp.csum_en   = ptp_q[LATENCY].csum_en;
-    out_ptp.csum_pos  = ptp_q[LATENCY].csum_pos;
-    out_ptp.csum_udp  = ptp_q[LATENCY].csum_udp;
-    out_ptp.csum_part = ptp_q[LATENCY].csum_en ? ptp_part[ptp_q[LATENCY].csum_inner] : '0;
+    out_ptp.csum_en   = job_q[LATENCY].csum_en;
+    out_ptp.csum_pos  = job_q[LATENCY].csum_pos;
+    out_ptp.csum_udp  = job_q[LATENCY].csum_udp;
+    out_ptp.csum_part = job_q[LATENCY].csum_en ? ptp_part[job_q[LATENCY].csum_inner] : '0;
   end
 
 endmodule

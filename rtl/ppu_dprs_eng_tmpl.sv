@@ -107,18 +107,19 @@ module ppu_dprs_eng_tmpl
     end
   end
 
-  // CORRECTION FIELD
-  // The field is read from the template image at the slot's programmed
+  // TIME FIELDS
+  // A field is read from the template image at the slot's programmed
   // position. The shifter takes the high position bits first, so each level
   // keeps only the bytes that the lower bits can still reach.
-  function automatic logic [63:0] template_field(logic [PHV_W-1:0] image_in, logic [HLEN_W-1:0] at);
+  function automatic logic [63:0] template_field(logic [PHV_W-1:0] image_in, logic [HLEN_W-1:0] at,
+                                                 int bytes);
     logic [2*PHV_BYTES+6:0][7:0] window;
     window = '0;
     for (int i = 0; i < PHV_BYTES; i++) begin
       window[i] = image_in[8*i+:8];
     end
     for (int b = HLEN_W - 1; b >= 0; b--) begin
-      for (int i = 0; i < (1 << b) + 7; i++) begin
+      for (int i = 0; i < (1 << b) + bytes - 1; i++) begin
         if (at[b]) begin
           window[i] = window[i+(1<<b)];
         end
@@ -128,9 +129,12 @@ module ppu_dprs_eng_tmpl
   endfunction
 
   logic [63:0] field_q6;
+  logic [31:0] lat_field_q6;
 
+  // The hop latency is the top four bytes of its read.
   always_ff @(posedge clk) begin
-    field_q6 <= template_field(image[5], read.at);
+    field_q6     <= template_field(image[5], read.at, INT_TS_BYTES);
+    lat_field_q6 <= 32'(template_field(image[5], read.lat_at, INT_LAT_BYTES) >> 32);
   end
 
   // OUTPUTS
@@ -140,8 +144,9 @@ module ppu_dprs_eng_tmpl
   assign tmpl.no_prog    = no_prog_q[3];
   assign tmpl.image      = image[5];
 
-  assign read.pick_bank = bank_q[2];
-  assign read.bank      = bank_q[4];
-  assign read.field     = field_q6;
+  assign read.pick_bank  = bank_q[2];
+  assign read.bank       = bank_q[4];
+  assign read.field      = field_q6;
+  assign read.lat_field  = lat_field_q6;
 
 endmodule

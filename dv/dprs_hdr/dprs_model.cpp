@@ -20,11 +20,13 @@ constexpr int kSlots = 32;
 constexpr int kSlotW = 56;
 constexpr int kCols = 17;
 constexpr int kHalf = 256;
-constexpr int kMetaW = 358;
+constexpr int kMetaW = 359;
 constexpr int kPtpMinSlot = 16;
 constexpr int kPtpFieldOff = 8;
+constexpr int kIntLatBytes = 4;
+constexpr int kIntTsBytes = 8;
 
-enum Kind { NONE = 0, V4_OUT, V4_IN, V6_OUT, V6_IN, UDP_OUT, TCP_OUT, UDP_IN, TCP_IN, PTP };
+enum Kind { NONE = 0, V4_OUT, V4_IN, V6_OUT, V6_IN, UDP_OUT, TCP_OUT, UDP_IN, TCP_IN, PTP, INT_LAT, INT_TS };
 
 struct Slot {
   int en, hv_idx, pos, cap, len_mode, len_byte, len_shift, len_width, len_const, kind;
@@ -69,7 +71,7 @@ struct Meta {
   uint32_t l4len[2];
   uint32_t valid;
   uint32_t sum[4];
-  uint32_t egr_port, drop, ptp;
+  uint32_t egr_port, drop, ptp, int_md;
 };
 
 constexpr int kCsumLsb = 247;
@@ -88,6 +90,7 @@ Meta read_meta(const uint32_t *m) {
   x.egr_port = static_cast<uint32_t>(get_bits(m, 347, 8));
   x.drop = static_cast<uint32_t>(get_bits(m, 355, 1));
   x.ptp = static_cast<uint32_t>(get_bits(m, 357, 1));
+  x.int_md = static_cast<uint32_t>(get_bits(m, 358, 1));
   return x;
 }
 
@@ -105,13 +108,16 @@ void write_meta(uint32_t *m, const Meta &x) {
   put_bits(m, 347, 8, x.egr_port);
   put_bits(m, 355, 1, x.drop);
   put_bits(m, 357, 1, x.ptp);
+  put_bits(m, 358, 1, x.int_md);
 }
 
-// The correctionField update prepared for the egress
+// The time job prepared for the egress, a PTP update or the INT fields
 struct PtpJob {
-  bool en = false, miss = false;
-  int field_pos = 0;
-  uint64_t base = 0;
+  bool int_kind = false;
+  bool en = false, miss = false, int_miss = false;
+  bool field_en = false, lat_en = false;
+  int field_pos = 0, lat_pos = 0;
+  uint64_t base = 0, lat_base = 0;
   bool csum_en = false, csum_udp = false;
   int csum_pos = 0;
   uint16_t csum_part = 0;
@@ -158,6 +164,21 @@ enum Case {
   PTP_DROP,
   PTP_CAPACITY,
   PTP_NO_PROG,
+  INT_BOTH,
+  INT_TS_ONLY,
+  INT_LAT_ONLY,
+  INT_WITH_PTP,
+  INT_NO_SLOT,
+  INT_SHORT_LAT,
+  INT_SHORT_TS,
+  INT_WRITTEN_BESIDE_SHORT,
+  INT_INNER_WORD,
+  INT_OUTER_WORD,
+  INT_OUTER_INNER_ZERO,
+  INT_NO_WORD,
+  INT_L4_BETWEEN,
+  INT_NEGATIVE_DELAY,
+  INT_DROP,
   CASES
 };
 int case_count[CASES];
@@ -177,7 +198,7 @@ int first_emitted(const std::vector<Slot> &slot, const std::vector<int> &start, 
 
 // The spec's steps in their written order, one byte at a time.
 Result run_model(const uint8_t *phv, const Meta &meta, const uint32_t *benes, const uint32_t *slots,
-                 bool loaded, const uint16_t *force_body, uint64_t delay) {
+                 bool loaded, const uint16_t *force_body, uint64_t delay, int32_t egress_delay) {
   Result r;
   r.region.assign(kPhvBytes, 0);
   if (!loaded) {
@@ -315,6 +336,7 @@ Result run_model(const uint8_t *phv, const Meta &meta, const uint32_t *benes, co
       r.ptp.miss = true;
     } else {
       r.ptp.en = true;
+      r.ptp.field_en = true;
       r.ptp.field_pos = start[k] + kPtpFieldOff;
       uint64_t c = 0;
       for (int i = 0; i < 8; i++) c = (c << 8) | region[r.ptp.field_pos + i];
@@ -346,6 +368,67 @@ Result run_model(const uint8_t *phv, const Meta &meta, const uint32_t *benes, co
         else count(v == 1 ? PTP_INNER_UDP : PTP_OUTER_UDP);
         if (word == 0xFFFF) count(v == 1 ? PTP_INNER_ON_FFFF : PTP_OUTER_ON_FFFF);
         if (word == 0xFFFF && v == 0 && r.ptp.csum_udp && fold(m) == 0xFFFF) count(PTP_OUTER_FFFF_BOTH);
+      }
+    }
+  }
+
+  // INT job: the fields of the first emitted slot of each kind, and the
+  // checksum word ahead of the first field written
+  if (meta.int_md && meta.drop) count(INT_DROP);
+  if (meta.int_md && !meta.drop) {
+    int kl = first_emitted(slot, start, emit, INT_LAT, -1);
+    int kt = first_emitted(slot, start, emit, INT_TS, -1);
+    bool lat_ok = kl >= 0 && length[kl] >= kIntLatBytes;
+    bool ts_ok = kt >= 0 && length[kt] >= kIntTsBytes;
+    bool lat_short = kl >= 0 && !lat_ok;
+    bool ts_short = kt >= 0 && !ts_ok;
+    r.ptp.int_miss = meta.ptp || (kl < 0 && kt < 0) || lat_short || ts_short;
+    if (meta.ptp) count(INT_WITH_PTP);
+    else if (kl < 0 && kt < 0) count(INT_NO_SLOT);
+    if (lat_short) count(INT_SHORT_LAT);
+    if (ts_short) count(INT_SHORT_TS);
+    if (!meta.ptp && (lat_ok || ts_ok)) {
+      count(lat_ok && ts_ok ? INT_BOTH : ts_ok ? INT_TS_ONLY : INT_LAT_ONLY);
+      if (lat_short || ts_short) count(INT_WRITTEN_BESIDE_SHORT);
+      if (egress_delay < 0) count(INT_NEGATIVE_DELAY);
+      r.ptp.int_kind = true;
+      r.ptp.en = true;
+      r.ptp.field_en = ts_ok;
+      r.ptp.lat_en = lat_ok;
+      r.ptp.field_pos = ts_ok ? start[kt] : 0;
+      r.ptp.lat_pos = lat_ok ? start[kl] : 0;
+      r.ptp.base = static_cast<uint64_t>(static_cast<int64_t>(egress_delay));
+      r.ptp.lat_base = delay - meta.ts;
+      uint64_t m = 0;
+      if (ts_ok) {
+        for (int i = 0; i < kIntTsBytes; i += 2) m += (region[start[kt] + i] << 8) | region[start[kt] + i + 1];
+      }
+      if (lat_ok) {
+        for (int i = 0; i < kIntLatBytes; i += 2) m += (region[start[kl] + i] << 8) | region[start[kl] + i + 1];
+      }
+      int first = (lat_ok && ts_ok) ? (kl < kt ? kl : kt) : (lat_ok ? kl : kt);
+      int last = (lat_ok && ts_ok) ? (kl < kt ? kt : kl) : first;
+      for (int v = 0; v < 2; v++) {
+        if (l4_slot[v] > first && l4_slot[v] < last) count(INT_L4_BETWEEN);
+      }
+      int v = -1;
+      if (l4_slot[1] >= 0 && l4_slot[1] < first) {
+        v = 1;
+      } else if (l4_slot[0] >= 0 && l4_slot[0] < first) {
+        v = 0;
+        int inner = first_emitted(slot, start, emit, UDP_IN, -1);
+        if (inner >= 0 && inner < first && !((meta.valid >> 3) & 1)) count(INT_OUTER_INNER_ZERO);
+      }
+      if (v < 0) {
+        count(INT_NO_WORD);
+      } else {
+        int kind = slot[l4_slot[v]].kind;
+        r.ptp.csum_en = true;
+        r.ptp.csum_udp = kind == UDP_OUT || kind == UDP_IN;
+        r.ptp.csum_pos = l4_word[v];
+        uint16_t word = static_cast<uint16_t>((region[l4_word[v]] << 8) | region[l4_word[v] + 1]);
+        r.ptp.csum_part = fold(uint64_t(inv16(word)) + inv16(fold(m)));
+        count(v == 1 ? INT_INNER_WORD : INT_OUTER_WORD);
       }
     }
   }
@@ -403,6 +486,20 @@ Shape ptp_shape(ppu::Rng &rng) {
   return Shape{PTP, 2, 0, 4, 0, 44};
 }
 
+// INT time field slots: mostly the full field, sometimes shorter by a
+// constant or by a length field.
+Shape int_shape(ppu::Rng &rng, bool ts) {
+  int bytes = ts ? kIntTsBytes : kIntLatBytes;
+  int kind = ts ? INT_TS : INT_LAT;
+  uint32_t pick = rng.below(100);
+  if (pick < 75) return Shape{kind, 0, 0, 0, bytes, bytes};
+  if (pick < 87) {
+    int len = bytes / 2 + static_cast<int>(rng.below(bytes / 2));
+    return Shape{kind, 0, 0, 0, len, len};
+  }
+  return Shape{kind, 1, 0, ts ? 4 : 3, 0, bytes + 4};
+}
+
 void make_program(uint32_t seed, uint32_t *benes, uint32_t *slots) {
   ppu::Rng rng(seed);
   for (int w = 0; w < kCols * kHalf / 32; w++) benes[w] = static_cast<uint32_t>(rng.next());
@@ -419,6 +516,24 @@ void make_program(uint32_t seed, uint32_t *benes, uint32_t *slots) {
     order.push_back(shape);
     optional.push_back(may_drop);
   };
+  // INT slots go after the inner L4 slot, between the levels, ahead of
+  // every L4 slot, or split so that an L4 slot lies between them, with
+  // other metadata fields around them in bitmap order.
+  enum { INT_NONE, INT_AHEAD, INT_MIDDLE, INT_AFTER, INT_SPLIT };
+  uint32_t int_pick = rng.below(100);
+  int int_place = int_pick < 15 ? INT_NONE : int_pick < 25 ? INT_AHEAD : int_pick < 45 ? INT_MIDDLE
+                  : int_pick < 85 ? INT_AFTER : INT_SPLIT;
+  bool lat_first = rng.chance(80);
+  auto add_int = [&](bool ts) {
+    if (rng.chance(30)) add(Shape{NONE, 0, 0, 0, 4, 4}, true);
+    add(int_shape(rng, ts), false);
+    if (rng.chance(15)) add(int_shape(rng, ts), true);
+  };
+  auto add_int_pair = [&]() {
+    add_int(!lat_first);
+    add_int(lat_first);
+  };
+  if (int_place == INT_AHEAD) add_int_pair();
   if (rng.chance(30)) add(ptp_shape(rng), true);
   for (int level = 0; level < 2; level++) {
     int before = rng.below(3);
@@ -432,7 +547,11 @@ void make_program(uint32_t seed, uint32_t *benes, uint32_t *slots) {
     add(l4_shape(udp, level), false);
     if (rng.chance(60)) add(l4_shape(!udp, level), true);
     if (level == 0 && rng.chance(60)) add(ptp_shape(rng), true);
+    if (level == 0 && int_place == INT_MIDDLE) add_int_pair();
+    if (level == 0 && int_place == INT_SPLIT) add_int(!lat_first);
   }
+  if (int_place == INT_AFTER) add_int_pair();
+  if (int_place == INT_SPLIT) add_int(lat_first);
   if (rng.chance(20)) add(filler(rng), true);
   if (rng.chance(50)) {
     add(Shape{PTP, 0, 0, 0, 34, 34 + static_cast<int>(rng.below(11))}, false);
@@ -541,6 +660,7 @@ void make_return(uint32_t seed, const uint32_t *benes, const uint32_t *slots, ui
   m.egr_port = rng.below(256);
   m.drop = rng.chance(5);
   m.ptp = rng.chance(50);
+  m.int_md = rng.chance(50);
   m.ts = rng.next();
 
   // length fields: mostly inside the capacity, sometimes just over it
@@ -567,9 +687,17 @@ void make_return(uint32_t seed, const uint32_t *benes, const uint32_t *slots, ui
   for (int r = 0; r < 4; r++) {
     if (rng.chance(10)) m.valid &= ~(1u << r);
   }
-  // Many PTP returns keep every L4 header, so that a checksum word is often
-  // written ahead of the PTP slot.
-  if (m.ptp && rng.chance(40)) {
+  // Match-action marks the INT time field slots valid together for most INT
+  // returns.
+  if (m.int_md && rng.chance(60)) {
+    for (int k = 0; k < kSlots; k++) {
+      Slot s = read_slot(slots, k);
+      if (s.en && (s.kind == INT_LAT || s.kind == INT_TS)) m.hv |= 1ull << s.hv_idx;
+    }
+  }
+  // Many PTP and INT returns keep every L4 header, so that a checksum word
+  // is often written ahead of the time fields.
+  if ((m.ptp || m.int_md) && rng.chance(40)) {
     for (int k = 0; k < kSlots; k++) {
       Slot s = read_slot(slots, k);
       if (s.en && s.kind >= UDP_OUT && s.kind <= TCP_IN) {
@@ -579,20 +707,20 @@ void make_return(uint32_t seed, const uint32_t *benes, const uint32_t *slots, ui
     }
   }
   // an inner UDP checksum of zero sends the PTP adjustment to the outer one
-  if (m.ptp && rng.chance(20)) m.valid &= ~8u;
+  if ((m.ptp || m.int_md) && rng.chance(20)) m.valid &= ~8u;
 
   // PTP returns are aimed at UDP zero results more often, and most often
   // with a field whose word sum is 0xFFFF, because only that pair tells the
   // two zeros of the sum apart.
   bool sum_ffff = false;
   bool forced = m.ptp && rng.chance(30) && force_field(rng, phv, m, benes, slots, &sum_ffff);
-  bool aim = mode == 1 || (m.ptp && rng.chance(15)) || (forced && sum_ffff && rng.chance(80));
+  bool aim = mode == 1 || ((m.ptp || m.int_md) && rng.chance(15)) || (forced && sum_ffff && rng.chance(80));
 
   // mode 1 aims the UDP results at zero, to see them sent as 0xFFFF
   if (aim) {
     uint16_t body[2] = {static_cast<uint16_t>(m.sum[2]), static_cast<uint16_t>(m.sum[3])};
     for (int v = 1; v >= 0; v--) {
-      Result r = run_model(phv, m, benes, slots, true, body, 0);
+      Result r = run_model(phv, m, benes, slots, true, body, 0, 0);
       if (!r.l4_done[v] || !r.l4_udp[v]) continue;
       uint16_t aligned = static_cast<uint16_t>(0xFFFF - r.l4_partial[v]);
       body[v] = r.l4_odd[v] ? swap16(aligned) : aligned;
@@ -634,22 +762,30 @@ extern "C" void dprs_explain(const svBitVecVal *phv_words, const svBitVecVal *me
 }
 
 extern "C" void dprs_model(const svBitVecVal *phv_words, const svBitVecVal *meta_words, const svBitVecVal *benes,
-                           const svBitVecVal *slots, int loaded, int64_t delay, svBitVecVal *hdr, int *hlen,
-                           int *err, int *ptp_en, int *ptp_miss, int *field_pos, int64_t *base, int *csum_en,
-                           int *csum_udp, int *csum_pos, int *csum_part) {
+                           const svBitVecVal *slots, int loaded, int64_t delay, int egress_delay,
+                           svBitVecVal *hdr, int *hlen, int *err, int *kind, int *ptp_en, int *ptp_miss,
+                           int *int_miss, int *field_en, int *field_pos, int *lat_en, int *lat_pos, int64_t *base,
+                           int64_t *lat_base, int *csum_en, int *csum_udp, int *csum_pos, int *csum_part) {
   uint8_t phv[kPhvBytes];
   ppu::get_bytes(phv_words, phv, kPhvBytes);
   Meta m = read_meta(meta_words);
   counting = true;
-  Result r = run_model(phv, m, benes, slots, loaded != 0, nullptr, static_cast<uint64_t>(delay));
+  Result r = run_model(phv, m, benes, slots, loaded != 0, nullptr, static_cast<uint64_t>(delay),
+                       static_cast<int32_t>(egress_delay));
   counting = false;
   ppu::put_bytes(hdr, r.region.data(), kPhvBytes);
   *hlen = r.hlen;
   *err = r.err;
+  *kind = r.ptp.int_kind;
   *ptp_en = r.ptp.en;
   *ptp_miss = r.ptp.miss;
+  *int_miss = r.ptp.int_miss;
+  *field_en = r.ptp.field_en;
   *field_pos = r.ptp.field_pos;
+  *lat_en = r.ptp.lat_en;
+  *lat_pos = r.ptp.lat_pos;
   *base = static_cast<int64_t>(r.ptp.base);
+  *lat_base = static_cast<int64_t>(r.ptp.lat_base);
   *csum_en = r.ptp.csum_en;
   *csum_udp = r.ptp.csum_udp;
   *csum_pos = r.ptp.csum_pos;
@@ -682,7 +818,22 @@ extern "C" int dprs_cases_missed() {
                                     "PTP, second slot",
                                     "PTP with drop",
                                     "PTP, capacity error",
-                                    "PTP, no program"};
+                                    "PTP, no program",
+                                    "INT, both fields",
+                                    "INT, timestamp alone",
+                                    "INT, latency alone",
+                                    "INT with PTP",
+                                    "INT, no slot",
+                                    "INT, short latency",
+                                    "INT, short timestamp",
+                                    "INT, field beside short",
+                                    "INT, inner word",
+                                    "INT, outer word",
+                                    "INT, inner UDP zero",
+                                    "INT, no word",
+                                    "INT, L4 between fields",
+                                    "INT, negative delay",
+                                    "INT with drop"};
   int missed = 0;
   for (int c = 0; c < CASES; c++) {
     std::printf("  %-24s %d\n", name[c], case_count[c]);

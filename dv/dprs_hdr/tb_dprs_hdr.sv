@@ -21,10 +21,11 @@ module tb_dprs_hdr;
   import "DPI-C" function int dprs_cases_missed();
   import "DPI-C" function void dprs_model(
     input bit [PHV_W-1:0] phv, input bit [META_W-1:0] meta, input bit [DP_BENES_CTL_W-1:0] benes,
-    input bit [SLOTS_W-1:0] slots, input int loaded, input longint delay, output bit [PHV_W-1:0] hdr,
-    output int hlen, output int err, output int ptp_en, output int ptp_miss, output int field_pos,
-    output longint base, output int csum_en, output int csum_udp, output int csum_pos,
-    output int csum_part);
+    input bit [SLOTS_W-1:0] slots, input int loaded, input longint delay, input int egress_delay,
+    output bit [PHV_W-1:0] hdr, output int hlen, output int err, output int kind, output int ptp_en,
+    output int ptp_miss, output int int_miss, output int field_en, output int field_pos,
+    output int lat_en, output int lat_pos, output longint base, output longint lat_base,
+    output int csum_en, output int csum_udp, output int csum_pos, output int csum_part);
 
   logic clk = 1'b0;
   logic rst_n;
@@ -79,8 +80,9 @@ module tb_dprs_hdr;
     .benes     (benes),
     .slots     (slots),
     .loaded    (loaded),
-    .ptp_delay    (dcfg.ptp_delay),
-    .ptp_byte_time(dcfg.ptp_byte_time)
+    .ptp_delay      (dcfg.ptp_delay),
+    .ptp_byte_time  (dcfg.ptp_byte_time),
+    .ts_egress_delay(dcfg.ts_egress_delay)
   );
 
   // SETTINGS
@@ -143,31 +145,48 @@ module tb_dprs_hdr;
   int   ptp_misses;
   int   ptp_words;
   int   ptp_reg_changes;
+  int   int_jobs [2];  // INT jobs with and without a checksum word
+  int   int_misses;
 
-  // PTP_DELAY and PTP_BYTE_TIME are those of the cycle that takes the return.
+  // PTP_DELAY, PTP_BYTE_TIME and TS_EGRESS_DELAY are those of the cycle
+  // that takes the return.
   function automatic hdr_rec_t expect_rec(logic [PHV_W-1:0] data, phv_meta_t meta,
-                                          logic [TS_W-1:0] delay, logic [PTP_BT_W-1:0] byte_time);
+                                          logic [TS_W-1:0] delay, logic [PTP_BT_W-1:0] byte_time,
+                                          logic [TS_DELAY_W-1:0] egress_delay);
     hdr_rec_t      rec;
     bit [PHV_W-1:0] region;
     int            hlen;
     int            err;
+    int            kind;
     int            ptp_en;
     int            ptp_miss;
+    int            int_miss;
+    int            field_en;
     int            field_pos;
+    int            lat_en;
+    int            lat_pos;
     longint        base;
+    longint        lat_base;
     int            csum_en;
     int            csum_udp;
     int            csum_pos;
     int            csum_part;
     dprs_model(data, meta, shadow_benes[meta.bank], shadow_slots[meta.bank],
-               int'(exp_loaded[meta.bank]), delay, region, hlen, err, ptp_en, ptp_miss, field_pos,
-               base, csum_en, csum_udp, csum_pos, csum_part);
+               int'(exp_loaded[meta.bank]), delay, int'(egress_delay), region, hlen, err, kind,
+               ptp_en, ptp_miss, int_miss, field_en, field_pos, lat_en, lat_pos, base, lat_base,
+               csum_en, csum_udp, csum_pos, csum_part);
     rec.ptp           = '0;
     rec.ptp.en        = ptp_en != 0;
     rec.ptp.miss      = ptp_miss != 0;
+    rec.ptp.int_miss  = int_miss != 0;
     if (rec.ptp.en) begin
+      rec.ptp.kind      = (kind != 0) ? JOB_INT : JOB_PTP;
+      rec.ptp.field_en  = field_en != 0;
       rec.ptp.field_pos = HLEN_W'(field_pos);
+      rec.ptp.lat_en    = lat_en != 0;
+      rec.ptp.lat_pos   = HLEN_W'(lat_pos);
       rec.ptp.base      = base;
+      rec.ptp.lat_base  = lat_base;
       rec.ptp.byte_time = byte_time;
       rec.ptp.csum_en   = csum_en != 0;
     end
@@ -219,27 +238,41 @@ module tb_dprs_hdr;
       $error("record id %0d: H' %0d on a deparse error", exp_rec.id, got_rec.hlen_new);
       failures++;
     end
-    // PTP job, the fields that the update uses
+    // Time job, the fields that the egress uses
     if (got_rec.ptp.en !== exp_rec.ptp.en || got_rec.ptp.miss !== exp_rec.ptp.miss
-        || (exp_rec.ptp.en && (got_rec.ptp.field_pos !== exp_rec.ptp.field_pos
+        || got_rec.ptp.int_miss !== exp_rec.ptp.int_miss
+        || (exp_rec.ptp.en && (got_rec.ptp.kind !== exp_rec.ptp.kind
+                               || got_rec.ptp.field_en !== exp_rec.ptp.field_en
+                               || got_rec.ptp.lat_en !== exp_rec.ptp.lat_en
                                || got_rec.ptp.base !== exp_rec.ptp.base
+                               || got_rec.ptp.lat_base !== exp_rec.ptp.lat_base
                                || got_rec.ptp.byte_time !== exp_rec.ptp.byte_time
                                || got_rec.ptp.csum_en !== exp_rec.ptp.csum_en))
+        || (exp_rec.ptp.field_en && got_rec.ptp.field_pos !== exp_rec.ptp.field_pos)
+        || (exp_rec.ptp.lat_en && got_rec.ptp.lat_pos !== exp_rec.ptp.lat_pos)
         || (exp_rec.ptp.csum_en && (got_rec.ptp.csum_pos !== exp_rec.ptp.csum_pos
                                     || got_rec.ptp.csum_udp !== exp_rec.ptp.csum_udp
                                     || got_rec.ptp.csum_part !== exp_rec.ptp.csum_part))) begin
-      $error("record id %0d: PTP en %b miss %b field %0d base %h byte time %h word %b at %0d udp %b part %h, expected en %b miss %b field %0d base %h byte time %h word %b at %0d udp %b part %h",
-             exp_rec.id, got_rec.ptp.en, got_rec.ptp.miss, got_rec.ptp.field_pos, got_rec.ptp.base,
-             got_rec.ptp.byte_time, got_rec.ptp.csum_en, got_rec.ptp.csum_pos, got_rec.ptp.csum_udp,
-             got_rec.ptp.csum_part, exp_rec.ptp.en, exp_rec.ptp.miss, exp_rec.ptp.field_pos,
-             exp_rec.ptp.base, exp_rec.ptp.byte_time, exp_rec.ptp.csum_en, exp_rec.ptp.csum_pos,
-             exp_rec.ptp.csum_udp, exp_rec.ptp.csum_part);
+      $error("record id %0d: job kind %0d en %b miss %b int miss %b field %b at %0d lat %b at %0d base %h lat base %h byte time %h word %b at %0d udp %b part %h",
+             exp_rec.id, got_rec.ptp.kind, got_rec.ptp.en, got_rec.ptp.miss, got_rec.ptp.int_miss,
+             got_rec.ptp.field_en, got_rec.ptp.field_pos, got_rec.ptp.lat_en, got_rec.ptp.lat_pos,
+             got_rec.ptp.base, got_rec.ptp.lat_base, got_rec.ptp.byte_time, got_rec.ptp.csum_en,
+             got_rec.ptp.csum_pos, got_rec.ptp.csum_udp, got_rec.ptp.csum_part);
+      $error("record id %0d: expected kind %0d en %b miss %b int miss %b field %b at %0d lat %b at %0d base %h lat base %h byte time %h word %b at %0d udp %b part %h",
+             exp_rec.id, exp_rec.ptp.kind, exp_rec.ptp.en, exp_rec.ptp.miss, exp_rec.ptp.int_miss,
+             exp_rec.ptp.field_en, exp_rec.ptp.field_pos, exp_rec.ptp.lat_en, exp_rec.ptp.lat_pos,
+             exp_rec.ptp.base, exp_rec.ptp.lat_base, exp_rec.ptp.byte_time, exp_rec.ptp.csum_en,
+             exp_rec.ptp.csum_pos, exp_rec.ptp.csum_udp, exp_rec.ptp.csum_part);
       if (failures < 3) dprs_explain(want.data, want.meta, shadow_slots[exp_rec.bank]);
       failures++;
     end
-    if (exp_rec.ptp.en && exp_loaded == 2'b11) ptp_jobs[exp_rec.bank]++;
+    if (exp_rec.ptp.en && exp_rec.ptp.kind == JOB_PTP && exp_loaded == 2'b11) begin
+      ptp_jobs[exp_rec.bank]++;
+    end
+    if (exp_rec.ptp.en && exp_rec.ptp.kind == JOB_INT) int_jobs[exp_rec.ptp.csum_en]++;
     if (exp_rec.ptp.miss) ptp_misses++;
-    if (exp_rec.ptp.csum_en) ptp_words++;
+    if (exp_rec.ptp.int_miss) int_misses++;
+    if (exp_rec.ptp.csum_en && exp_rec.ptp.kind == JOB_PTP) ptp_words++;
     if (exp_rec.err == DPE_CAPACITY) cap_errs++;
     if (exp_rec.err == DPE_NO_PROG) no_prog_errs++;
     if (exp_rec.drop) drop_recs++;
@@ -365,7 +398,10 @@ module tb_dprs_hdr;
     ptp_misses   = 0;
     ptp_words    = 0;
     ptp_reg_changes = 0;
+    int_jobs     = '{0, 0};
+    int_misses   = 0;
     dcfg.ptp_delay     = {$urandom, $urandom};
+    dcfg.ts_egress_delay = $urandom;
     dcfg.ptp_byte_time = PTP_BT_RESET;
     switches     = 0;
     served       = '{0, 0};
@@ -441,6 +477,11 @@ module tb_dprs_hdr;
              ptp_jobs[0], ptp_jobs[1], ptp_misses, ptp_words, ptp_reg_changes);
       failures++;
     end
+    if (int_jobs[0] == 0 || int_jobs[1] == 0 || int_misses == 0) begin
+      $error("coverage: INT jobs without and with a checksum word %0d and %0d, misses %0d",
+             int_jobs[0], int_jobs[1], int_misses);
+      failures++;
+    end
     if (cap_errs == 0 || no_prog_errs == 0 || drop_recs == 0 || switches < 2 || backpressured == 0
         || served[0] == 0 || served[1] == 0) begin
       $error("coverage: capacity errors %0d, no-program errors %0d, dropped returns %0d, bank switches %0d, stalled returns %0d, records of banks 0 and 1 with both loaded %0d and %0d",
@@ -451,6 +492,8 @@ module tb_dprs_hdr;
              checked, min_latency, cap_errs, no_prog_errs, drop_recs, zero_udp, switches, backpressured, served[0], served[1]);
     $display("PTP updates of banks 0 and 1 with both loaded %0d and %0d, misses %0d, checksum words %0d, register changes %0d",
              ptp_jobs[0], ptp_jobs[1], ptp_misses, ptp_words, ptp_reg_changes);
+    $display("INT jobs without and with a checksum word %0d and %0d, misses %0d", int_jobs[0],
+             int_jobs[1], int_misses);
     if (failures == 0) $display("TEST PASSED");
     $finish;
   end
@@ -503,7 +546,8 @@ module tb_dprs_hdr;
       for (int s = 0; s < 2; s++) begin
         if (rtn.valid[s]) begin
           exp_t e;
-          e.rec      = expect_rec(rtn.data[s], rtn.meta[s], dcfg.ptp_delay, dcfg.ptp_byte_time);
+          e.rec      = expect_rec(rtn.data[s], rtn.meta[s], dcfg.ptp_delay, dcfg.ptp_byte_time,
+                                  dcfg.ts_egress_delay);
           e.accepted = cycle;
           e.data     = rtn.data[s];
           e.meta     = rtn.meta[s];
@@ -623,6 +667,11 @@ module tb_dprs_hdr;
     end
     if ($urandom_range(0, 99) < 3) begin
       dcfg.ptp_byte_time = $urandom;
+      ptp_reg_changes++;
+    end
+    if ($urandom_range(0, 99) < 3) begin
+      dcfg.ts_egress_delay = ($urandom_range(0, 1) == 0) ? $urandom
+                                                         : 32'($signed($urandom_range(0, 200000)) - 100000);
       ptp_reg_changes++;
     end
 
