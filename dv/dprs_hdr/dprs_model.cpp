@@ -543,7 +543,8 @@ void make_program(uint32_t seed, uint32_t *benes, uint32_t *slots) {
     if (rng.chance(30)) add(filler(rng), true);
     // A second L4 slot of the other protocol, as for a graph that takes
     // either, gives packets of one program both kinds.
-    bool udp = rng.chance(level == 0 ? 75 : 50);
+    bool int_after = int_place == INT_AFTER || int_place == INT_SPLIT;
+    bool udp = rng.chance(level == 0 || int_after ? 75 : 50);
     add(l4_shape(udp, level), false);
     if (rng.chance(60)) add(l4_shape(!udp, level), true);
     if (level == 0 && rng.chance(60)) add(ptp_shape(rng), true);
@@ -708,6 +709,18 @@ void make_return(uint32_t seed, const uint32_t *benes, const uint32_t *slots, ui
   }
   // an inner UDP checksum of zero sends the PTP adjustment to the outer one
   if ((m.ptp || m.int_md) && rng.chance(20)) m.valid &= ~8u;
+  // The tunnel case of an INT return: every L4 header kept and an inner UDP
+  // checksum of zero, so the outer word takes the adjustment.
+  if (m.int_md && rng.chance(20)) {
+    m.valid &= ~8u;
+    for (int k = 0; k < kSlots; k++) {
+      Slot s = read_slot(slots, k);
+      if (s.en && s.kind >= UDP_OUT && s.kind <= INT_TS && s.kind != PTP) {
+        m.hv |= 1ull << s.hv_idx;
+        m.hv_parse |= 1ull << s.hv_idx;
+      }
+    }
+  }
 
   // PTP returns are aimed at UDP zero results more often, and most often
   // with a field whose word sum is 0xFFFF, because only that pair tells the
