@@ -492,8 +492,8 @@ Shape int_shape(ppu::Rng &rng, bool ts) {
   int bytes = ts ? kIntTsBytes : kIntLatBytes;
   int kind = ts ? INT_TS : INT_LAT;
   uint32_t pick = rng.below(100);
-  if (pick < 75) return Shape{kind, 0, 0, 0, bytes, bytes};
-  if (pick < 87) {
+  if (pick < 50) return Shape{kind, 0, 0, 0, bytes, bytes};
+  if (pick < 60) {
     int len = bytes / 2 + static_cast<int>(rng.below(bytes / 2));
     return Shape{kind, 0, 0, 0, len, len};
   }
@@ -516,24 +516,34 @@ void make_program(uint32_t seed, uint32_t *benes, uint32_t *slots) {
     order.push_back(shape);
     optional.push_back(may_drop);
   };
-  // INT slots go after the inner L4 slot, between the levels, ahead of
-  // every L4 slot, or split so that an L4 slot lies between them, with
-  // other metadata fields around them in bitmap order.
-  enum { INT_NONE, INT_AHEAD, INT_MIDDLE, INT_AFTER, INT_SPLIT };
-  uint32_t int_pick = rng.below(100);
-  int int_place = int_pick < 15 ? INT_NONE : int_pick < 25 ? INT_AHEAD : int_pick < 45 ? INT_MIDDLE
-                  : int_pick < 85 ? INT_AFTER : INT_SPLIT;
+  // INT slots may sit ahead of every L4 slot, between the levels and after
+  // the inner L4 slot, with other metadata fields around them in bitmap
+  // order. Each return emits them at random, so its first emitted slot of
+  // a kind can lie on either side of an L4 slot.
+  enum { INT_AHEAD, INT_MIDDLE, INT_AFTER, INT_PLACES };
+  static const int int_chance[INT_PLACES] = {20, 50, 85};
+  bool int_at[INT_PLACES];
+  for (int i = 0; i < INT_PLACES; i++) int_at[i] = rng.chance(int_chance[i]);
   bool lat_first = rng.chance(80);
+  // A split program has one kind between the levels and the other after
+  // them, so the inner L4 slot lies between the two fields.
+  bool split = rng.chance(25);
+  if (split) {
+    int_at[INT_AHEAD] = false;
+    int_at[INT_MIDDLE] = true;
+    int_at[INT_AFTER] = true;
+  }
   auto add_int = [&](bool ts) {
+    if (!split && !rng.chance(75)) return;
     if (rng.chance(30)) add(Shape{NONE, 0, 0, 0, 4, 4}, true);
     add(int_shape(rng, ts), false);
-    if (rng.chance(15)) add(int_shape(rng, ts), true);
   };
-  auto add_int_pair = [&]() {
-    add_int(!lat_first);
-    add_int(lat_first);
+  auto add_int_pair = [&](int place) {
+    if (!int_at[place]) return;
+    if (!split || place == INT_MIDDLE) add_int(!lat_first);
+    if (!split || place == INT_AFTER) add_int(lat_first);
   };
-  if (int_place == INT_AHEAD) add_int_pair();
+  add_int_pair(INT_AHEAD);
   if (rng.chance(30)) add(ptp_shape(rng), true);
   for (int level = 0; level < 2; level++) {
     int before = rng.below(3);
@@ -543,16 +553,13 @@ void make_program(uint32_t seed, uint32_t *benes, uint32_t *slots) {
     if (rng.chance(30)) add(filler(rng), true);
     // A second L4 slot of the other protocol, as for a graph that takes
     // either, gives packets of one program both kinds.
-    bool int_after = int_place == INT_AFTER || int_place == INT_SPLIT;
-    bool udp = rng.chance(level == 0 || int_after ? 75 : 50);
+    bool udp = rng.chance(level == 0 || int_at[INT_AFTER] ? 75 : 50);
     add(l4_shape(udp, level), false);
     if (rng.chance(60)) add(l4_shape(!udp, level), true);
     if (level == 0 && rng.chance(60)) add(ptp_shape(rng), true);
-    if (level == 0 && int_place == INT_MIDDLE) add_int_pair();
-    if (level == 0 && int_place == INT_SPLIT) add_int(!lat_first);
+    if (level == 0) add_int_pair(INT_MIDDLE);
   }
-  if (int_place == INT_AFTER) add_int_pair();
-  if (int_place == INT_SPLIT) add_int(lat_first);
+  add_int_pair(INT_AFTER);
   if (rng.chance(20)) add(filler(rng), true);
   if (rng.chance(50)) {
     add(Shape{PTP, 0, 0, 0, 34, 34 + static_cast<int>(rng.below(11))}, false);
@@ -688,12 +695,13 @@ void make_return(uint32_t seed, const uint32_t *benes, const uint32_t *slots, ui
   for (int r = 0; r < 4; r++) {
     if (rng.chance(10)) m.valid &= ~(1u << r);
   }
-  // Match-action marks the INT time field slots valid together for most INT
-  // returns.
-  if (m.int_md && rng.chance(60)) {
-    for (int k = 0; k < kSlots; k++) {
-      Slot s = read_slot(slots, k);
-      if (s.en && (s.kind == INT_LAT || s.kind == INT_TS)) m.hv |= 1ull << s.hv_idx;
+  // Match-action marks most INT time field slots of an INT return valid.
+  uint32_t int_emit = rng.chance(50) ? 85 : 35;
+  for (int k = 0; m.int_md && k < kSlots; k++) {
+    Slot s = read_slot(slots, k);
+    if (s.en && (s.kind == INT_LAT || s.kind == INT_TS)) {
+      if (rng.chance(int_emit)) m.hv |= 1ull << s.hv_idx;
+      else m.hv &= ~(1ull << s.hv_idx);
     }
   }
   // Many PTP and INT returns keep every L4 header, so that a checksum word
@@ -715,7 +723,7 @@ void make_return(uint32_t seed, const uint32_t *benes, const uint32_t *slots, ui
     m.valid &= ~8u;
     for (int k = 0; k < kSlots; k++) {
       Slot s = read_slot(slots, k);
-      if (s.en && s.kind >= UDP_OUT && s.kind <= INT_TS && s.kind != PTP) {
+      if (s.en && s.kind >= UDP_OUT && s.kind <= TCP_IN) {
         m.hv |= 1ull << s.hv_idx;
         m.hv_parse |= 1ull << s.hv_idx;
       }
