@@ -80,7 +80,8 @@ module ppu_dprs
       .mismatch    (evt.mau_mismatch),
       .drops       (evt.drops),
       .dp_err      (evt.dp_err),
-      .ptp_missed  (evt.ptp_missed)
+      .ptp_missed  (evt.ptp_missed),
+      .int_missed  (evt.int_missed)
   );
 
 endmodule

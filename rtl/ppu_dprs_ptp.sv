@@ -1,4 +1,4 @@
-// Egress register that stamps the correctionField of PTP packets at the take.
+// Egress register that stamps the PTP correctionField or the INT time fields at the take.
 module ppu_dprs_ptp
   import ppu_pkg::*;
 #(
@@ -21,8 +21,8 @@ module ppu_dprs_ptp
     input logic [SEGMENTS-1:0] in_err,
     input logic [SEGMENTS-1:0][PORT_W-1:0] in_port,
     input logic [BEAT_BYTES*8-1:0] in_data,
-    input ptp_job_t [SEGMENTS-1:0] in_ptp,  // at SOP, base with the wire offset
-    input logic [SEGMENTS-1:0][15:0] in_ptp_sum,  // word sum of that base
+    input ptp_job_t [SEGMENTS-1:0] in_ptp,  // at SOP, bases with the wire offset
+    input job_sum_t [SEGMENTS-1:0] in_job_sum,  // word sums of those bases
     output logic in_ready,
 
     // EGRESS
@@ -35,10 +35,12 @@ module ppu_dprs_ptp
     output logic [BEAT_BYTES*8-1:0]                   tx_data,
     input  logic                                      tx_ready,
 
-    output logic [COUNT_W-1:0] ptp_missed
+    output logic [COUNT_W-1:0] ptp_missed,
+    output logic [COUNT_W-1:0] int_missed
 );
 
   localparam int FIELD_BYTES = 8;
+  localparam int LAT_BYTES = INT_LAT_BYTES;
   localparam int CSUM_BYTES = 2;
   localparam int POS_W = $clog2((SEGMENTS - 1) * SEGMENT_BYTES + 2 ** HEADER_LEN_W + FIELD_BYTES);
   localparam int SENT_W = $clog2((2 ** HEADER_LEN_W + FIELD_BYTES) / SEGMENT_BYTES + 2);
@@ -48,22 +50,32 @@ module ppu_dprs_ptp
   typedef struct packed {
     logic                    en;
     logic                    miss;
+    logic                    int_miss;
+    logic                    int_job;
     logic [TS_W-1:0]         base;
-    logic [15:0]             base_sum;
+    logic [TS_W-1:0]         lat_base;
+    job_sum_t                sums;
     logic [15:0]             part;
     logic                    udp;
     logic                    csum_en;
+    logic                    field_en;   // the 8-byte field
+    logic                    lat_en;     // the 4-byte field
     logic [HEADER_LEN_W-1:0] field_pos;
+    logic [HEADER_LEN_W-1:0] lat_pos;
     logic [HEADER_LEN_W-1:0] csum_pos;
   } unit_t;
 
   // Bytes fixed at the take of a SOP beat, for the beats after it
   typedef struct packed {
     logic                    en;
+    logic                    field_en;
+    logic                    lat_en;
     logic                    csum_en;
     logic [TS_W-1:0]         field;
+    logic [31:0]             lat;
     logic [15:0]             csum;
     logic [HEADER_LEN_W-1:0] field_pos;
+    logic [HEADER_LEN_W-1:0] lat_pos;
     logic [HEADER_LEN_W-1:0] csum_pos;
   } held_t;
 
@@ -85,6 +97,13 @@ module ppu_dprs_ptp
     end
   endfunction
 
+  function automatic logic [LAT_BYTES-1:0][7:0] lanes4(logic [31:0] value, logic [1:0] start);
+    for (int l = 0; l < LAT_BYTES; l++) begin
+      automatic logic [1:0] index = 2'(l) - start;
+      lanes4[l] = value[31-8*int'(index)-:8];
+    end
+  endfunction
+
   function automatic logic [CSUM_BYTES-1:0][7:0] lanes2(logic [15:0] value, logic start);
     for (int l = 0; l < CSUM_BYTES; l++) begin
       automatic logic index = 1'(l) ^ start;
@@ -92,18 +111,32 @@ module ppu_dprs_ptp
     end
   endfunction
 
+  // Ones' complement sum of words first to last of a time
+  function automatic logic [15:0] words_sum(logic [TS_W-1:0] value, int first, int last);
+    logic [17:0] total;
+    logic [16:0] once;
+    total = '0;
+    for (int w = first; w <= last; w++) total = total + 18'(value[16*w+:16]);
+    once = 17'(total[15:0]) + 17'(total[17:16]);
+    return once[15:0] + 16'(once[16]);
+  endfunction
+
   // TIME
-  // The time is registered at the port, again with its word sum and once
+  // The time is registered at the port, again with its word sums and once
   // more with the beat, which gives the lag of three cycles from the sample
-  // to the take. The port register keeps the word sum off the input delay.
+  // to the take. The port register keeps the word sums off the input delay.
   logic [TS_W-1:0] ts_port_q;
   logic [TS_W-1:0] ts_q;
   logic [    15:0] ts_sum_q;
+  logic [    15:0] ts_int_sum_q;  // words 3 to 1
+  logic [    15:0] ts_lat_sum_q;  // words 2 and 1
 
   always_ff @(posedge clk) begin
-    ts_port_q <= ts;
-    ts_q      <= ts_port_q;
-    ts_sum_q  <= ptp_word_sum(ts_port_q);
+    ts_port_q    <= ts;
+    ts_q         <= ts_port_q;
+    ts_sum_q     <= ptp_word_sum(ts_port_q);
+    ts_int_sum_q <= words_sum(ts_port_q, 1, 3);
+    ts_lat_sum_q <= words_sum(ts_port_q, 1, 2);
   end
 
   // BEAT REGISTER STATE
@@ -117,6 +150,7 @@ module ppu_dprs_ptp
   logic [BEAT_BYTES-1:0] live_q;  // bytes that follow the time until the take
   unit_t [SEGMENTS-1:0] unit_q;
   logic [SEGMENTS-1:0][TS_W-1:0] field_q;  // values presented
+  logic [SEGMENTS-1:0][31:0] lat_q;
   logic [SEGMENTS-1:0][15:0] csum_q;
   held_t held_q;
   logic [SENT_W-1:0] sent_q;  // segments of the held packet before the next load
@@ -134,50 +168,132 @@ module ppu_dprs_ptp
   end
 
   // UNITS
-  // Each segment has one sum unit for the beat on offer and one for the
-  // beat presented, so tx_ready only picks between their results.
+  // Each segment has one PTP and one INT sum unit for the beat on offer and
+  // one of each for the beat presented, so tx_ready only picks between their
+  // results.
   unit_t [SEGMENTS-1:0]           unit_in;
+  logic  [SEGMENTS-1:0][TS_W-1:0] ptp_field_in;
+  logic  [SEGMENTS-1:0][    15:0] ptp_csum_in;
+  logic  [SEGMENTS-1:0][TS_W-1:0] ptp_field_now;
+  logic  [SEGMENTS-1:0][    15:0] ptp_csum_now;
+  logic  [SEGMENTS-1:0][TS_W-1:0] int_field_in;
+  logic  [SEGMENTS-1:0][    31:0] int_lat_in;
+  logic  [SEGMENTS-1:0][    15:0] int_csum_in;
+  logic  [SEGMENTS-1:0][TS_W-1:0] int_field_now;
+  logic  [SEGMENTS-1:0][    31:0] int_lat_now;
+  logic  [SEGMENTS-1:0][    15:0] int_csum_now;
   logic  [SEGMENTS-1:0][TS_W-1:0] field_in;
+  logic  [SEGMENTS-1:0][    31:0] lat_in;
   logic  [SEGMENTS-1:0][    15:0] csum_in;
   logic  [SEGMENTS-1:0][TS_W-1:0] field_now;
+  logic  [SEGMENTS-1:0][    31:0] lat_now;
   logic  [SEGMENTS-1:0][    15:0] csum_now;
 
+  // The job kind and the INT flags are read through if statements, so a job
+  // that leaves them unset is a PTP job with no INT count.
   always_comb begin
     for (int u = 0; u < SEGMENTS; u++) begin
       unit_in[u].en        = in_valid[u] && in_sop[u] && in_ptp[u].en;
       unit_in[u].miss      = in_valid[u] && in_sop[u] && in_ptp[u].miss;
+      unit_in[u].int_miss  = 1'b0;
+      unit_in[u].int_job   = 1'b0;
       unit_in[u].base      = in_ptp[u].base;
-      unit_in[u].base_sum  = in_ptp_sum[u];
+      unit_in[u].lat_base  = in_ptp[u].lat_base;
+      unit_in[u].sums      = in_job_sum[u];
       unit_in[u].part      = in_ptp[u].csum_part;
       unit_in[u].udp       = in_ptp[u].csum_udp;
       unit_in[u].csum_en   = in_ptp[u].csum_en;
+      unit_in[u].field_en  = 1'b1;
+      unit_in[u].lat_en    = 1'b0;
       unit_in[u].field_pos = in_ptp[u].field_pos;
+      unit_in[u].lat_pos   = in_ptp[u].lat_pos;
       unit_in[u].csum_pos  = in_ptp[u].csum_pos;
+      if (in_valid[u] && in_sop[u] && in_ptp[u].int_miss) unit_in[u].int_miss = 1'b1;
+      if (in_ptp[u].kind == JOB_INT) begin
+        unit_in[u].int_job  = 1'b1;
+        unit_in[u].field_en = in_ptp[u].field_en;
+        unit_in[u].lat_en   = in_ptp[u].lat_en;
+      end
     end
   end
 
   for (genvar u = 0; u < SEGMENTS; u++) begin : g_unit
     ppu_dprs_ptp_sum u_sum_in (
         .base    (unit_in[u].base),
-        .base_sum(unit_in[u].base_sum),
+        .base_sum(unit_in[u].sums.base),
         .now     (ts_q),
         .now_sum (ts_sum_q),
         .part    (unit_in[u].part),
         .udp     (unit_in[u].udp),
-        .field   (field_in[u]),
-        .csum    (csum_in[u])
+        .field   (ptp_field_in[u]),
+        .csum    (ptp_csum_in[u])
     );
 
     ppu_dprs_ptp_sum u_sum_now (
         .base    (unit_q[u].base),
-        .base_sum(unit_q[u].base_sum),
+        .base_sum(unit_q[u].sums.base),
         .now     (ts_q),
         .now_sum (ts_sum_q),
         .part    (unit_q[u].part),
         .udp     (unit_q[u].udp),
-        .field   (field_now[u]),
-        .csum    (csum_now[u])
+        .field   (ptp_field_now[u]),
+        .csum    (ptp_csum_now[u])
     );
+
+    ppu_dprs_int_sum u_int_in (
+        .ts_base     (unit_in[u].base),
+        .ts_base_sum (unit_in[u].sums.base),
+        .lat_base    (unit_in[u].lat_base),
+        .lat_base_sum(unit_in[u].sums.lat),
+        .now         (ts_q),
+        .now_ts_sum  (ts_int_sum_q),
+        .now_lat_sum (ts_lat_sum_q),
+        .ts_en       (unit_in[u].field_en),
+        .lat_en      (unit_in[u].lat_en),
+        .part        (unit_in[u].part),
+        .udp         (unit_in[u].udp),
+        .ts_field    (int_field_in[u]),
+        .lat_field   (int_lat_in[u]),
+        .csum        (int_csum_in[u])
+    );
+
+    ppu_dprs_int_sum u_int_now (
+        .ts_base     (unit_q[u].base),
+        .ts_base_sum (unit_q[u].sums.base),
+        .lat_base    (unit_q[u].lat_base),
+        .lat_base_sum(unit_q[u].sums.lat),
+        .now         (ts_q),
+        .now_ts_sum  (ts_int_sum_q),
+        .now_lat_sum (ts_lat_sum_q),
+        .ts_en       (unit_q[u].field_en),
+        .lat_en      (unit_q[u].lat_en),
+        .part        (unit_q[u].part),
+        .udp         (unit_q[u].udp),
+        .ts_field    (int_field_now[u]),
+        .lat_field   (int_lat_now[u]),
+        .csum        (int_csum_now[u])
+    );
+  end
+
+  always_comb begin
+    for (int u = 0; u < SEGMENTS; u++) begin
+      if (unit_in[u].int_job) begin
+        field_in[u] = int_field_in[u];
+        csum_in[u]  = int_csum_in[u];
+      end else begin
+        field_in[u] = ptp_field_in[u];
+        csum_in[u]  = ptp_csum_in[u];
+      end
+      if (unit_q[u].int_job) begin
+        field_now[u] = int_field_now[u];
+        csum_now[u]  = int_csum_now[u];
+      end else begin
+        field_now[u] = ptp_field_now[u];
+        csum_now[u]  = ptp_csum_now[u];
+      end
+      lat_in[u]  = int_lat_in[u];
+      lat_now[u] = int_lat_now[u];
+    end
   end
 
   // PATCHES IN THE SOP BEAT
@@ -187,16 +303,22 @@ module ppu_dprs_ptp
   // rather than chained through a priority mux.
   logic [BEAT_BYTES-1:0]                       in_bytes_valid;
   logic [  SEGMENTS-1:0][        POS_W:0]      field_in_start;
+  logic [  SEGMENTS-1:0][        POS_W:0]      lat_in_start;
   logic [  SEGMENTS-1:0][        POS_W:0]      csum_in_start;
   logic [  SEGMENTS-1:0][        POS_W:0]      field_now_start;
+  logic [  SEGMENTS-1:0][        POS_W:0]      lat_now_start;
   logic [  SEGMENTS-1:0][        POS_W:0]      csum_now_start;
   logic [  SEGMENTS-1:0][ BEAT_BYTES-1:0]      field_in_at;
+  logic [  SEGMENTS-1:0][ BEAT_BYTES-1:0]      lat_in_at;
   logic [  SEGMENTS-1:0][ BEAT_BYTES-1:0]      csum_in_at;
   logic [  SEGMENTS-1:0][ BEAT_BYTES-1:0]      field_now_at;
+  logic [  SEGMENTS-1:0][ BEAT_BYTES-1:0]      lat_now_at;
   logic [  SEGMENTS-1:0][ BEAT_BYTES-1:0]      csum_now_at;
   logic [  SEGMENTS-1:0][FIELD_BYTES-1:0][7:0] field_in_lane;
+  logic [  SEGMENTS-1:0][  LAT_BYTES-1:0][7:0] lat_in_lane;
   logic [  SEGMENTS-1:0][ CSUM_BYTES-1:0][7:0] csum_in_lane;
   logic [  SEGMENTS-1:0][FIELD_BYTES-1:0][7:0] field_now_lane;
+  logic [  SEGMENTS-1:0][  LAT_BYTES-1:0][7:0] lat_now_lane;
   logic [  SEGMENTS-1:0][ CSUM_BYTES-1:0][7:0] csum_now_lane;
   logic [BEAT_BYTES-1:0]                       live_in;
   logic [BEAT_BYTES-1:0][            7:0]      live_in_byte;
@@ -206,20 +328,28 @@ module ppu_dprs_ptp
     for (int j = 0; j < BEAT_BYTES; j++) in_bytes_valid[j] = in_valid[j/SEGMENT_BYTES];
     for (int u = 0; u < SEGMENTS; u++) begin
       field_in_start[u]  = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_in[u].field_pos);
+      lat_in_start[u]    = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_in[u].lat_pos);
       csum_in_start[u]   = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_in[u].csum_pos);
       field_now_start[u] = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_q[u].field_pos);
+      lat_now_start[u]   = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_q[u].lat_pos);
       csum_now_start[u]  = (POS_W + 1)'(u * SEGMENT_BYTES) + (POS_W + 1)'(unit_q[u].csum_pos);
       field_in_at[u]     = span(field_in_start[u], FIELD_BYTES) & in_bytes_valid;
+      lat_in_at[u]       = span(lat_in_start[u], LAT_BYTES) & in_bytes_valid;
       csum_in_at[u]      = span(csum_in_start[u], CSUM_BYTES) & in_bytes_valid;
       field_now_at[u]    = span(field_now_start[u], FIELD_BYTES);
+      lat_now_at[u]      = span(lat_now_start[u], LAT_BYTES);
       csum_now_at[u]     = span(csum_now_start[u], CSUM_BYTES);
-      if (!unit_in[u].en) field_in_at[u] = '0;
+      if (!unit_in[u].en || !unit_in[u].field_en) field_in_at[u] = '0;
+      if (!unit_in[u].en || !unit_in[u].lat_en) lat_in_at[u] = '0;
       if (!unit_in[u].en || !unit_in[u].csum_en) csum_in_at[u] = '0;
-      if (!stamp[u]) field_now_at[u] = '0;
+      if (!stamp[u] || !unit_q[u].field_en) field_now_at[u] = '0;
+      if (!stamp[u] || !unit_q[u].lat_en) lat_now_at[u] = '0;
       if (!stamp[u] || !unit_q[u].csum_en) csum_now_at[u] = '0;
       field_in_lane[u]  = lanes8(field_in[u], field_in_start[u][2:0]);
+      lat_in_lane[u]    = lanes4(lat_in[u], lat_in_start[u][1:0]);
       csum_in_lane[u]   = lanes2(csum_in[u], csum_in_start[u][0]);
       field_now_lane[u] = lanes8(field_now[u], field_now_start[u][2:0]);
+      lat_now_lane[u]   = lanes4(lat_now[u], lat_now_start[u][1:0]);
       csum_now_lane[u]  = lanes2(csum_now[u], csum_now_start[u][0]);
     end
   end
@@ -229,13 +359,15 @@ module ppu_dprs_ptp
     live_in_byte  = '0;
     live_now_byte = '0;
     for (int u = 0; u < SEGMENTS; u++) begin
-      live_in = live_in | field_in_at[u] | csum_in_at[u];
+      live_in = live_in | field_in_at[u] | lat_in_at[u] | csum_in_at[u];
       for (int j = 0; j < BEAT_BYTES; j++) begin
         live_in_byte[j] = live_in_byte[j] |
             ({8{field_in_at[u][j]}} & field_in_lane[u][j%FIELD_BYTES]) |
+            ({8{lat_in_at[u][j]}} & lat_in_lane[u][j%LAT_BYTES]) |
             ({8{csum_in_at[u][j]}} & csum_in_lane[u][j%CSUM_BYTES]);
         live_now_byte[j] = live_now_byte[j] |
             ({8{field_now_at[u][j]}} & field_now_lane[u][j%FIELD_BYTES]) |
+            ({8{lat_now_at[u][j]}} & lat_now_lane[u][j%LAT_BYTES]) |
             ({8{csum_now_at[u][j]}} & csum_now_lane[u][j%CSUM_BYTES]);
       end
     end
@@ -264,10 +396,14 @@ module ppu_dprs_ptp
     for (int u = 0; u < SEGMENTS; u++) begin
       if (last_sop[u]) begin
         held_fresh.en        = stamp[u];
+        held_fresh.field_en  = unit_q[u].field_en;
+        held_fresh.lat_en    = unit_q[u].lat_en;
         held_fresh.csum_en   = unit_q[u].csum_en;
         held_fresh.field     = field_q[u];
+        held_fresh.lat       = lat_q[u];
         held_fresh.csum      = csum_q[u];
         held_fresh.field_pos = unit_q[u].field_pos;
+        held_fresh.lat_pos   = unit_q[u].lat_pos;
         held_fresh.csum_pos  = unit_q[u].csum_pos;
       end
       if (last_sop[u] || sent_fresh != '0) sent_fresh = sent_fresh + SENT_W'(valid_q[u]);
@@ -279,26 +415,33 @@ module ppu_dprs_ptp
   function automatic void spill(
       input held_t held, input logic [SENT_W-1:0] sent, input logic [BEAT_BYTES-1:0] bytes_valid,
       output logic [BEAT_BYTES-1:0] at, output logic [BEAT_BYTES-1:0][7:0] value);
+    logic [POS_W:0] sent_bytes;
     logic [POS_W:0] field_start;
+    logic [POS_W:0] lat_start;
     logic [POS_W:0] csum_start;
     logic [BEAT_BYTES-1:0] field_at;
+    logic [BEAT_BYTES-1:0] lat_at;
     logic [BEAT_BYTES-1:0] csum_at;
     logic [FIELD_BYTES-1:0][7:0] field_lane;
+    logic [LAT_BYTES-1:0][7:0] lat_lane;
     logic [CSUM_BYTES-1:0][7:0] csum_lane;
-    field_start = (POS_W + 1)'(held.field_pos) - (POS_W + 1)'(sent) * (POS_W + 1)'(SEGMENT_BYTES);
-    csum_start  = (POS_W + 1)'(held.csum_pos) - (POS_W + 1)'(sent) * (POS_W + 1)'(SEGMENT_BYTES);
-    field_at    = held.en ? span(field_start, FIELD_BYTES) & bytes_valid : '0;
+    sent_bytes  = (POS_W + 1)'(sent) * (POS_W + 1)'(SEGMENT_BYTES);
+    field_start = (POS_W + 1)'(held.field_pos) - sent_bytes;
+    lat_start   = (POS_W + 1)'(held.lat_pos) - sent_bytes;
+    csum_start  = (POS_W + 1)'(held.csum_pos) - sent_bytes;
+    field_at    = (held.en && held.field_en) ? span(field_start, FIELD_BYTES) & bytes_valid : '0;
+    lat_at      = (held.en && held.lat_en) ? span(lat_start, LAT_BYTES) & bytes_valid : '0;
     csum_at     = (held.en && held.csum_en) ? span(csum_start, CSUM_BYTES) & bytes_valid : '0;
     field_lane  = lanes8(held.field, field_start[2:0]);
+    lat_lane    = lanes4(held.lat, lat_start[1:0]);
     csum_lane   = lanes2(held.csum, csum_start[0]);
-    at          = field_at | csum_at;
+    at          = field_at | lat_at | csum_at;
     value       = '0;
     for (int j = 0; j < BEAT_BYTES; j++) begin
       value[j] = ({8{field_at[j]}} & field_lane[j%FIELD_BYTES]) |
-          ({8{csum_at[j]}} & csum_lane[j%CSUM_BYTES]);
+          ({8{lat_at[j]}} & lat_lane[j%LAT_BYTES]) | ({8{csum_at[j]}} & csum_lane[j%CSUM_BYTES]);
     end
   endfunction
-
   logic [BEAT_BYTES-1:0]      spill_fresh;
   logic [BEAT_BYTES-1:0][7:0] spill_fresh_byte;
   logic [BEAT_BYTES-1:0]      spill_held;
@@ -347,10 +490,12 @@ module ppu_dprs_ptp
       data_q  <= load_data;
       unit_q  <= unit_in;
       field_q <= field_in;
+      lat_q   <= lat_in;
       csum_q  <= csum_in;
     end else if (!tx_ready) begin
       data_q  <= hold_data;
       field_q <= field_now;
+      lat_q   <= lat_now;
       csum_q  <= csum_now;
     end
   end
@@ -382,11 +527,13 @@ module ppu_dprs_ptp
   assign tx_port  = port_q;
   assign tx_data  = data_q;
 
-  // PTP_MISSED
+  // PTP_MISSED AND INT_MISSED
   always_comb begin
     ptp_missed = '0;
+    int_missed = '0;
     for (int u = 0; u < SEGMENTS; u++) begin
       ptp_missed = ptp_missed + COUNT_W'(tx_ready && valid_q[u] && unit_q[u].miss);
+      int_missed = int_missed + COUNT_W'(tx_ready && valid_q[u] && unit_q[u].int_miss);
     end
   end
 

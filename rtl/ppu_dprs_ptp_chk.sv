@@ -21,7 +21,8 @@ module ppu_dprs_ptp_chk #(
     input logic                                      tx_ready,
     input logic [  BEAT_BYTES-1:0]                   tx_live,
     input logic [    SEGMENTS-1:0]                   stamp,
-    input logic [     COUNT_W-1:0]                   ptp_missed
+    input logic [     COUNT_W-1:0]                   ptp_missed,
+    input logic [     COUNT_W-1:0]                   int_missed
 );
 
   logic                    held;
@@ -79,9 +80,14 @@ module ppu_dprs_ptp_chk #(
   a_live_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (tx_live & ~valid_bytes) == '0);
 
-  // PTP_MISSED
+  // PTP_MISSED AND INT_MISSED
   a_missed_take :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(ptp_missed) <= (tx_ready ? $countones(
+      tx_valid & tx_sop
+  ) : 0));
+
+  a_int_missed_take :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(int_missed) <= (tx_ready ? $countones(
       tx_valid & tx_sop
   ) : 0));
 

@@ -19,7 +19,8 @@ module ppu_dprs_rlgn
     output logic           [     1:0] mismatch,
     output logic           [     1:0] drops,
     output logic           [     1:0] dp_err,
-    output logic           [     2:0] ptp_missed
+    output logic           [     2:0] ptp_missed,
+    output logic           [     2:0] int_missed
 );
 
   // Only a packet held in one egress segment is padded, so the minimum length must fit a segment
@@ -67,7 +68,7 @@ module ppu_dprs_rlgn
   logic [EGRESS_SEGS-1:0][PORT_W-1:0] beat_port;
   logic [EGRESS_SEGS*SEG_W-1:0] beat_data;
   ptp_job_t [EGRESS_SEGS-1:0] beat_ptp;
-  logic [EGRESS_SEGS-1:0][15:0] beat_ptp_sum;
+  job_sum_t [EGRESS_SEGS-1:0] beat_job_sum;
   logic beat_ready;
   logic [EGRESS_SEGS-1:0][PORT_W-1:0] tx_port;
   logic [2:0] unused_pkts_out;  // counted at the skid buffer, not at the take
@@ -116,7 +117,7 @@ module ppu_dprs_rlgn
       .tx_port     (beat_port),
       .tx_data     (beat_data),
       .tx_ptp      (beat_ptp),
-      .tx_ptp_sum  (beat_ptp_sum),
+      .tx_job_sum  (beat_job_sum),
       .tx_ready    (beat_ready),
       .pkts_out    (unused_pkts_out),
       .mismatch    (mismatch_one),
@@ -145,7 +146,7 @@ module ppu_dprs_rlgn
       .in_port   (beat_port),
       .in_data   (beat_data),
       .in_ptp    (beat_ptp),
-      .in_ptp_sum(beat_ptp_sum),
+      .in_job_sum(beat_job_sum),
       .in_ready  (beat_ready),
       .tx_valid  (tx.valid),
       .tx_sop    (tx.sop),
@@ -155,7 +156,8 @@ module ppu_dprs_rlgn
       .tx_port   (tx_port),
       .tx_data   (tx.data),
       .tx_ready  (tx.ready),
-      .ptp_missed(ptp_missed)
+      .ptp_missed(ptp_missed),
+      .int_missed(int_missed)
   );
 
   // EVENTS AT THE TAKE

@@ -114,7 +114,8 @@ bind ppu_dprs_ptp ppu_dprs_ptp_chk #(
     .tx_ready  (tx_ready),
     .tx_live   (live_q),
     .stamp     (stamp),
-    .ptp_missed(ptp_missed)
+    .ptp_missed(ptp_missed),
+    .int_missed(int_missed)
 );
 
 bind ppu_dprs_ptp ppu_dprs_ptp_sums_chk #(

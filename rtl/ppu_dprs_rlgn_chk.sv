@@ -102,6 +102,20 @@ module ppu_dprs_rlgn_chk
   a_hdr_hold :
   assert property (@(posedge clk) disable iff (!rst_n) hdr_held |=> $stable({hdr_valid, hdr_rec}));
 
+  // Fields that the egress register writes for a job. A PTP job writes its
+  // 8-byte field whenever it is enabled, whatever field_en holds.
+  function automatic logic [1:0] job_fields(ppu_pkg::ptp_job_t job);
+    job_fields = 2'b00;
+    if (job.en) begin
+      if (job.kind == JOB_INT) begin
+        if (job.field_en) job_fields[0] = 1'b1;
+        if (job.lat_en) job_fields[1] = 1'b1;
+      end else begin
+        job_fields[0] = 1'b1;
+      end
+    end
+  endfunction
+
   // The egress register patches only inside the new header region
   logic ptp_ok;
 
@@ -109,8 +123,13 @@ module ppu_dprs_rlgn_chk
     ptp_ok = 1'b1;
     for (int i = 0; i < 2; i++) begin
       if (hdr_valid[i] && hdr_rec[i].ptp.en) begin
+        automatic logic [1:0] fields = job_fields(hdr_rec[i].ptp);
         if (hdr_rec[i].ptp.miss) ptp_ok = 1'b0;
-        if (32'(hdr_rec[i].ptp.field_pos) + PTP_FIELD_OFF > 32'(hdr_rec[i].hlen_new)) ptp_ok = 1'b0;
+        if (fields == 2'b00) ptp_ok = 1'b0;
+        if (fields[0] && 32'(hdr_rec[i].ptp.field_pos) + PTP_FIELD_OFF > 32'(hdr_rec[i].hlen_new))
+          ptp_ok = 1'b0;
+        if (fields[1] && 32'(hdr_rec[i].ptp.lat_pos) + INT_LAT_BYTES > 32'(hdr_rec[i].hlen_new))
+          ptp_ok = 1'b0;
         if (hdr_rec[i].ptp.csum_en && 32'(hdr_rec[i].ptp.csum_pos) + 2 > 32'(hdr_rec[i].hlen_new))
           ptp_ok = 1'b0;
       end
@@ -201,7 +220,7 @@ module ppu_dprs_rlgn_chk
     int unsigned hold;
     int unsigned hnew;
     byte         hdr    [$];
-    bit          patched[$];  // header bytes of the PTP field and checksum word
+    bit          patched[$];  // header bytes of the time fields and checksum word
   endclass
 
   typedef struct {
@@ -268,11 +287,14 @@ module ppu_dprs_rlgn_chk
             rec.hnew = 32'(hdr_rec[i].hlen_new);
             for (int b = 0; b < int'(rec.hnew); b++) begin
               automatic int field_at = int'(hdr_rec[i].ptp.field_pos);
+              automatic int lat_at = int'(hdr_rec[i].ptp.lat_pos);
               automatic int csum_at = int'(hdr_rec[i].ptp.csum_pos);
+              automatic logic [1:0] fields = job_fields(hdr_rec[i].ptp);
               rec.hdr.push_back(hdr_rec[i].hdr[8*b+:8]);
               rec.patched.push_back(
-                  hdr_rec[i].ptp.en && (b >= field_at && b < field_at + 8 ||
-                                    hdr_rec[i].ptp.csum_en && b >= csum_at && b < csum_at + 2));
+                  fields[0] && b >= field_at && b < field_at + 8 ||
+                  fields[1] && b >= lat_at && b < lat_at + INT_LAT_BYTES ||
+                  hdr_rec[i].ptp.en && hdr_rec[i].ptp.csum_en && b >= csum_at && b < csum_at + 2);
             end
             rec_fifo.push_back(rec);
           end

@@ -61,7 +61,7 @@ module ppu_dprs_rlgn_core
     output logic     [                EGRESS_SEGS-1:0][      PORT_W-1:0] tx_port,
     output logic     [EGRESS_SEGS*SEGMENT_BYTES*8-1:0]                   tx_data,
     output ptp_job_t [                EGRESS_SEGS-1:0]                   tx_ptp,
-    output logic     [                EGRESS_SEGS-1:0][            15:0] tx_ptp_sum,
+    output job_sum_t [                EGRESS_SEGS-1:0]                   tx_job_sum,
     input  logic                                                         tx_ready,
 
     // EVENTS
@@ -223,7 +223,7 @@ module ppu_dprs_rlgn_core
     tx_port      = egress.port;
     tx_data      = egress.data;
     tx_ptp       = egress.ptp;
-    tx_ptp_sum   = egress.ptp_sum;
+    tx_job_sum   = egress.job_sum;
     egress.ready = tx_ready;
   end
 

@@ -32,12 +32,12 @@ module ppu_dprs_rlgn_core_chk #(
 );
 
   // PTP MARKS
-  // A PTP update or miss is marked only on the valid segment where its packet
+  // A time job or a miss is marked only on the valid segment where its packet
   // starts, because the egress register counts and stamps from that segment.
   for (genvar s = 0; s < EGRESS_SEGS; s++) begin : g_ptp_mark
     a_ptp_mark_at_sop :
     assert property (@(posedge clk) disable iff (!rst_n)
-      tx_valid[s] && (tx_ptp[s].en || tx_ptp[s].miss) |-> tx_sop[s]);
+      tx_valid[s] && (tx_ptp[s].en || tx_ptp[s].miss || tx_ptp[s].int_miss) |-> tx_sop[s]);
   end
 
   // REMAINING COUNT REACH

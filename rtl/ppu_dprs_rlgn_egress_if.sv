@@ -14,13 +14,13 @@ interface ppu_dprs_rlgn_egress_if #(
   logic     [                EGRESS_SEGS-1:0]                   err;
   logic     [                EGRESS_SEGS-1:0][      PORT_W-1:0] port;
   logic     [EGRESS_SEGS*SEGMENT_BYTES*8-1:0]                   data;
-  ptp_job_t [                EGRESS_SEGS-1:0]                   ptp;  // base with the wire time ahead
-  logic     [                EGRESS_SEGS-1:0][            15:0] ptp_sum;  // word sum of the base
+  ptp_job_t [                EGRESS_SEGS-1:0]                   ptp;  // bases with the wire time ahead
+  job_sum_t [                EGRESS_SEGS-1:0]                   job_sum;  // word sums of the bases
   logic                                                         ready;
 
-  modport src(output valid, sop, eop, bytes, err, port, data, ptp, ptp_sum, input ready);
+  modport src(output valid, sop, eop, bytes, err, port, data, ptp, job_sum, input ready);
 
-  modport dst(input valid, sop, eop, bytes, err, port, data, ptp, ptp_sum, output ready);
+  modport dst(input valid, sop, eop, bytes, err, port, data, ptp, job_sum, output ready);
 
-  modport mon(input valid, sop, eop, bytes, err, port, data, ptp, ptp_sum, ready);
+  modport mon(input valid, sop, eop, bytes, err, port, data, ptp, job_sum, ready);
 endinterface

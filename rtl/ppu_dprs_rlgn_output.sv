@@ -1,4 +1,4 @@
-// Egress beats of the realigner: funnels, byte select, PTP wire offset, beat register and skid buffer.
+// Egress beats of the realigner: funnels, byte select, time job wire offset, beat register and skid buffer.
 module ppu_dprs_rlgn_output
   import ppu_pkg::*;
 #(
@@ -117,11 +117,11 @@ module ppu_dprs_rlgn_output
     logic [EGRESS_SEGS-1:0][PORT_W-1:0]       port;
     logic [EGRESS_SEGS-1:0][SEGMENT_W-1:0]    data;
     ptp_job_t [EGRESS_SEGS-1:0]               ptp;
-    logic [EGRESS_SEGS-1:0][15:0]             ptp_sum;
+    job_sum_t [EGRESS_SEGS-1:0]               job_sum;
   } beat_t;
 
-  // PTP WIRE OFFSET
-  // Each SOP's base takes the wire time of the bytes ahead of it in the beat,
+  // WIRE OFFSET
+  // Each SOP's bases take the wire time of the bytes ahead of it in the beat,
   // 24 bytes of overhead included for every packet that ends there, so the
   // egress register is left with only the time of the take.
   localparam int AHEAD_W = $clog2(EGRESS_SEGS * (SEGMENT_BYTES + 24) + 1);
@@ -131,6 +131,7 @@ module ppu_dprs_rlgn_output
   logic [EGRESS_SEGS-1:0][  AHEAD_W-1:0] wire_ahead;
   logic [EGRESS_SEGS-1:0][PRODUCT_W-1:0] wire_time;
   logic [EGRESS_SEGS-1:0][     TS_W-1:0] wire_base;
+  logic [EGRESS_SEGS-1:0][     TS_W-1:0] wire_lat_base;
 
   // The bytes ahead are counted from the plan and registered with the
   // funnel, to keep the count off the multiply and the base add.
@@ -152,6 +153,7 @@ module ppu_dprs_rlgn_output
     for (int s = 0; s < EGRESS_SEGS; s++) begin
       wire_time[s] = PRODUCT_W'(wire_ahead[s]) * PRODUCT_W'(funnel_ptp[s].byte_time);
       wire_base[s] = funnel_ptp[s].base + TS_W'(wire_time[s] >> 16);
+      wire_lat_base[s] = funnel_ptp[s].lat_base + TS_W'(wire_time[s] >> 16);
     end
   end
 
@@ -176,15 +178,18 @@ module ppu_dprs_rlgn_output
       end
       merged.ptp[s]      = funnel_ptp[s];
       merged.ptp[s].base = wire_base[s];
+      merged.ptp[s].lat_base = wire_lat_base[s];
       merged.ptp[s].en   = funnel_valid[s] && funnel_sop[s] && funnel_ptp[s].en;
       merged.ptp[s].miss = funnel_valid[s] && funnel_sop[s] && funnel_ptp[s].miss;
-      merged.ptp_sum[s]  = '0;
+      merged.ptp[s].int_miss = 1'b0;
+      if (funnel_valid[s] && funnel_sop[s] && funnel_ptp[s].int_miss) merged.ptp[s].int_miss = 1'b1;
+      merged.job_sum[s]  = '0;
     end
   end
 
   // BEAT REGISTER
-  // The word sum of each wire base is taken a cycle after the multiply and
-  // the base add, because the three do not fit one cycle.
+  // The word sums of the wire bases are taken a cycle after the multiply and
+  // the base adds, because the three do not fit one cycle.
   logic  beat_valid_q;
   beat_t beat_q;
   beat_t timed;
@@ -201,9 +206,28 @@ module ppu_dprs_rlgn_output
     if (advance && (|funnel_valid)) beat_q <= merged;
   end
 
+  // Ones' complement sum of words first to last of a base
+  function automatic logic [15:0] words_sum(logic [TS_W-1:0] value, int first, int last);
+    logic [17:0] total;
+    logic [16:0] once;
+    total = '0;
+    for (int w = first; w <= last; w++) total = total + 18'(value[16*w+:16]);
+    once = 17'(total[15:0]) + 17'(total[17:16]);
+    return once[15:0] + 16'(once[16]);
+  endfunction
+
+  // An INT timestamp and latency drop their low word, so their sums leave it out
   always_comb begin
     timed = beat_q;
-    for (int s = 0; s < EGRESS_SEGS; s++) timed.ptp_sum[s] = ptp_word_sum(beat_q.ptp[s].base);
+    for (int s = 0; s < EGRESS_SEGS; s++) begin
+      if (beat_q.ptp[s].kind == JOB_INT) begin
+        timed.job_sum[s].base = words_sum(beat_q.ptp[s].base, 1, 3);
+        timed.job_sum[s].lat  = words_sum(beat_q.ptp[s].lat_base, 1, 2);
+      end else begin
+        timed.job_sum[s].base = ptp_word_sum(beat_q.ptp[s].base);
+        timed.job_sum[s].lat  = '0;
+      end
+    end
   end
 
   // EGRESS SKID
@@ -237,7 +261,7 @@ module ppu_dprs_rlgn_output
     tx.port    = skid_beat.port;
     tx.data    = skid_beat.data;
     tx.ptp     = skid_beat.ptp;
-    tx.ptp_sum = skid_beat.ptp_sum;
+    tx.job_sum = skid_beat.job_sum;
   end
 
 endmodule

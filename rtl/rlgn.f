@@ -9,6 +9,7 @@ rtl/ppu_dprs_rlgn_store.sv
 rtl/ppu_dprs_rlgn_plan.sv
 rtl/ppu_dprs_rlgn_output.sv
 rtl/ppu_dprs_ptp_sum.sv
+rtl/ppu_dprs_int_sum.sv
 rtl/ppu_dprs_ptp.sv
 rtl/ppu_dprs_rlgn_core.sv
 rtl/ppu_dprs_rlgn.sv

@@ -128,7 +128,7 @@ module rlgn_formal
       .tx_port     (tx_port),
       .tx_data     (tx_data),
       .tx_ptp      (),
-      .tx_ptp_sum  (),
+      .tx_job_sum  (),
       .tx_ready    (tx_ready),
       .pkts_out    (pkts_out),
       .mismatch    (mismatch),

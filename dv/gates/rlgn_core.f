@@ -1,5 +1,6 @@
 -f rtl/common.f
 rtl/ppu_dprs_ptp_sum.sv
+rtl/ppu_dprs_int_sum.sv
 rtl/ppu_dprs_ptp.sv
 rtl/ppu_dprs_rlgn.sv
 rtl/ppu_dprs_rlgn_chk.sv
