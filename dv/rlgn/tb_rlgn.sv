@@ -33,6 +33,7 @@ module tb_rlgn;
   logic       entered_bank;
   logic       force_on;
   logic [2:0] ptp_missed;
+  logic [2:0] int_missed;
 
   // TIME
   // About 3 ns a cycle with jitter, and now and then a jump, so that every
@@ -78,7 +79,8 @@ module tb_rlgn;
     .mismatch     (mismatch),
     .drops        (drops),
     .dp_err       (dp_err),
-    .ptp_missed   (ptp_missed)
+    .ptp_missed   (ptp_missed),
+    .int_missed   (int_missed)
   );
 
   // PTP UPDATE OF ONE PACKET
@@ -88,6 +90,14 @@ module tb_rlgn;
   class ptp_c;
     bit              en;
     bit              miss;
+    bit              int_job;  // INT time fields instead of the PTP update
+    bit              int_miss;
+    bit              ts_en;  // INT egress timestamp written
+    bit              lat_en;  // INT hop latency written
+    int              lat_pos;
+    longint unsigned ts_old;  // template bytes of the timestamp
+    int unsigned     lat_old;  // and of the latency
+    longint unsigned egress_delay;  // G, sign-extended
     bit              udp;
     bit              csum_en;
     int              field_pos;
@@ -109,19 +119,41 @@ module tb_rlgn;
                     (value >> 48));
   endfunction
 
-  // Header engine's share: base = c - I + D and sum(~C, ~M)
+  // Sum of the template words of the INT fields written
+  function automatic int unsigned int_old_sum(ptp_c p);
+    longint unsigned total = 0;
+    if (p.ts_en) total += word_sum(p.ts_old);
+    if (p.lat_en) total += (p.lat_old & 16'hFFFF) + (p.lat_old >> 16);
+    return ones_sum(total);
+  endfunction
+
+  // Header engine's share. PTP: base = c - I + D and sum(~C, ~M). INT:
+  // base = G, lat_base = D - I and sum(~C, ~M) over the fields written.
   function automatic ptp_job_t ptp_job(ptp_c p);
     ptp_job_t j = '0;
     if (p == null) return j;
     j.en        = p.en;
     j.miss      = p.miss;
+    j.int_miss  = p.int_miss;
     j.byte_time = p.byte_time;
-    j.base      = p.c - p.ingress + p.delay;
-    j.csum_part = 16'(ones_sum(64'(~p.word & 16'hFFFF) + 64'(~word_sum(p.c) & 16'hFFFF)));
     j.csum_udp  = p.udp;
     j.csum_en   = p.csum_en;
     j.field_pos = HLEN_W'(p.field_pos);
     j.csum_pos  = HLEN_W'(p.csum_pos);
+    if (p.int_job) begin
+      j.kind      = JOB_INT;
+      j.base      = p.egress_delay;
+      j.lat_base  = p.delay - p.ingress;
+      j.field_en  = p.ts_en;
+      j.lat_en    = p.lat_en;
+      j.lat_pos   = HLEN_W'(p.lat_pos);
+      j.csum_part = 16'(ones_sum(64'(~p.word & 16'hFFFF) + 64'(~int_old_sum(p) & 16'hFFFF)));
+    end else begin
+      j.kind      = JOB_PTP;
+      j.field_en  = p.en;
+      j.base      = p.c - p.ingress + p.delay;
+      j.csum_part = 16'(ones_sum(64'(~p.word & 16'hFFFF) + 64'(~word_sum(p.c) & 16'hFFFF)));
+    end
     return j;
   endfunction
 
@@ -134,6 +166,24 @@ module tb_rlgn;
     field = p.c + egress - p.ingress + p.delay;
     sum   = ones_sum(64'(~p.word & 16'hFFFF) + 64'(~word_sum(p.c) & 16'hFFFF) + 64'(word_sum(field)));
     word  = ~sum & 16'hFFFF;
+    if (p.udp && word == 0) word = 16'hFFFF;
+  endfunction
+
+  // INT timestamp, hop latency and checksum word for a take at cycle m, from
+  // R = E - I + D read as two's complement and the egress time E + G
+  function automatic void int_expect(ptp_c p, longint unsigned time_lag, int ahead,
+                                     output longint unsigned stamp, output int unsigned latency,
+                                     output int unsigned word);
+    longint unsigned egress = time_lag + ((64'(ahead) * 64'(p.byte_time)) >> 16);
+    longint unsigned residence = egress - p.ingress + p.delay;
+    longint unsigned total = 64'(~p.word & 16'hFFFF) + 64'(~int_old_sum(p) & 16'hFFFF);
+    stamp = (egress + p.egress_delay) >> 16;
+    if (residence[63]) latency = 0;
+    else if (residence >= 64'h1_0000_0000_0000) latency = 32'hFFFF_FFFF;
+    else latency = 32'(residence >> 16);
+    if (p.ts_en) total += word_sum(stamp);
+    if (p.lat_en) total += (latency & 16'hFFFF) + (latency >> 16);
+    word = ~ones_sum(total) & 16'hFFFF;
     if (p.udp && word == 0) word = 16'hFFFF;
   endfunction
 
@@ -196,6 +246,7 @@ module tb_rlgn;
   int exp_discards;  // buffer packets discarded at pairing
   int exp_sent;
   int exp_missed;
+  int exp_int_missed;
   int errors;
   real min_util;
   int max_latency;
@@ -225,6 +276,14 @@ module tb_rlgn;
   int   seen_ptp_zero_tcp;  // checksum result 0x0000 sent as it is
   int   seen_ptp_zero_field;  // new field zero, partial sum zero
   int   seen_end_in_hold;
+  int   seen_int_both;  // INT SOPs taken with both fields
+  int   seen_int_ts;  // with the timestamp alone
+  int   seen_int_lat;  // with the latency alone
+  int   seen_int_held;  // cycles an INT SOP beat waits
+  int   seen_int_spill;  // INT bytes in a later beat
+  int   seen_int_negative;  // latency clamped to zero
+  int   seen_int_saturated;  // latency clamped to all ones
+  int   seen_int_missed;
   bit   seen_change[129];
   bit   seen_out_len[130];
 
@@ -257,6 +316,7 @@ module tb_rlgn;
           e.len  = (raw < MIN_LEN) ? MIN_LEN : raw;
           e.ptp  = recs[i].ptp;
           if (e.ptp != null && e.ptp.miss) exp_missed++;
+          if (e.ptp != null && e.ptp.int_miss) exp_int_missed++;
           e.data = new[e.len];
           for (int b = 0; b < e.len; b++) e.data[b] = 8'h00;
           for (int b = 0; b < recs[i].hnew; b++) e.data[b] = recs[i].hdr[b];
@@ -315,6 +375,71 @@ module tb_rlgn;
     end
   endfunction
 
+  // INT fields on int_pct percent of the records given a time job. The
+  // fields and the checksum word start at one parity, as the INT stack has
+  // them 4-byte aligned in the L4 header, and never overlap. The residence
+  // time is set up near a chosen R, so the latency also clamps at both ends.
+  int int_pct;
+
+  function automatic bit int_free(int at, int n, int field_at, int field_n);
+    return at + n <= field_at || at >= field_at + field_n;
+  endfunction
+
+  function automatic void add_int(rec_c r, ptp_c p);
+    int parity = rand_range(0, 1);
+    int span = r.hnew - parity;
+    int pick = rand_range(0, 3);
+    longint unsigned residence;
+    p.int_job = 1'b1;
+    p.ts_en   = (pick != 1 && span >= 8);
+    p.lat_en  = (pick != 2 && span >= (p.ts_en ? 12 : 4)) || !p.ts_en;
+    if (p.ts_en) p.field_pos = parity + 2 * rand_range(0, (span - 8) / 2);
+    if (p.lat_en) begin
+      int tries = 0;
+      do begin
+        p.lat_pos = parity + 2 * rand_range(0, (span - 4) / 2);
+        tries++;
+      end while (tries < 200 && p.ts_en && !int_free(p.lat_pos, 4, p.field_pos, 8));
+      if (tries >= 200) p.lat_en = 1'b0;
+    end
+    p.csum_en = span >= 2 && rand_range(0, 9) != 0;
+    if (p.csum_en) begin
+      int tries = 0;
+      do begin
+        p.csum_pos = parity + 2 * rand_range(0, (span - 2) / 2);
+        tries++;
+      end while (tries < 200 && (p.ts_en && !int_free(p.csum_pos, 2, p.field_pos, 8) ||
+                                 p.lat_en && !int_free(p.csum_pos, 2, p.lat_pos, 4)));
+      if (tries >= 200) p.csum_en = 1'b0;
+    end
+    p.en           = 1'b1;
+    p.udp          = 1'(rand_range(0, 1));
+    p.ingress      = ts - 64'(rand_range(0, 1 << 30));
+    p.byte_time    = (rand_range(0, 3) == 0) ? $urandom : PTP_BT_RESET;
+    p.word         = $urandom_range(16'hFFFF);
+    p.egress_delay = 64'(signed'($urandom));
+    p.ts_old       = 64'hFFFF_FFFF_FFFF_FFFF;
+    p.lat_old      = 32'hFFFF_FFFF;
+    if (rand_range(0, 3) == 0) p.ts_old = {$urandom, $urandom};
+    if (rand_range(0, 3) == 0) p.lat_old = $urandom;
+    case (rand_range(0, 7))
+      0: residence = -64'(rand_range(1, 1 << 30)) << 16;
+      1: residence = (64'h1_0000_0000_0000 + 64'(rand_range(0, 1 << 30))) << (rand_range(0, 8));
+      2: residence = 64'h0000_FFFF_0000_0000 + 64'(rand_range(0, 1 << 30));
+      3: residence = 64'(rand_range(0, 1 << 28));
+      4: residence = {$urandom, $urandom};
+      default: residence = 64'(rand_range(0, 1 << 30)) << rand_range(0, 16);
+    endcase
+    p.delay = residence + p.ingress - ts;
+    if (p.ts_en) for (int b = 0; b < 8; b++) r.hdr[p.field_pos + b] = 8'(p.ts_old >> (56 - 8 * b));
+    if (p.lat_en) for (int b = 0; b < 4; b++) r.hdr[p.lat_pos + b] = 8'(p.lat_old >> (24 - 8 * b));
+    if (p.csum_en) begin
+      r.hdr[p.csum_pos]     = 8'(p.word >> 8);
+      r.hdr[p.csum_pos + 1] = 8'(p.word);
+    end
+    if (rand_range(0, 7) == 0) p.int_miss = 1'b1;
+  endfunction
+
   // A PTP update on ptp_pct percent of the records whose header holds the
   // field, placed anywhere in the header region, the checksum word apart
   // from it. A few others carry miss instead.
@@ -322,7 +447,9 @@ module tb_rlgn;
 
   function automatic void add_ptp(rec_c r);
     ptp_c p = new();
-    if (r.hnew >= 8 && rand_range(0, 99) < ptp_pct) begin
+    if (r.hnew >= 8 && !ptp_corner && rand_range(0, 99) < ptp_pct && rand_range(0, 99) < int_pct) begin
+      add_int(r, p);
+    end else if (r.hnew >= 8 && rand_range(0, 99) < ptp_pct) begin
       p.en        = 1'b1;
       p.field_pos = rand_range(0, r.hnew - 8);
       p.csum_en   = (p.field_pos >= 2 || p.field_pos + 10 <= r.hnew) && rand_range(0, 9) != 0;
@@ -346,6 +473,8 @@ module tb_rlgn;
       end
     end else if (rand_range(0, 99) < ptp_pct / 8) begin
       p.miss = 1'b1;
+    end else if (rand_range(0, 99) < int_pct / 8) begin
+      p.int_miss = 1'b1;
     end
     r.ptp = p;
   endfunction
@@ -607,6 +736,7 @@ module tb_rlgn;
   longint unsigned ts_d3;
   int          ptp_wait;
   int          got_missed;
+  int          got_int_missed;
 
   // Hold mode: every beat waits hold_target cycles, drawn from hold_list
   bit          hold_mode;
@@ -681,6 +811,7 @@ module tb_rlgn;
       got_dp_err   += int'(dp_err);
       got_finished += int'(finished);
       got_missed   += int'(ptp_missed);
+      got_int_missed += int'(int_missed);
       check_switch();
 
       // PTP updates of the presented beat, for a take in this cycle
@@ -688,12 +819,43 @@ module tb_rlgn;
         automatic int ahead = 0;
         automatic int n = 0;
         automatic int missed = 0;
+        automatic int int_count = 0;
         automatic int stamped = 0;
+        automatic int int_stamped = 0;
         for (int s = 0; s < SEGS; s++) begin
           if (!tx.valid[s]) continue;
           if (tx.sop[s] && sop_pos + n < exp_list.size()) begin
             automatic exp_c e = exp_list[sop_pos + n];
-            if (e.ptp != null && e.ptp.en) begin
+            if (e.ptp != null && e.ptp.en && e.ptp.int_job) begin
+              automatic longint unsigned stamp;
+              automatic int unsigned latency;
+              automatic int unsigned word;
+              automatic bit spill = 1'b0;
+              int_expect(e.ptp, ts_d3, ahead, stamp, latency, word);
+              if (e.ptp.ts_en) begin
+                for (int b = 0; b < 8; b++) begin
+                  ptp_byte(e, s, e.ptp.field_pos + b, 8'(stamp >> (56 - 8 * b)), tx.ready, spill);
+                end
+              end
+              if (e.ptp.lat_en) begin
+                for (int b = 0; b < 4; b++) begin
+                  ptp_byte(e, s, e.ptp.lat_pos + b, 8'(latency >> (24 - 8 * b)), tx.ready, spill);
+                end
+              end
+              if (e.ptp.csum_en) begin
+                ptp_byte(e, s, e.ptp.csum_pos, 8'(word >> 8), tx.ready, spill);
+                ptp_byte(e, s, e.ptp.csum_pos + 1, 8'(word), tx.ready, spill);
+              end
+              if (tx.ready) begin
+                if (spill) seen_int_spill++;
+                if (e.ptp.ts_en && e.ptp.lat_en) seen_int_both++;
+                else if (e.ptp.ts_en) seen_int_ts++;
+                else seen_int_lat++;
+                if (e.ptp.lat_en && latency == 0) seen_int_negative++;
+                if (e.ptp.lat_en && latency == 32'hFFFF_FFFF) seen_int_saturated++;
+              end
+              int_stamped++;
+            end else if (e.ptp != null && e.ptp.en) begin
               automatic longint unsigned field;
               automatic int unsigned word;
               automatic bit spill = 1'b0;
@@ -718,6 +880,7 @@ module tb_rlgn;
               stamped++;
             end
             if (e.ptp != null && e.ptp.miss) missed++;
+            if (e.ptp != null && e.ptp.int_miss) int_count++;
             n++;
           end
           ahead += tx.eop[s] ? int'(tx.bytes[s]) + WIRE_EXTRA : SEG_BYTES;
@@ -727,14 +890,24 @@ module tb_rlgn;
             $error("ptp_missed %0d with %0d SOPs taken that carry miss", ptp_missed, missed);
             errors++;
           end
+          if (int'(int_missed) != int_count) begin
+            $error("int_missed %0d with %0d SOPs taken that carry int_miss", int_missed, int_count);
+            errors++;
+          end
           seen_ptp_missed += missed;
+          seen_int_missed += int_count;
           if (stamped == SEGS) seen_ptp_four++;
           if (stamped > 0 && ptp_wait >= 1000) seen_ptp_long++;
           ptp_wait = 0;
-        end else if (stamped > 0) begin
-          seen_ptp_held++;
+        end else if (stamped > 0 || int_stamped > 0) begin
+          if (stamped > 0) seen_ptp_held++;
+          if (int_stamped > 0) seen_int_held++;
           ptp_wait++;
         end
+      end
+      if (!tx.ready && int_missed != 0) begin
+        $error("int_missed %0d without a transfer", int_missed);
+        errors++;
       end
       if (!tx.ready && ptp_missed != 0) begin
         $error("ptp_missed %0d without a transfer", ptp_missed);
@@ -1055,6 +1228,8 @@ module tb_rlgn;
     got_pkts     = 0;
     got_missed   = 0;
     exp_missed   = 0;
+    got_int_missed = 0;
+    exp_int_missed = 0;
     exp_mismatch = 0;
     exp_drops    = 0;
     exp_dp_err   = 0;
@@ -1081,6 +1256,10 @@ module tb_rlgn;
     end
     if (got_missed != exp_missed) begin
       $error("ptp_missed total %0d, expected %0d", got_missed, exp_missed);
+      errors++;
+    end
+    if (got_int_missed != exp_int_missed) begin
+      $error("int_missed total %0d, expected %0d", got_int_missed, exp_int_missed);
       errors++;
     end
     clear_totals();
@@ -1268,6 +1447,7 @@ module tb_rlgn;
     stall_pct = 0;
     ready_pct = 100;
     ptp_pct   = 30;
+    int_pct   = 40;
     ts        = 64'h0 - 64'($urandom_range(1 << 30));
     rec_en    = 1'b0;
     buf_en    = 1'b0;
@@ -1346,6 +1526,15 @@ module tb_rlgn;
         seen_ptp_missed == 0 || seen_ptp_zero_udp == 0 || seen_ptp_zero_tcp == 0 ||
         seen_ptp_zero_field == 0) begin
       $error("a required PTP case was not reached");
+      errors++;
+    end
+    $display("coverage: INT SOPs with both fields %0d, timestamp alone %0d, latency alone %0d, INT SOP beat cycles held %0d, INT bytes in a later beat %0d, latencies clamped to zero %0d and to all ones %0d, INT misses %0d",
+             seen_int_both, seen_int_ts, seen_int_lat, seen_int_held, seen_int_spill,
+             seen_int_negative, seen_int_saturated, seen_int_missed);
+    if (seen_int_both == 0 || seen_int_ts == 0 || seen_int_lat == 0 || seen_int_held == 0 ||
+        seen_int_spill == 0 || seen_int_negative == 0 || seen_int_saturated == 0 ||
+        seen_int_missed == 0) begin
+      $error("a required INT case was not reached");
       errors++;
     end
     if (seen_four_sop == 0 || seen_pad == 0 || seen_tail1 == 0 || seen_jumbo == 0 || seen_drop == 0 ||
