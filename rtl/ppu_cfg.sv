@@ -29,7 +29,7 @@ module ppu_cfg
   localparam int STAGED_W = 32 * WACT_WORD + WACT_BODY_W;
 
   // ADDRESS DECODE
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     REG_ID,
     REG_STATUS,
     REG_IRQ_STATUS,
@@ -41,6 +41,7 @@ module ppu_cfg
     REG_PTP_DELAY_LO,
     REG_PTP_DELAY_HI,
     REG_PTP_BYTE_TIME,
+    REG_TS_EGRESS_DELAY,
     REG_STAGE,
     REG_RDBK,
     REG_COUNT,
@@ -66,6 +67,7 @@ module ppu_cfg
         4'hC:    target = REG_PTP_DELAY_LO;
         4'hD:    target = REG_PTP_DELAY_HI;
         4'hE:    target = REG_PTP_BYTE_TIME;
+        4'hF:    target = REG_TS_EGRESS_DELAY;
         default: target = REG_NONE;
       endcase
     end else if (addr[15:8] == 8'h01) begin
@@ -92,6 +94,7 @@ module ppu_cfg
   logic [           31:0]       ptp_staged_q;  // PTP_DELAY_LO until PTP_DELAY_HI is written
   logic [       TS_W-1:0]       ptp_delay_q;
   logic [   PTP_BT_W-1:0]       ptp_byte_time_q;
+  logic [ TS_DELAY_W-1:0]       ts_delay_q;
 
   // WRITE ADDRESS AND DATA
   typedef enum logic [2:0] {
@@ -225,6 +228,7 @@ module ppu_cfg
     case (wr_target)
       REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_CNT_CLEAR, REG_STAGE: exec_resp = RESP_OKAY;
       REG_PTP_DELAY_LO, REG_PTP_DELAY_HI, REG_PTP_BYTE_TIME: exec_resp = RESP_OKAY;
+      REG_TS_EGRESS_DELAY: exec_resp = RESP_OKAY;
       REG_DP_CTRL: exec_resp = ctrl_refused ? RESP_SLVERR : RESP_OKAY;
       REG_DP: exec_resp = bank_refused ? RESP_SLVERR : RESP_OKAY;
       default: exec_resp = RESP_SLVERR;
@@ -325,6 +329,17 @@ module ppu_cfg
     end
   end
 
+  // INT EGRESS TIMESTAMP DELAY
+  assign dcfg.ts_egress_delay = ts_delay_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ts_delay_q <= '0;
+    end else if (wr_exec && wr_target == REG_TS_EGRESS_DELAY) begin
+      ts_delay_q <= (ts_delay_q & ~byte_mask) | cmd_data;
+    end
+  end
+
   // DEPARSE PROGRAM PORT
   // A write with some strobes low reads the old word first and merges it,
   // because the bank store takes whole words only.
@@ -417,6 +432,7 @@ module ppu_cfg
       REG_PTP_DELAY_LO: rd_word = ptp_delay_q[31:0];
       REG_PTP_DELAY_HI: rd_word = ptp_delay_q[63:32];
       REG_PTP_BYTE_TIME: rd_word = ptp_byte_time_q;
+      REG_TS_EGRESS_DELAY: rd_word = ts_delay_q;
       REG_COUNT: rd_word = count_word;
       default: rd_word = '0;
     endcase

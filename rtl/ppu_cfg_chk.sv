@@ -27,7 +27,7 @@ module ppu_cfg_chk
     input logic                   slot_req,
     input logic                   slot_issue,
     input slot_t                  slot_data,
-    input logic                   rdbk_start,     // readback command accepted
+    input logic                   rdbk_start,        // readback command accepted
     input logic                   rdbk_valid,
     input logic  [    OPEN_W-1:0] rdbk_open,
     input logic                   dp_we,
@@ -41,7 +41,10 @@ module ppu_cfg_chk
     input logic                   dp_pending,
     input logic  [      TS_W-1:0] ptp_delay,
     input logic  [  PTP_BT_W-1:0] ptp_byte_time,
-    input logic                   irq_level,      // |(IRQ_STATUS & IRQ_ENABLE)
+    input logic  [TS_DELAY_W-1:0] ts_egress_delay,
+    input logic  [           2:0] int_missed,        // INT_MISSED events this cycle
+    input logic  [          31:0] int_missed_count,
+    input logic                   irq_level,         // |(IRQ_STATUS & IRQ_ENABLE)
     input logic                   irq
 );
 
@@ -49,6 +52,9 @@ module ppu_cfg_chk
   localparam logic [AXI_ADDR_W-1:0] PTP_DELAY_LO_ADDR = 16'h0030;
   localparam logic [AXI_ADDR_W-1:0] PTP_DELAY_HI_ADDR = 16'h0034;
   localparam logic [AXI_ADDR_W-1:0] PTP_BYTE_TIME_ADDR = 16'h0038;
+  localparam logic [AXI_ADDR_W-1:0] TS_EGRESS_DELAY_ADDR = 16'h003C;
+  localparam logic [AXI_ADDR_W-1:0] CNT_CLEAR_ADDR = 16'h0018;
+  localparam logic [AXI_ADDR_W-1:0] COUNT_ADDR = 16'h0400;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -236,7 +242,7 @@ module ppu_cfg_chk
   a_commit_active_bank :
   assert property (slot_req && slot_data.op == SLOT_COMMIT && dp_pending |-> slot_data.bank == dp_active);
 
-  // PTP SETTINGS
+  // PTP AND INT SETTINGS
   // A write is taken in the cycle after both its address and its data are
   // in. The settings below follow the register rules from the AXI side alone.
   logic [AXI_ADDR_W-3:0] wr_word_q;
@@ -269,21 +275,24 @@ module ppu_cfg_chk
     end
   end
 
-  function automatic logic is_ptp(logic [AXI_ADDR_W-3:0] word);
+  function automatic logic is_setting(logic [AXI_ADDR_W-3:0] word);
     return word == PTP_DELAY_LO_ADDR[AXI_ADDR_W-1:2] || word == PTP_DELAY_HI_ADDR[AXI_ADDR_W-1:2]
-        || word == PTP_BYTE_TIME_ADDR[AXI_ADDR_W-1:2];
+        || word == PTP_BYTE_TIME_ADDR[AXI_ADDR_W-1:2]
+        || word == TS_EGRESS_DELAY_ADDR[AXI_ADDR_W-1:2];
   endfunction
 
   // expected settings
-  logic [        31:0] staged_m;
-  logic [    TS_W-1:0] delay_m;
-  logic [PTP_BT_W-1:0] byte_time_m;
+  logic [          31:0] staged_m;
+  logic [      TS_W-1:0] delay_m;
+  logic [  PTP_BT_W-1:0] byte_time_m;
+  logic [TS_DELAY_W-1:0] ts_delay_m;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       staged_m    <= '0;
       delay_m     <= '0;
       byte_time_m <= PTP_BT_RESET;
+      ts_delay_m  <= '0;
     end else if (wr_now) begin
       if (wr_word_q == PTP_DELAY_LO_ADDR[AXI_ADDR_W-1:2])
         staged_m <= (staged_m & wr_keep) | wr_bits;
@@ -291,17 +300,21 @@ module ppu_cfg_chk
         delay_m <= {(delay_m[63:32] & wr_keep) | wr_bits, staged_m};
       if (wr_word_q == PTP_BYTE_TIME_ADDR[AXI_ADDR_W-1:2])
         byte_time_m <= (byte_time_m & wr_keep) | wr_bits;
+      if (wr_word_q == TS_EGRESS_DELAY_ADDR[AXI_ADDR_W-1:2])
+        ts_delay_m <= (ts_delay_m & wr_keep) | wr_bits;
     end
   end
 
   logic rst_n_q;
   logic delay_written_q;
   logic byte_time_written_q;
+  logic ts_delay_written_q;
 
   always_ff @(posedge clk) begin
     rst_n_q             <= rst_n;
     delay_written_q     <= wr_now && wr_word_q == PTP_DELAY_HI_ADDR[AXI_ADDR_W-1:2];
     byte_time_written_q <= wr_now && wr_word_q == PTP_BYTE_TIME_ADDR[AXI_ADDR_W-1:2];
+    ts_delay_written_q  <= wr_now && wr_word_q == TS_EGRESS_DELAY_ADDR[AXI_ADDR_W-1:2];
   end
 
   a_ptp_reset :
@@ -317,24 +330,31 @@ module ppu_cfg_chk
   a_ptp_byte_time_step :
   assert property (rst_n_q && !byte_time_written_q |-> $stable(ptp_byte_time));
 
-  a_ptp_write_okay :
-  assert property (bvalid && is_ptp(wr_word_q) |-> bresp == 2'd0);
+  a_ts_delay_reset :
+  assert property (!rst_n_q |-> ts_egress_delay == '0);
+  a_ts_delay :
+  assert property (ts_egress_delay == ts_delay_m);
+  a_ts_delay_step :
+  assert property (rst_n_q && !ts_delay_written_q |-> $stable(ts_egress_delay));
+
+  a_setting_write_okay :
+  assert property (bvalid && is_setting(wr_word_q) |-> bresp == 2'd0);
 
   // A read returns the settings in use in the cycle after its address, so a
   // write taken together with the read is not yet seen.
   logic [AXI_ADDR_W-3:0] rd_word_q;
   logic                  rd_look_q;
-  logic                  rd_ptp_q;
+  logic                  rd_setting_q;
   logic [          31:0] rd_value_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_look_q <= 1'b0;
-      rd_ptp_q  <= 1'b0;
+      rd_setting_q <= 1'b0;
     end else begin
       rd_look_q <= arvalid && arready;
-      if (arvalid && arready) rd_ptp_q <= 1'b0;
-      else if (rd_look_q) rd_ptp_q <= is_ptp(rd_word_q);
+      if (arvalid && arready) rd_setting_q <= 1'b0;
+      else if (rd_look_q) rd_setting_q <= is_setting(rd_word_q);
     end
   end
 
@@ -343,12 +363,64 @@ module ppu_cfg_chk
     if (rd_look_q) begin
       if (rd_word_q == PTP_DELAY_LO_ADDR[AXI_ADDR_W-1:2]) rd_value_q <= delay_m[31:0];
       else if (rd_word_q == PTP_DELAY_HI_ADDR[AXI_ADDR_W-1:2]) rd_value_q <= delay_m[63:32];
+      else if (rd_word_q == TS_EGRESS_DELAY_ADDR[AXI_ADDR_W-1:2]) rd_value_q <= ts_delay_m;
       else rd_value_q <= byte_time_m;
     end
   end
 
-  a_ptp_read :
-  assert property (rvalid && rd_ptp_q |-> rdata == rd_value_q && rresp == 2'd0);
+  a_setting_read :
+  assert property (rvalid && rd_setting_q |-> rdata == rd_value_q && rresp == 2'd0);
+
+  // COUNTERS
+  // Words of the counter block past the last counter answer SLVERR, and
+  // every counter is read-only.
+  logic rd_count_q;
+  logic rd_count_used_q;
+  logic wr_count;
+
+  assign wr_count = wr_word_q[AXI_ADDR_W-3:5] == COUNT_ADDR[AXI_ADDR_W-1:7];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_count_q      <= 1'b0;
+      rd_count_used_q <= 1'b0;
+    end else if (arvalid && arready) begin
+      rd_count_q      <= araddr[AXI_ADDR_W-1:7] == COUNT_ADDR[AXI_ADDR_W-1:7];
+      rd_count_used_q <= 32'(araddr[6:2]) < COUNTERS;
+    end
+  end
+
+  a_count_read_resp :
+  assert property (rvalid && rd_count_q |-> rresp == (rd_count_used_q ? 2'd0 : 2'd2));
+  a_count_write_resp :
+  assert property (bvalid && wr_count |-> bresp == 2'd2);
+
+  // INT_MISSED follows its events and CNT_CLEAR bit 17 two cycles later,
+  // and a clear in the cycle of an event restarts the count at that event.
+  logic [ 2:0] int_missed_q;
+  logic        int_clear;
+  logic        int_clear_q;
+  logic [31:0] int_missed_m;
+
+  assign int_clear = wr_now && wr_word_q == CNT_CLEAR_ADDR[AXI_ADDR_W-1:2]
+      && wr_bits[int'(CNT_INT_MISSED)];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      int_missed_q <= '0;
+      int_clear_q  <= 1'b0;
+      int_missed_m <= '0;
+    end else begin
+      int_missed_q <= int_missed;
+      int_clear_q  <= int_clear;
+      int_missed_m <= (int_clear_q ? 32'd0 : int_missed_m) + 32'(int_missed_q);
+    end
+  end
+
+  a_int_missed_events :
+  assert property (int_missed <= 3'd4);
+  a_int_missed_count :
+  assert property (int_missed_count == int_missed_m);
 
   // INTERRUPT
   a_irq_registered :

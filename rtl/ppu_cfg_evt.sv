@@ -64,6 +64,7 @@ module ppu_cfg_evt
       inc_q[CNT_DROPS]              <= INC_W'(evt.drops);
       inc_q[CNT_TBL_PARITY]         <= evt.tbl_parity;
       inc_q[CNT_PTP_MISSED]         <= INC_W'(evt.ptp_missed);
+      inc_q[CNT_INT_MISSED]         <= INC_W'(evt.int_missed);
       cnt_clear_q                   <= cnt_clear;
 
       irq_event_q[IRQ_TBL_PARITY]   <= |evt.tbl_parity;

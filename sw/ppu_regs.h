@@ -15,6 +15,7 @@
 #define PPU_REG_PTP_DELAY_LO    0x0030u   /* staged until PTP_DELAY_HI is written */
 #define PPU_REG_PTP_DELAY_HI    0x0034u   /* takes both words into use */
 #define PPU_REG_PTP_BYTE_TIME   0x0038u
+#define PPU_REG_TS_EGRESS_DELAY 0x003Cu
 #define PPU_REG_STAGE_BASE      0x0100u
 #define PPU_REG_RDBK_BASE       0x0200u
 #define PPU_REG_COUNT_BASE      0x0400u
@@ -22,7 +23,7 @@
 #define PPU_REG_DP1_BASE        0x1800u
 
 #define PPU_STAGE_WORDS         64u
-#define PPU_COUNTERS            17u
+#define PPU_COUNTERS            18u
 #define PPU_BANKS               2u    /* configuration banks, parse graph and deparse program */
 #define PPU_DP_BANKS            PPU_BANKS
 #define PPU_DP_BANK_WORDS       200u
@@ -107,6 +108,7 @@
 #define PPU_CNT_DROPS           14u
 #define PPU_CNT_TBL_PARITY      15u   /* every wide action read with bad parity counts */
 #define PPU_CNT_PTP_MISSED      16u
+#define PPU_CNT_INT_MISSED      17u
 #define PPU_CNT_CLEAR_ALL       ((1u << PPU_COUNTERS) - 1u)
 
 /* PTP CORRECTION UPDATE */
@@ -118,6 +120,14 @@
 
 static inline uint32_t ppu_ptp_delay_lo(int64_t delay) { return (uint32_t)((uint64_t)delay & 0xFFFFFFFFu); }
 static inline uint32_t ppu_ptp_delay_hi(int64_t delay) { return (uint32_t)((uint64_t)delay >> 32); }
+
+/* IN-BAND TELEMETRY */
+/* TS_EGRESS_DELAY is signed, in units of 2^-16 ns, and sign-extended to 64
+   bits where it is added to the egress time. PTP_DELAY also sets the hop
+   latency. */
+#define PPU_TS_EGRESS_DELAY_RESET 0x00000000u
+#define PPU_INT_LAT_BYTES       4u    /* shorter hop latency slots leave the field unchanged */
+#define PPU_INT_TS_BYTES        8u    /* the same for the egress timestamp */
 
 /* CMD */
 #define PPU_CMD_OP_SHIFT        0
@@ -256,6 +266,8 @@ static inline uint32_t ppu_ptp_delay_hi(int64_t delay) { return (uint32_t)((uint
 #define PPU_CK_INNER_UDP        7u
 #define PPU_CK_INNER_TCP        8u
 #define PPU_CK_PTP              9u    /* deparse slots only */
+#define PPU_CK_INT_LAT          10u   /* deparse slots only, INT hop latency */
+#define PPU_CK_INT_TS           11u   /* deparse slots only, INT egress timestamp */
 
 /* START ENTRY AND STACK LIMITS */
 #define PPU_START_STATE_LSB     0u

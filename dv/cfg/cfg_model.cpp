@@ -201,15 +201,22 @@ int check_positions() {
                    ppu_parinfo_stage(0x8001121Bu) == 0xBu && ppu_parinfo_part(0x8001121Bu) == 1u &&
                        ppu_parinfo_index(0x8001121Bu) == 0x12u && ppu_parinfo_bank(0x8000121Bu) == 0u);
   errors += report("map", "count", PPU_REG_COUNT(15) == 0x43Cu);
-  errors += report("map", "ptp_missed", PPU_REG_COUNT(PPU_CNT_PTP_MISSED) == 0x440u && PPU_COUNTERS == 17u);
+  errors += report("map", "ptp_missed", PPU_REG_COUNT(PPU_CNT_PTP_MISSED) == 0x440u);
+  errors += report("map", "int_missed", PPU_REG_COUNT(PPU_CNT_INT_MISSED) == 0x444u && PPU_CNT_INT_MISSED == 17u);
+  errors += report("map", "counters", PPU_COUNTERS == 18u);
   errors += report("map", "ptp_delay", PPU_REG_PTP_DELAY_LO == 0x030u && PPU_REG_PTP_DELAY_HI == 0x034u);
   errors += report("map", "ptp_byte_time", PPU_REG_PTP_BYTE_TIME == 0x038u);
+  errors += report("map", "ts_egress_delay", PPU_REG_TS_EGRESS_DELAY == 0x03Cu);
+  errors += report("int", "ts_egress_delay_reset", PPU_TS_EGRESS_DELAY_RESET == 0u);
+  errors += report("int", "field_bytes", PPU_INT_LAT_BYTES == 4u && PPU_INT_TS_BYTES == 8u);
   errors += report("ptp", "byte_time_reset", PPU_PTP_BYTE_TIME_RESET == 0x051EB852u);
   errors += report("ptp", "delay_words", ppu_ptp_delay_lo(-2) == 0xFFFFFFFEu && ppu_ptp_delay_hi(-2) == 0xFFFFFFFFu &&
                                              ppu_ptp_delay_lo(0x123456789ABCDEF0ll) == 0x9ABCDEF0u &&
                                              ppu_ptp_delay_hi(0x123456789ABCDEF0ll) == 0x12345678u);
-  errors += report("cnt_clear", "all", PPU_CNT_CLEAR_ALL == 0x1FFFFu && PPU_CNT_CLEAR_BIT(PPU_CNT_PTP_MISSED) == 0x10000u);
+  errors += report("cnt_clear", "all", PPU_CNT_CLEAR_ALL == 0x3FFFFu && PPU_CNT_CLEAR_BIT(PPU_CNT_PTP_MISSED) == 0x10000u &&
+                                           PPU_CNT_CLEAR_BIT(PPU_CNT_INT_MISSED) == 0x20000u);
   errors += report("dp_slot", "csum_kind ptp", PPU_CK_PTP == 9u);
+  errors += report("dp_slot", "csum_kind int", PPU_CK_INT_LAT == 10u && PPU_CK_INT_TS == 11u);
   errors += report("map", "dp1", PPU_REG_DP(1, 199) == 0x1B1Cu);
   errors += report("map", "rdbk", PPU_REG_RDBK(63) == 0x2FCu);
   errors += report("map", "dp_slot", PPU_DP_SLOT_WORD(31) == 198u);

@@ -33,6 +33,7 @@ module tb_cfg #(
   localparam logic [15:0] A_PTP_LO      = 16'h0030;
   localparam logic [15:0] A_PTP_HI      = 16'h0034;
   localparam logic [15:0] A_PTP_BT      = 16'h0038;
+  localparam logic [15:0] A_TS_DELAY    = 16'h003C;
   localparam logic [15:0] A_STAGE       = 16'h0100;
   localparam logic [15:0] A_RDBK        = 16'h0200;
   localparam logic [15:0] A_COUNT       = 16'h0400;
@@ -42,12 +43,13 @@ module tb_cfg #(
   localparam logic [1:0]  SLVERR        = 2'd2;
   localparam int          WATCHDOG      = 200000;
   localparam int          LANE_LATENCY  = 55;  // slot issue to readback return
-  localparam int          COUNT_WORDS   = 17;  // counters 0 to 16
+  localparam int          COUNT_WORDS   = 18;  // counters 0 to 17
+  localparam int          INT_MISSED    = 17;
   localparam logic [31:0] PTP_BT_INIT   = 32'h051E_B852;
 
   typedef enum int {
     K_ID, K_STATUS, K_IRQ_STATUS, K_IRQ_ENABLE, K_PARITY_INFO, K_DP_CTRL, K_CNT_CLEAR, K_CMD,
-    K_PTP_LO, K_PTP_HI, K_PTP_BT, K_STAGE, K_RDBK, K_COUNT, K_DP, K_NONE
+    K_PTP_LO, K_PTP_HI, K_PTP_BT, K_TS_DELAY, K_STAGE, K_RDBK, K_COUNT, K_DP, K_NONE
   } kind_e;
 
   // CLOCK, RESET AND DUT
@@ -105,12 +107,13 @@ module tb_cfg #(
         'h30: return K_PTP_LO;
         'h34: return K_PTP_HI;
         'h38: return K_PTP_BT;
+        'h3C: return K_TS_DELAY;
         default: return K_NONE;
       endcase
     end
     if (byte_addr >= 'h0100 && byte_addr <= 'h01FC) return K_STAGE;
     if (byte_addr >= 'h0200 && byte_addr <= 'h02FC) return K_RDBK;
-    if (byte_addr >= 'h0400 && byte_addr <= 'h0440) return K_COUNT;
+    if (byte_addr >= 'h0400 && byte_addr <= 'h0444) return K_COUNT;
     if (byte_addr >= 'h1000 && byte_addr <= 'h131C) return K_DP;
     if (byte_addr >= 'h1800 && byte_addr <= 'h1B1C) return K_DP;
     return K_NONE;
@@ -307,9 +310,11 @@ module tb_cfg #(
     return (r < 6) ? 2'd0 : 2'($urandom_range(1, 3));
   endfunction
 
-  // Up to four PTP packets can leave in one egress beat
+  // Up to four PTP or INT packets can leave in one egress beat
   bit         ptp_missed_hold  = 1'b0;
   logic [2:0] ptp_missed_level = '0;
+  bit         int_missed_hold  = 1'b0;
+  logic [2:0] int_missed_level = '0;
 
   function automatic logic [2:0] draw_missed();
     int r = $urandom_range(0, 9);
@@ -331,7 +336,7 @@ module tb_cfg #(
     evt_bus.hq_overflow = '0; evt_bus.tbl_parity = '0; evt_bus.par_stage = '0; evt_bus.par_table = PT_TCAM;
     evt_bus.par_index = '0; evt_bus.phvs_out = '0; evt_bus.err_class = '0; evt_bus.pkts_out = '0;
     evt_bus.dp_err = '0; evt_bus.mau_mismatch = '0; evt_bus.drops = '0; evt_bus.par_bank = 1'b0;
-    evt_bus.ptp_missed = '0;
+    evt_bus.ptp_missed = '0; evt_bus.int_missed = '0;
     dcfg_bus.switch_done = 1'b0;
     forever begin
       @(negedge clk);
@@ -347,6 +352,7 @@ module tb_cfg #(
       evt_bus.mau_mismatch  <= traffic ? draw2() : burst ? 2'd1 : '0;
       evt_bus.drops         <= traffic ? draw2() : burst ? 2'd1 : '0;
       evt_bus.ptp_missed    <= ptp_missed_hold ? ptp_missed_level : traffic ? draw_missed() : burst ? 3'd4 : '0;
+      evt_bus.int_missed    <= int_missed_hold ? int_missed_level : traffic ? draw_missed() : burst ? 3'd4 : '0;
       for (int c = 0; c < ERR_CLASSES; c++) evt_bus.err_class[c] <= traffic ? draw2() : burst ? 2'd1 : '0;
       evt_bus.par_stage     <= 4'($urandom_range(0, 11));
       evt_bus.par_table     <= par_table_e'($urandom_range(0, 2));
@@ -369,6 +375,11 @@ module tb_cfg #(
   int                        ptp_delay_changes = 0;
   int                        ptp_bt_changes = 0;
   int                        ptp_partial_writes = 0;
+  logic [31:0]               m_ts_delay;
+  int                        ts_delay_changes = 0;
+  int                        ts_partial_writes = 0;
+  int                        int_missed_seen [5] = '{0, 0, 0, 0, 0};
+  int                        int_clear_meets = 0;  // INT_MISSED cleared in a cycle with an event
   logic [6:0]                m_irq_status;
   logic [6:0]                m_irq_status_reg;  // IRQ_STATUS as read, a cycle behind the events
   logic [6:0]                m_irq_enable;
@@ -466,6 +477,7 @@ module tb_cfg #(
     m_ptp_staged  = '0;
     m_ptp_delay   = '0;
     m_ptp_bt      = PTP_BT_INIT;
+    m_ts_delay    = '0;
     m_irq_status  = '0;
     m_irq_status_reg = '0;
     m_irq_enable  = '0;
@@ -496,7 +508,7 @@ module tb_cfg #(
       logic [6:0]  irq_clear;
       bit          want_switch;
       bit          want_force;
-      logic [16:0] cnt_clear;
+      logic [COUNT_WORDS-1:0] cnt_clear;
       int          inc [COUNT_WORDS];
       bit          changed;
       irq_clear   = '0;
@@ -518,6 +530,8 @@ module tb_cfg #(
         fail($sformatf("PTP delay to the deparser %h, expected %h", dcfg_bus.ptp_delay, m_ptp_delay));
       if (dcfg_bus.ptp_byte_time !== m_ptp_bt)
         fail($sformatf("PTP byte time to the deparser %h, expected %h", dcfg_bus.ptp_byte_time, m_ptp_bt));
+      if (dcfg_bus.ts_egress_delay !== m_ts_delay)
+        fail($sformatf("TS_EGRESS_DELAY to the deparser %h, expected %h", dcfg_bus.ts_egress_delay, m_ts_delay));
 
       // STATUS takes the bank bits in the cycle after its read address
       if (m_status_look) begin
@@ -578,6 +592,14 @@ module tb_cfg #(
             if (byte_time != m_ptp_bt) ptp_bt_changes++;
             m_ptp_bt    = byte_time;
             m_exp_bresp = OKAY;
+          end
+          K_TS_DELAY: begin
+            automatic logic [31:0] ts_delay;
+            ts_delay = (m_ts_delay & ~strobe_mask(m_wstrb)) | data;
+            if (ts_delay != m_ts_delay) ts_delay_changes++;
+            m_ts_delay  = ts_delay;
+            m_exp_bresp = OKAY;
+            if (m_wstrb != 4'hF && m_wstrb != 4'h0) ts_partial_writes++;
           end
           K_DP_CTRL: begin
             automatic int outcome = cfg_ctrl_outcome(int'(data), int'(dcfg_bus.pending));
@@ -662,7 +684,11 @@ module tb_cfg #(
       inc[CNT_DROPS]         = int'(evt_bus.drops);
       inc[CNT_TBL_PARITY]    = int'(evt_bus.tbl_parity);
       inc[CNT_PTP_MISSED]    = int'(evt_bus.ptp_missed);
+      inc[INT_MISSED]        = int'(evt_bus.int_missed);
       if (inc[CNT_TBL_PARITY] > 7) parity_wide_cycles++;
+      if (inc[INT_MISSED] <= 4) int_missed_seen[inc[INT_MISSED]]++;
+      else fail($sformatf("bench drove %0d INT_MISSED events in one cycle", inc[INT_MISSED]));
+      if (cnt_clear[INT_MISSED] && inc[INT_MISSED] != 0) int_clear_meets++;
       for (int c = 0; c < COUNT_WORDS; c++) begin
         if (cnt_clear[c] || inc[c] != 0) changed = 1'b1;
         m_count[c] = cnt_clear[c] ? 32'(inc[c]) : m_count[c] + 32'(inc[c]);
@@ -727,6 +753,7 @@ module tb_cfg #(
           K_PTP_LO:      m_exp_rdata = m_ptp_delay[31:0];
           K_PTP_HI:      m_exp_rdata = m_ptp_delay[63:32];
           K_PTP_BT:      m_exp_rdata = m_ptp_bt;
+          K_TS_DELAY:    m_exp_rdata = m_ts_delay;
           K_COUNT: begin
             m_exp_rdata = m_count[word - 'h100];
             m_exact     = (cycle - m_last_change > 3);
@@ -957,6 +984,7 @@ module tb_cfg #(
     read_check(A_PTP_LO);
     read_check(A_PTP_HI);
     read_check(A_PTP_BT);
+    read_check(A_TS_DELAY);
     for (int c = 0; c < COUNT_WORDS; c++) read_check(A_COUNT + 16'(4 * c));
   endtask
 
@@ -1088,7 +1116,7 @@ module tb_cfg #(
       end
       quiet_check();
       axi_write(A_IRQ_STATUS, $urandom);
-      axi_write(A_CNT_CLEAR, 32'h0001FFFF);
+      axi_write(A_CNT_CLEAR, 32'h0003FFFF);
       quiet_check();
     end
   endtask
@@ -1448,9 +1476,11 @@ module tb_cfg #(
   task automatic ptp_take_timing(logic [15:0] addr, logic [31:0] value);
     logic [63:0] delay_before;
     logic [31:0] byte_time_before;
+    logic [31:0] ts_delay_before;
     @(negedge clk);
     delay_before     = dcfg_bus.ptp_delay;
     byte_time_before = dcfg_bus.ptp_byte_time;
+    ts_delay_before  = dcfg_bus.ts_egress_delay;
     axi.awvalid <= 1'b1;
     axi.awaddr  <= addr;
     axi.wvalid  <= 1'b1;
@@ -1459,8 +1489,9 @@ module tb_cfg #(
     axi.bready  <= 1'b1;
     @(posedge clk);
     if (!(axi.awready && axi.wready)) fail("idle port refused a write");
-    if (dcfg_bus.ptp_delay !== delay_before || dcfg_bus.ptp_byte_time !== byte_time_before)
-      fail("PTP settings changed in the cycle their write was taken");
+    if (dcfg_bus.ptp_delay !== delay_before || dcfg_bus.ptp_byte_time !== byte_time_before ||
+        dcfg_bus.ts_egress_delay !== ts_delay_before)
+      fail("PTP or INT settings changed in the cycle their write was taken");
     @(negedge clk);
     axi.awvalid <= 1'b0;
     axi.wvalid  <= 1'b0;
@@ -1471,6 +1502,9 @@ module tb_cfg #(
     if (addr == A_PTP_BT && dcfg_bus.ptp_byte_time !== value)
       fail($sformatf("PTP byte time %h two cycles after its write, expected %h",
                      dcfg_bus.ptp_byte_time, value));
+    if (addr == A_TS_DELAY && dcfg_bus.ts_egress_delay !== value)
+      fail($sformatf("TS_EGRESS_DELAY %h two cycles after its write, expected %h",
+                     dcfg_bus.ts_egress_delay, value));
     while (!axi.bvalid) @(posedge clk);
     @(negedge clk);
     axi.bready <= 1'b0;
@@ -1479,12 +1513,14 @@ module tb_cfg #(
   // Counter 16 counts up to four events a cycle and has its own clear bit.
   task automatic test_ptp_missed();
     logic [31:0] parity_count;
+    logic [31:0] int_count;
     traffic = 1'b0;
     idle(6);
     axi_write(A_CNT_CLEAR, 32'h0001_0000);
     idle(6);
     expect_read(A_COUNT + 16'h40, 32'd0, "PTP_MISSED after its clear");
     axi_read(A_COUNT + 16'h3C, parity_count);
+    axi_read(A_COUNT + 16'h44, int_count);
 
     @(posedge clk);
     ptp_missed_hold  = 1'b1;
@@ -1498,6 +1534,7 @@ module tb_cfg #(
     idle(8);
     expect_read(A_COUNT + 16'h40, 32'd106, "PTP_MISSED after 106 events");
     expect_read(A_COUNT + 16'h3C, parity_count, "TBL_PARITY while only PTP_MISSED counted");
+    expect_read(A_COUNT + 16'h44, int_count, "INT_MISSED while only PTP_MISSED counted");
 
     axi_write(A_CNT_CLEAR, 32'h0000_FFFF);
     idle(6);
@@ -1505,8 +1542,101 @@ module tb_cfg #(
     axi_write(A_CNT_CLEAR, 32'h0001_0000);
     idle(6);
     expect_read(A_COUNT + 16'h40, 32'd0, "PTP_MISSED after CNT_CLEAR bit 16");
-    read_check(A_COUNT + 16'h44);
+  endtask
+
+  // TS_EGRESS_DELAY is a plain 32-bit word with byte strobes, in use two
+  // cycles after its write is taken, and reset to zero.
+  task automatic test_ts_delay();
+    axi_write(A_TS_DELAY, 32'hFFFF_F000);
+    expect_read(A_TS_DELAY, 32'hFFFF_F000, "TS_EGRESS_DELAY written negative");
+    idle(2);
+    if (dcfg_bus.ts_egress_delay !== 32'hFFFF_F000)
+      fail($sformatf("TS_EGRESS_DELAY to the deparser %h, expected fffff000", dcfg_bus.ts_egress_delay));
+    axi_write(A_TS_DELAY, 32'h1234_5678, 4'b0101);
+    expect_read(A_TS_DELAY, 32'hFF34_F078, "TS_EGRESS_DELAY after a write of bytes 0 and 2");
+    axi_write(A_TS_DELAY, 32'h0000_0000, 4'b1000);
+    expect_read(A_TS_DELAY, 32'h0034_F078, "TS_EGRESS_DELAY after a write of byte 3");
+    axi_write(A_TS_DELAY, 32'hFFFF_FFFF, 4'b0000);
+    expect_read(A_TS_DELAY, 32'h0034_F078, "TS_EGRESS_DELAY after a write with no strobe");
+    axi_write(A_TS_DELAY, 32'h8000_0001, 4'b1001);
+    expect_read(A_TS_DELAY, 32'h8034_F001, "TS_EGRESS_DELAY after a write of bytes 0 and 3");
+    if (last_rresp !== OKAY) fail("TS_EGRESS_DELAY read did not answer OKAY");
+    axi_write(A_TS_DELAY, $urandom);
+    if (last_bresp !== OKAY) fail("TS_EGRESS_DELAY write did not answer OKAY");
+    expect_read(A_PTP_BT, m_ptp_bt, "PTP_BYTE_TIME after TS_EGRESS_DELAY writes");
+    expect_read(A_PTP_HI, m_ptp_delay[63:32], "PTP_DELAY_HI after TS_EGRESS_DELAY writes");
+    for (int n = 0; n < 12; n++) begin
+      axi_write(A_TS_DELAY, $urandom, 4'($urandom));
+      if ($urandom_range(0, 1)) read_check(A_TS_DELAY);
+    end
+  endtask
+
+  // Counter 17 takes 0 to 4 events a cycle and restarts at the events of
+  // the cycle in which CNT_CLEAR bit 17 takes effect.
+  task automatic test_int_missed();
+    logic [31:0] ptp_count;
+    logic [ 1:0] resp;
+    traffic = 1'b0;
+    idle(6);
+    axi_write(A_CNT_CLEAR, 32'h0002_0000);
+    idle(6);
+    expect_read(A_COUNT + 16'h44, 32'd0, "INT_MISSED after its clear");
+    axi_read(A_COUNT + 16'h40, ptp_count);
+
+    @(posedge clk);
+    int_missed_hold  = 1'b1;
+    int_missed_level = 3'd4;
+    repeat (20) @(posedge clk);
+    for (int level = 3; level >= 0; level--) begin
+      int_missed_level = 3'(level);
+      @(posedge clk);
+    end
+    int_missed_hold = 1'b0;
+    idle(8);
+    expect_read(A_COUNT + 16'h44, 32'd86, "INT_MISSED after 86 events");
+    expect_read(A_COUNT + 16'h40, ptp_count, "PTP_MISSED while only INT_MISSED counted");
+
+    axi_write(A_CNT_CLEAR, 32'h0001_FFFF);
+    idle(6);
+    expect_read(A_COUNT + 16'h44, 32'd86, "INT_MISSED after a clear of counters 0 to 16");
+
+    // A clear taken while every cycle has events. The write is taken at one
+    // edge and takes effect in the next cycle, whose events are the first
+    // ones counted.
+    for (int level = 1; level <= 4; level++) begin
+      int held = $urandom_range(0, 12);
+      @(posedge clk);
+      int_missed_hold  = 1'b1;
+      int_missed_level = 3'(level);
+      idle(3);
+      @(negedge clk);
+      axi.awvalid <= 1'b1;
+      axi.awaddr  <= A_CNT_CLEAR;
+      axi.wvalid  <= 1'b1;
+      axi.wdata   <= 32'h0002_0000;
+      axi.wstrb   <= 4'b0100;
+      @(posedge clk);
+      if (!(axi.awready && axi.wready)) fail("idle port refused a write");
+      @(negedge clk);
+      axi.awvalid <= 1'b0;
+      axi.wvalid  <= 1'b0;
+      @(posedge clk);
+      repeat (held) @(posedge clk);
+      int_missed_hold = 1'b0;
+      b_take(resp);
+      if (resp !== OKAY) fail("CNT_CLEAR write did not answer OKAY");
+      idle(8);
+      expect_read(A_COUNT + 16'h44, 32'(level * (held + 1)),
+                  $sformatf("INT_MISSED cleared with %0d events a cycle, then %0d more cycles", level, held));
+    end
+
+    read_check(A_COUNT + 16'h48);
     if (last_rresp !== SLVERR) fail("the word after the last counter did not answer SLVERR");
+    axi_write(A_COUNT + 16'h44, 32'h0);
+    if (last_bresp !== SLVERR) fail("a write to INT_MISSED did not answer SLVERR");
+    axi_write(A_CNT_CLEAR, 32'h0002_0000);
+    idle(6);
+    expect_read(A_COUNT + 16'h44, 32'd0, "INT_MISSED after CNT_CLEAR bit 17");
   endtask
 
   // Reset with a CMD waiting, a read in flight and events running
@@ -1515,6 +1645,7 @@ module tb_cfg #(
     axi_write(A_PTP_HI, 32'h1234_5678);
     axi_write(A_PTP_LO, 32'hCAFE_F00D);
     axi_write(A_PTP_BT, 32'h0000_0001);
+    axi_write(A_TS_DELAY, 32'hC0DE_0042);
     grant_pct = 0;
     traffic   = 1'b1;
     draw_entry(0, 3);
@@ -1543,6 +1674,7 @@ module tb_cfg #(
     check_reset_values();
     expect_read(A_PTP_BT, PTP_BT_INIT, "PTP_BYTE_TIME after reset");
     expect_read(A_PTP_LO, 32'h0, "PTP_DELAY_LO after reset");
+    expect_read(A_TS_DELAY, 32'h0, "TS_EGRESS_DELAY after reset");
     axi_write(A_PTP_HI, 32'h7777_0000);
     idle(2);
     expect_delay(64'h7777_0000_0000_0000, "high word alone after reset");
@@ -1590,7 +1722,7 @@ module tb_cfg #(
     irq_timing();
     for (int offset = -1; offset <= 1; offset++) begin
       collide(A_IRQ_STATUS, 32'h7F, offset);
-      collide(A_CNT_CLEAR, 32'h1FFFF, offset);
+      collide(A_CNT_CLEAR, 32'h3FFFF, offset);
     end
     phase("PTP settings");
     test_ptp_words();
@@ -1600,6 +1732,11 @@ module tb_cfg #(
     ptp_take_timing(A_PTP_HI, $urandom);
     ptp_take_timing(A_PTP_BT, $urandom);
     test_ptp_missed();
+    phase("INT settings");
+    test_ts_delay();
+    same_cycle(A_TS_DELAY, $urandom);
+    ptp_take_timing(A_TS_DELAY, $urandom);
+    test_int_missed();
     phase("deparse banks");
     test_dp(120);
     phase("configuration banks");
@@ -1638,6 +1775,11 @@ module tb_cfg #(
     if (ptp_delay_changes < 8 || ptp_bt_changes < 4 || ptp_partial_writes < 4)
       fail($sformatf("too few PTP writes: %0d delay changes, %0d byte time changes, %0d partial",
                      ptp_delay_changes, ptp_bt_changes, ptp_partial_writes));
+    if (ts_delay_changes < 8 || ts_partial_writes < 4)
+      fail($sformatf("too few TS_EGRESS_DELAY writes: %0d changes, %0d partial", ts_delay_changes, ts_partial_writes));
+    for (int level = 0; level <= 4; level++)
+      if (int_missed_seen[level] == 0) fail($sformatf("no cycle had %0d INT_MISSED events", level));
+    if (int_clear_meets < 4) fail($sformatf("INT_MISSED cleared in a cycle with events only %0d times", int_clear_meets));
     $display("cfg: %0d reads checked, %0d left unchecked in traffic, %0d writes, %0d slots, closest slots %0d cycles",
              reads_checked, reads_skipped, writes_checked, issues, min_gap);
     $display("cfg: %0d irq changes checked, %0d cycles with more than 7 parity detections", irq_changes,
@@ -1646,6 +1788,8 @@ module tb_cfg #(
              old_bank_refusals, switch_count, force_count, switch_ends);
     $display("cfg: %0d PTP delay changes, %0d byte time changes, %0d partial PTP writes",
              ptp_delay_changes, ptp_bt_changes, ptp_partial_writes);
+    $display("cfg: %0d TS_EGRESS_DELAY changes, %0d partial, %0d INT_MISSED clears meeting events",
+             ts_delay_changes, ts_partial_writes, int_clear_meets);
     if (errors == 0) $display("TEST PASSED");
     $finish;
   end
