@@ -45,6 +45,7 @@ module cfg_formal
     input  logic       [           1:0]             evt_mau_mismatch,
     input  logic       [           1:0]             evt_drops,
     input  logic       [           2:0]             evt_ptp_missed,
+    input  logic       [           2:0]             evt_int_missed,
     // AXI slave outputs, for the path check
     output logic                                    awready,
     output logic                                    wready,
@@ -116,6 +117,7 @@ module cfg_formal
     evt.mau_mismatch = evt_mau_mismatch;
     evt.drops = evt_drops;
     evt.ptp_missed = evt_ptp_missed;
+    evt.int_missed = evt_int_missed;
   end
 
   ppu_cfg u_cfg (
@@ -302,6 +304,16 @@ module cfg_formal
     end
   end
 `elsif CFG_COVER
+  // Reads of INT_MISSED, for the cover that it counts and reads back
+  localparam logic [AXI_ADDR_W-1:0] INT_MISSED_ADDR = 16'h0444;
+
+  logic int_missed_read_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) int_missed_read_q <= 1'b0;
+    else if (ar_fire) int_missed_read_q <= araddr[AXI_ADDR_W-1:2] == INT_MISSED_ADDR[AXI_ADDR_W-1:2];
+  end
+
   always_comb begin
     if (check) begin
       c_write_answered : cover (b_fire && past_bvalid_q && !past_bready_q);
@@ -312,6 +324,8 @@ module cfg_formal
       c_force : cover (dcfg.force_req);
       c_ptp_delay : cover (dcfg.ptp_delay[63:32] != '0 && dcfg.ptp_delay[31:0] != '0);
       c_ptp_byte_time : cover (dcfg.ptp_byte_time != PTP_BT_RESET);
+      c_ts_egress_delay : cover (dcfg.ts_egress_delay[31] && dcfg.ts_egress_delay[7:0] != '0);
+      c_int_missed_read : cover (r_fire && int_missed_read_q && rresp == RESP_OKAY && rdata > 32'd7);
     end
   end
 `else
