@@ -59,7 +59,8 @@ ppu_xtr    64-byte Benes extraction into one PHV slice (c4 to c6)
 ppu_csum   IPv4 verify and checksum state (parse), checksum rewrite (deparse)
 ppu_phv    Merge of the stage results, metadata, L4 body sums
 ppu_dprs   Bank state, deparse programs, header engines, realigner
-ppu_cfg    AXI4-Lite registers, commits, readback, counters, interrupt
+ppu_cfg    AXI4-Lite registers, commits, readback, counters, interrupt,
+           PTP and INT settings
 ppu_ram    RAM wrappers and macro mapping
 ========== ==============================================================
 
@@ -172,12 +173,12 @@ Unit                Contents
 =================== ==============================================================
 ppu_dprs_eng_tmpl   Input register, Benes columns into the template image, emit
                     flags and length bytes, the bank up to stage 4, the read of
-                    the PTP correctionField from the image
+                    the PTP correctionField or the INT fields from the image
 ppu_dprs_eng_region Slot lengths and capacity, prefix sums, slot boundaries, the
                     compaction ppu_dprs_cmp
 ppu_dprs_eng_csum   Control pipeline, checksum slot picks and positions, PTP
-                    times, slot and job, the checksum rewrite ppu_csum_upd, the
-                    record
+                    and INT slots, times and job, the checksum rewrite
+                    ppu_csum_upd, the record
 =================== ==============================================================
 
 =================== =================== ==================================================
@@ -185,8 +186,9 @@ Interface           From, to            Signals (stage)
 =================== =================== ==================================================
 ppu_tmpl_if         template, region    emit flags and length bytes (1), bank (1, 2),
                                         no-program flag (3), template image (5)
-ppu_tmpl_read_if    template, checksum  bank (2, 4), field position (5, back to the
-                                        template unit), field bytes (6)
+ppu_tmpl_read_if    template, checksum  bank (2, 4), field positions (5, back to the
+                                        template unit), field bytes (6), for the
+                                        correctionField or the INT fields
 ppu_region_if       region, checksum    emit flags (2), prefix sums, slot lengths, header
                                         length and error (4), region (8)
 =================== =================== ==================================================
@@ -225,8 +227,9 @@ ppu_dprs_rlgn_store  Segment store and job table with their write stage, the
                      window reads and the reads at the plan register
 ppu_dprs_rlgn_plan   Job window counts, plan positions and state, slot
                      assignment, plan register and release pointers
-ppu_dprs_rlgn_output Funnels, header and body byte counts, funnel register, PTP
-                     wire offset, byte select, beat register and skid buffer
+ppu_dprs_rlgn_output Funnels, header and body byte counts, funnel register, wire
+                     offset of each time job, byte select, beat register with
+                     the job word sums, skid buffer
 ==================== ==========================================================
 
 The store does every read of its own arrays, so only the selected segments
@@ -244,7 +247,9 @@ ppu_dprs_rlgn_window_if store, plan    Head and release pointers from the plan, 
                                        pointers.
 ppu_dprs_rlgn_plan_if   plan, store,   Plan register, and the store segment pair, job
                         output         fields and header chunk read at each slot
-ppu_dprs_rlgn_egress_if output, core   Egress beat out of the skid buffer
+ppu_dprs_rlgn_egress_if output, core   Egress beat out of the skid buffer, with the
+                                       time job (``ptp_job_t``) and word sums
+                                       (``job_sum_t``) of each SOP
 ======================= ============== ==================================================
 
 The output unit drives ``advance``, the room in the skid buffer that moves
@@ -344,6 +349,58 @@ Only the innermost written checksum is adjusted. The outer UDP checksum of
 a tunnel also covers the inner checksum word, whose change cancels the
 field's modulo 0xFFFF, so adjusting both would break the outer one.
 
+In-band telemetry
+-----------------
+
+The block writes the two INT-MD fields that only the egress can know, the
+hop latency and the egress timestamp. The rest of an INT hop (the shim, the
+metadata header, the other fields and the length updates) is ordinary
+deparse program work. We carry an INT request in the same per-packet time
+job as a PTP update, so the header engines, the realigner and the egress
+register each keep one path, and the job's ``kind`` (``JOB_PTP`` or
+``JOB_INT``) says which fields it writes. As for PTP, every term that does
+not depend on the egress time is formed before the egress.
+
+- Each header engine finds the latency slot (the first emitted slot of kind
+  10) and the timestamp slot (the first emitted slot of kind 11) with the
+  same static select as the PTP slot, and writes a field only when its slot
+  is emitted at 4 or 8 bytes or more. It forms ``base``, which is
+  ``TS_EGRESS_DELAY`` extended by its sign to 64 bits, and ``lat_base =
+  PTP_DELAY - I`` modulo 2^64, with both settings taken when the return is
+  accepted. It picks the checksum word by the PTP rule, ahead of the first
+  written INT field, and forms ``csum_part = sum(~C, ~M)``, where ``M`` is
+  the sum of the template's words of every field written. It also sets
+  ``int_miss`` for the ``INT_MISSED`` count.
+- The realigner's output unit adds the wire offset ``floor(B x byte_time /
+  2^16)`` of the bytes ahead of each SOP to ``base`` and, for an INT job,
+  to ``lat_base``. Its beat register forms the job's word sums
+  (``job_sum_t``). A PTP job takes the sum of all four words of ``base``,
+  and an INT job the sum of words 3 to 1 of ``base`` and of words 2 and 1
+  of ``lat_base``, which are the words that reach the fields.
+- In the egress register each patch unit and the held set carry an 8-byte
+  field (the correctionField or the egress timestamp) and a 4-byte field
+  (the hop latency). Every cycle they add the registered ``ts`` to ``base``
+  and to ``lat_base``. The timestamp is bits 63:16 of the first sum. The
+  latency is bits 47:16 of the second, clamped to 0 when the sum is
+  negative and to ``0xFFFFFFFF`` at 2^48 and above.
+- The sum units of the egress register form the adjusted checksum from the
+  word sums of the job and of ``ts``. Each add is split at bit 16, so a
+  field's word sum comes from its operands' words above bit 16 and the
+  carry out of the low column, and the dropped low word never enters it
+  (design review I1). A clamped latency sums to zero in ones' complement.
+  The clamp flags are formed ahead for each value of the carry into bit 48,
+  and the carry picks one, which keeps the clamp off the long add.
+
+A packet that asks for both PTP and INT gets the PTP update alone and
+counts in ``INT_MISSED``. A UDP checksum of zero counts as not written on
+IPv4 and IPv6 alike, so the enclosing written checksum takes the adjustment
+(design review I2).
+
+The register port holds ``TS_EGRESS_DELAY`` and passes it to the deparser
+on ``ppu_dcfg_if`` next to ``PTP_DELAY``. ``ppu_evt_if`` brings the
+``INT_MISSED`` events, up to four a beat, from the egress register to
+counter 17.
+
 Storage
 -------
 
@@ -358,15 +415,22 @@ Stage results                    158,400 bits                    flops
 Header queue                     16 x 2,146 bits                 flops
 Deparse program                  2 banks x 6,144 bits            flops
 Deparser image pipeline          2 engines x about 52,000 bits   flops
-Header-record queue              18 x 8,503 bits                 1R1W RAM
+Header-record queue              18 x 8,931 bits                 1R1W RAM
 Realigner jobs, records, store   about 135,000 bits              flops
 ================================ =============================== ================
 
 The wide action arrays (45,376 bits each) and the header-record queue are
 over the 4,096-bit limit for flops, so ppu_ram maps them to the PDK's
-macros (72 fakeram7_64x256 and 134 fakeregfile_64x64). The realigner keeps
+macros (72 fakeram7_64x256 and 141 fakeregfile_64x64). The realigner keeps
 its job table in flops, because every cycle reads eight store segments and
 four header regions from it.
+
+A queue entry is the region of both engines (8,193 bits) and their two
+record tails of 369 bits. INT grows the time job (``ptp_job_t``) from 136
+to 214 bits with ``kind``, ``lat_base``, ``field_en``, ``lat_pos``,
+``lat_en`` and ``int_miss``, which widens the tail RAM from 10 to 12
+macros. The entry width and the macro count above are worked out from the
+package types, not taken from synthesis.
 
 Synthesis of the whole block at the slow corner (``make synth``) gave the
 register bits below, 905,127 in all, before the store write stage of the
@@ -390,6 +454,11 @@ Receiver                         18,333
 Deparse program                  12,324
 Register port                    4,544
 ================================ ================
+
+These figures predate INT. From the RTL, INT adds 71 register bits to the
+register port (``TS_EGRESS_DELAY``, counter 17 and its event and clear
+registers) and 78 bits to every time job that the header engines, the
+realigner and the egress register hold.
 
 Flow control
 ------------
