@@ -328,3 +328,47 @@ L2 PTP, since a Sync over UDP and IPv4 is 86 bytes, so four patch units are
 still needed, and that the checksum shortcut must be proved. The shortcut
 is proved equal to the direct RFC 1624 result for every input in
 ``make formal`` (the ``ptp_sum`` tasks).
+
+In-band telemetry
+-----------------
+
+The findings below concern the INT hop latency and egress timestamp that
+the egress writes, and the checksum word that covers them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - The checksum word sums of the shifted and clamped fields included the
+       dropped low word. INT over TCP and IPv4 asking for hop latency, with
+       ``PTP_DELAY - I`` = 0xFFFF_F000_0010_0000, time
+       0x0000_1000_0C25_0000 and wire offset 0x8000: R is 0x0C35_8000, so
+       the field is 0x00000C35 with word sum 0x0C35, but the word sums of
+       the operands less the carry give 0x8C35, and the TCP checksum would
+       be 0x8000 wrong.
+     - High
+     - Each add is split at bit 16. A field's word sum is formed from its
+       operands' words above bit 16 and the carry out of the low column,
+       clamped values sum to zero, and the clamp flags are formed ahead for
+       each value of the carry into bit 48.
+     - ``make formal`` (the ``int_sum`` tasks, the INT sum unit proved
+       equal to a direct RFC 1624 update over the written bytes),
+       ``top_int_arith`` (INT arithmetic corners at the top level).
+   * - I2
+     - The checksum choice treated only a UDP checksum of zero on IPv4 as not
+       written. VXLAN over IPv6 with a computed outer UDP checksum, an inner
+       IPv6 UDP checksum of zero under RFC 6936, and a transit hop asking
+       for hop latency: the inner zero word would be chosen and stay zero,
+       and the outer checksum, the only one that covers the field, would
+       never be adjusted.
+     - Medium
+     - Whether a checksum is written is decided by its value. A UDP
+       checksum of zero on IPv4 or IPv6 passes the adjustment to the
+       enclosing written checksum, for PTP as well as INT.
+     - ``top_int_i2``.
