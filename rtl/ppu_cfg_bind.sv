@@ -41,7 +41,7 @@ bind ppu_cfg ppu_cfg_chk #(
     .ptp_byte_time   (dcfg.ptp_byte_time),
     .ts_egress_delay (dcfg.ts_egress_delay),
     .int_missed      (evt.int_missed),
-    .int_missed_count(counters[CNT_INT_MISSED]),
+    .int_missed_count(counters[ppu_pkg::CNT_INT_MISSED]),
     .irq_level       (|(irq_status & irq_enable_q)),
     .irq             (irq)
 );
