@@ -44,3 +44,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ppu_dprs_rlgn_chk.sv" -match "*'err'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ppu_dprs_rlgn_chk.sv" -match "*'port'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ppu_dprs_rlgn_chk.sv" -match "*'hold'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ppu_dprs_rlgn_chk.sv" -match "*'hnew'*"
+
+// The time job checks of the header engine and realigner checkers read the
+// job's flags and positions. Its bases, byte time and checksum part are
+// checked at the egress register against the sum units.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ppu_dprs_eng_chk.sv" -match "*'job'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ppu_dprs_rlgn_chk.sv" -match "*'job'*"
