@@ -55,6 +55,7 @@ UNIT_TESTS = {
     "ppu_dprs_fnl": "rlgn 1",
     "ppu_dprs_ptp": "rlgn 1",
     "ppu_dprs_ptp_sum": "rlgn 1",
+    "ppu_dprs_int_sum": "rlgn 1",
     "ppu_dprs_prog": "dprs_hdr 1",
     "ppu_dprs_hdr": "dprs_hdr 1",
     "ppu_dprs_eng": "dprs_hdr 1",
