@@ -9,4 +9,7 @@ rtl/ppu_key.sv
 rtl/ppu_tcam.sv
 rtl/ppu_len.sv
 rtl/ppu_stage.sv
+rtl/ppu_parser_entry.sv
+rtl/ppu_parser_dly.sv
+rtl/ppu_parser_end.sv
 rtl/ppu_parser.sv
