@@ -82,6 +82,10 @@ endif
 # which its 9,100 um2 of cells fill to 12%.
 PNR_UTILIZATION_ppu_dprs_rlgn_output = 12
 
+# The parser's lane entry passes whole windows through. Its 9,300 pins need
+# a 266 um square, which its 2,160 um2 of cells fill to 3%.
+PNR_UTILIZATION_ppu_parser_entry = 3
+
 # TIMING REPAIR
 # Hold is repaired with some slack in hand, because the detailed routes add
 # delay that the global routes did not show.
