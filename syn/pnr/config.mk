@@ -86,6 +86,10 @@ PNR_UTILIZATION_ppu_dprs_rlgn_output = 12
 # a 266 um square, which its 2,160 um2 of cells fill to 3%.
 PNR_UTILIZATION_ppu_parser_entry = 3
 
+# The lane end's 10,300 pins need a 294 um square, which its 4,640 um2 of
+# cells fill to 5%.
+PNR_UTILIZATION_ppu_parser_end = 5
+
 # TIMING REPAIR
 # Hold is repaired with some slack in hand, because the detailed routes add
 # delay that the global routes did not show.

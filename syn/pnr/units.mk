@@ -10,7 +10,8 @@
 # the later stages are the same RTL.
 PNR_UNITS ?= ppu_cfg ppu_seg ppu_stage ppu_phv ppu_hq ppu_dprs_pair_pnr ppu_dprs_cmp ppu_csum_upd \
     ppu_dprs_eng ppu_dprs_ptp ppu_dprs_fnl_pnr ppu_dprs_rlgn_skid_pnr \
-    ppu_dprs_rlgn_store ppu_dprs_rlgn_plan ppu_dprs_rlgn_output ppu_parser_dly ppu_parser_entry
+    ppu_dprs_rlgn_store ppu_dprs_rlgn_plan ppu_dprs_rlgn_output ppu_parser_dly ppu_parser_entry \
+    ppu_parser_end
 
 UNIT_FILES_ppu_dprs_pair ?= rtl/common.f rtl/rlgn.f
 UNIT_FILES_ppu_dprs_cmp  ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
