@@ -86,6 +86,10 @@ PNR_UTILIZATION_ppu_dprs_rlgn_output = 12
 # a 266 um square, which its 2,160 um2 of cells fill to 3%.
 PNR_UTILIZATION_ppu_parser_entry = 3
 
+# The deparse programs drive all 12,288 program bits out of the unit, and
+# those pins need a 355 um square, which its 6,700 um2 of cells fill to 5%.
+PNR_UTILIZATION_ppu_dprs_prog_pnr = 5
+
 # The lane end's 10,300 pins need a 294 um square, which its 4,640 um2 of
 # cells fill to 5%.
 PNR_UTILIZATION_ppu_parser_end = 5

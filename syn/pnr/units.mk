@@ -7,11 +7,14 @@
 # out alone too, with their inputs at the port budget. The parser is laid
 # out as its stage and its lane units. Its result delay line unit is laid out
 # at its default length, the 44 cycles of stage 0, and the shorter lines of
-# the later stages are the same RTL.
+# the later stages are the same RTL. The deparse programs are laid out through
+# a wrapper with plain ports. The unit itself leaves the bank status outputs
+# of its register port interface undriven, and the check of its routed
+# netlist against that port ended with no answer after 1,954 s.
 PNR_UNITS ?= ppu_cfg ppu_seg ppu_stage ppu_phv ppu_hq ppu_dprs_pair_pnr ppu_dprs_cmp ppu_csum_upd \
     ppu_dprs_eng ppu_dprs_ptp ppu_dprs_fnl_pnr ppu_dprs_rlgn_skid_pnr \
-    ppu_dprs_rlgn_store ppu_dprs_rlgn_plan ppu_dprs_rlgn_output ppu_parser_dly ppu_parser_entry \
-    ppu_parser_end
+    ppu_dprs_rlgn_store ppu_dprs_rlgn_plan ppu_dprs_rlgn_output ppu_parser_dly ppu_dprs_prog_pnr \
+    ppu_parser_entry ppu_parser_end
 
 UNIT_FILES_ppu_dprs_pair ?= rtl/common.f rtl/rlgn.f
 UNIT_FILES_ppu_dprs_cmp  ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
@@ -21,6 +24,8 @@ UNIT_FILES_ppu_dprs_eng_tmpl   ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
 UNIT_FILES_ppu_dprs_eng_region ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
 UNIT_FILES_ppu_dprs_eng_csum   ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
 UNIT_FILES_ppu_dprs_ptp  ?= rtl/common.f rtl/rlgn.f
+UNIT_FILES_ppu_dprs_prog ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
+UNIT_FILES_ppu_dprs_prog_pnr ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f syn/pnr/ppu_dprs_prog_pnr.f
 
 # The realigner core's store, plan and output units
 UNIT_FILES_ppu_dprs_rlgn_store  ?= rtl/common.f rtl/rlgn.f
