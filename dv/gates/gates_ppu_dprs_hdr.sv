@@ -12,9 +12,10 @@ module ppu_dprs_hdr
     input  dp_slot_t [1:0][      DP_SLOTS-1:0] slots,
     input  logic     [1:0]                     loaded,
 
-    // PTP REGISTERS
-    input logic [    TS_W-1:0] ptp_delay,
-    input logic [PTP_BT_W-1:0] ptp_byte_time
+    // TIME REGISTERS
+    input logic [      TS_W-1:0] ptp_delay,
+    input logic [  PTP_BT_W-1:0] ptp_byte_time,
+    input logic [TS_DELAY_W-1:0] ts_egress_delay
 );
 
   // NETLIST
@@ -33,7 +34,8 @@ module ppu_dprs_hdr
       .slots           (slots),
       .loaded          (loaded),
       .ptp_delay       (ptp_delay),
-      .ptp_byte_time   (ptp_byte_time)
+      .ptp_byte_time   (ptp_byte_time),
+      .ts_egress_delay (ts_egress_delay)
   );
 
   // UNKNOWN VALUES

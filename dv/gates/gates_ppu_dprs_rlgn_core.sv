@@ -60,7 +60,7 @@ module ppu_dprs_rlgn_core
     output logic [                EGRESS_SEGS-1:0][      PORT_W-1:0] tx_port,
     output logic [EGRESS_SEGS*SEGMENT_BYTES*8-1:0]                   tx_data,
     output ptp_job_t [EGRESS_SEGS-1:0]                               tx_ptp,
-    output logic [                EGRESS_SEGS-1:0][            15:0] tx_ptp_sum,
+    output job_sum_t [EGRESS_SEGS-1:0]                               tx_job_sum,
     input  logic                                                     tx_ready,
 
     // EVENTS
@@ -118,7 +118,7 @@ module ppu_dprs_rlgn_core
       .tx_port     (tx_port),
       .tx_data     (tx_data),
       .tx_ptp      (tx_ptp),
-      .tx_ptp_sum  (tx_ptp_sum),
+      .tx_job_sum  (tx_job_sum),
       .tx_ready    (tx_ready),
       .pkts_out    (pkts_out),
       .mismatch    (mismatch),
