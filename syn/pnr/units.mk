@@ -4,7 +4,8 @@
 # in syn/pnr that gives it the core's parameters. The funnel and skid buffer,
 # now inside the output unit, are also laid out alone through wrappers. The
 # compaction network and the checksum update of the header engine are laid
-# out alone too, with their inputs at the port budget. The parser is laid
+# out alone too, with their inputs at the port budget. The header engine is
+# laid out whole and as its template, region and checksum units. The parser is laid
 # out as its stage and its lane units. Its result delay line unit is laid out
 # at its default length, the 44 cycles of stage 0, and the shorter lines of
 # the later stages are the same RTL. The deparse programs are laid out through
@@ -14,7 +15,7 @@
 PNR_UNITS ?= ppu_cfg ppu_seg ppu_stage ppu_phv ppu_hq ppu_dprs_pair_pnr ppu_dprs_cmp ppu_csum_upd \
     ppu_dprs_eng ppu_dprs_ptp ppu_dprs_fnl_pnr ppu_dprs_rlgn_skid_pnr \
     ppu_dprs_rlgn_store ppu_dprs_rlgn_plan ppu_dprs_rlgn_output ppu_parser_dly ppu_dprs_prog_pnr \
-    ppu_parser_entry ppu_parser_end
+    ppu_parser_entry ppu_parser_end ppu_dprs_eng_tmpl ppu_dprs_eng_region ppu_dprs_eng_csum
 
 UNIT_FILES_ppu_dprs_pair ?= rtl/common.f rtl/rlgn.f
 UNIT_FILES_ppu_dprs_cmp  ?= rtl/common.f rtl/lane_dp.f rtl/dprs.f
