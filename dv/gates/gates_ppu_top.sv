@@ -13,6 +13,7 @@ module ppu_top
     input logic [SEGS*SEG_CNT_W-1:0] rx_bytes,
     input logic [          SEGS-1:0] rx_err,
     input logic [   SEGS*PORT_W-1:0] rx_port,
+    input logic [     SEGS*TS_W-1:0] rx_ts,
     input logic [         BUS_W-1:0] rx_data,
     input logic [          TS_W-1:0] ts,
 
@@ -90,6 +91,7 @@ module ppu_top
       .rx_bytes     (rx_bytes),
       .rx_err       (rx_err),
       .rx_port      (rx_port),
+      .rx_ts        (rx_ts),
       .rx_data      (rx_data),
       .ts           (ts),
       .pbw_valid    (pbw_valid),
