@@ -256,6 +256,7 @@ int ppu_meta_compare(const uint32_t *got, const uint32_t *want) {
       {"l4len1", 263, 16},    {"csum_valid", 279, 4}, {"sum0", 283, 16},       {"sum1", 299, 16},
       {"sum2", 315, 16},      {"sum3", 331, 16},      {"egr_port", 347, 8},    {"drop", 355, 1},
       {"bank", 356, 1},       {"ptp", 357, 1},
+      {"int_md", 358, 1},
   };
   int diffs = 0;
   for (const Field &f : fields) {

@@ -34,6 +34,7 @@ void pack_meta(const Meta &m, uint32_t *w) {
   put_bits(w, 355, 1, m.drop);
   put_bits(w, 356, 1, m.bank);
   put_bits(w, 357, 1, m.ptp);
+  put_bits(w, 358, 1, m.int_md);
 }
 
 Meta unpack_meta(const uint32_t *w) {
@@ -57,6 +58,7 @@ Meta unpack_meta(const uint32_t *w) {
   m.drop = get_bits(w, 355, 1);
   m.bank = static_cast<uint32_t>(get_bits(w, 356, 1));
   m.ptp = get_bits(w, 357, 1);
+  m.int_md = get_bits(w, 358, 1);
   return m;
 }
 
@@ -443,6 +445,46 @@ void model_deparse(const DeparseProgram &program, bool loaded, const uint8_t *ph
     }
   }
 
+  // INT slots and the checksum word ahead of the first written field
+  IntJob &ij = out.int_job;
+  ij.requested = meta.int_md;
+  if (meta.int_md) {
+    const Emitted *latency = nullptr;
+    const Emitted *stamp = nullptr;
+    for (const Emitted &e : first) {
+      if (e.slot->csum_kind == 10) latency = &e;
+      if (e.slot->csum_kind == 11) stamp = &e;
+    }
+    bool latency_ok = latency && latency->length >= 4;
+    bool stamp_ok = stamp && stamp->length >= 8;
+    ij.miss = meta.ptp || (!latency && !stamp) || (latency && !latency_ok) || (stamp && !stamp_ok);
+    if (!meta.ptp && (latency_ok || stamp_ok)) {
+      ij.update = true;
+      int first_index = 1 << 30;
+      if (latency_ok) {
+        ij.latency = true;
+        ij.latency_pos = latency->start;
+        for (int i = 0; i < 4; i++) ij.latency_before = ij.latency_before << 8 | region[latency->start + i];
+        first_index = latency->index;
+      }
+      if (stamp_ok) {
+        ij.stamp = true;
+        ij.stamp_pos = stamp->start;
+        for (int i = 0; i < 8; i++) ij.stamp_before = ij.stamp_before << 8 | region[stamp->start + i];
+        first_index = std::min(first_index, stamp->index);
+      }
+      for (int v = 1; v >= 0 && !ij.csum; v--) {
+        if (!written[v].done || written[v].index >= first_index) continue;
+        ij.csum = true;
+        ij.csum_pos = written[v].at;
+        ij.csum_written = written[v].value;
+        ij.csum_udp = written[v].udp;
+        ij.csum_level = v;
+      }
+    }
+  }
+  for (const Emitted &e : emitted) out.spans.push_back({e.slot->hv_idx, e.start, e.length, e.slot->csum_kind});
+
   // header region, then the buffer bytes from H
   out.bytes = region;
   out.known = known;
@@ -506,6 +548,54 @@ uint64_t ptp_apply(const PtpJob &job, uint64_t egress_time, uint64_t ingress_tim
     }
   }
   return c;
+}
+
+// IN-BAND TELEMETRY
+
+uint16_t int_checksum(uint16_t written, uint64_t words_before, uint64_t words_after, bool udp) {
+  uint16_t c = inv16(fold(static_cast<uint64_t>(inv16(written)) + inv16(fold(words_before)) + fold(words_after)));
+  if (udp && c == 0) c = 0xFFFF;
+  return c;
+}
+
+IntFields int_fields(const IntJob &job, uint64_t egress_time, uint64_t ingress_time, uint64_t delay,
+                     uint32_t egress_delay) {
+  IntFields f;
+  uint64_t r = egress_time - ingress_time + delay;
+  f.residence = static_cast<int64_t>(r);
+  if (f.residence < 0) f.latency = 0;
+  else if (r >= (1ull << 48)) f.latency = 0xFFFFFFFFu;
+  else f.latency = static_cast<uint32_t>(r >> 16);
+  uint64_t g = static_cast<uint64_t>(static_cast<int64_t>(static_cast<int32_t>(egress_delay)));
+  f.stamp = (egress_time + g) >> 16;
+  uint64_t before = 0;
+  uint64_t after = 0;
+  if (job.latency) {
+    before += (job.latency_before >> 16) + (job.latency_before & 0xFFFF);
+    after += (f.latency >> 16) + (f.latency & 0xFFFF);
+  }
+  if (job.stamp) {
+    before += field_words(job.stamp_before);
+    after += field_words(f.stamp);
+  }
+  f.csum = int_checksum(job.csum_written, before, after, job.csum_udp);
+  return f;
+}
+
+IntFields int_apply(const IntJob &job, uint64_t egress_time, uint64_t ingress_time, uint64_t delay,
+                    uint32_t egress_delay, std::vector<uint8_t> &bytes) {
+  IntFields f = int_fields(job, egress_time, ingress_time, delay, egress_delay);
+  if (!job.update) return f;
+  auto put = [&](int pos, int count, uint64_t value) {
+    for (int i = 0; i < count; i++) {
+      size_t at = static_cast<size_t>(pos + i);
+      if (at < bytes.size()) bytes[at] = static_cast<uint8_t>(value >> (8 * (count - 1 - i)));
+    }
+  };
+  if (job.latency) put(job.latency_pos, 4, f.latency);
+  if (job.stamp) put(job.stamp_pos, 8, f.stamp);
+  if (job.csum) put(job.csum_pos, 2, f.csum);
+  return f;
 }
 
 PairAction pairing_action(uint32_t return_id, uint32_t buffer_id) {

@@ -10,7 +10,7 @@
 namespace ppu {
 
 // PHV METADATA
-constexpr int kMetaBits = 358;
+constexpr int kMetaBits = 359;
 constexpr int kMetaWords = 12;
 
 struct Meta {
@@ -32,6 +32,7 @@ struct Meta {
   bool drop = false;
   uint32_t bank = 0;           // configuration bank that parsed the packet
   bool ptp = false;            // correction update asked for by match-action
+  bool int_md = false;         // INT time fields asked for by match-action
 };
 
 void pack_meta(const Meta &meta, uint32_t *words);
@@ -70,9 +71,45 @@ struct PtpJob {
   int csum_level = 0;               // 0 outer, 1 inner
 };
 
+// INT time fields of one kept packet, all but its egress time. A field is
+// written when its slot is usable, and the positions are in the egress packet.
+struct IntJob {
+  bool requested = false;           // the return has int_md set
+  bool update = false;              // at least one field is written
+  bool miss = false;                // counts in INT_MISSED
+  bool latency = false;             // hop latency written
+  int latency_pos = 0;
+  uint32_t latency_before = 0;      // as the template has it
+  bool stamp = false;               // egress timestamp written
+  int stamp_pos = 0;
+  uint64_t stamp_before = 0;
+  bool csum = false;
+  int csum_pos = 0;
+  uint16_t csum_written = 0;
+  bool csum_udp = false;
+  int csum_level = 0;
+};
+
+// Values of the INT fields for one take
+struct IntFields {
+  uint32_t latency = 0;
+  uint64_t stamp = 0;
+  int64_t residence = 0;            // R
+  uint16_t csum = 0;
+};
+
+struct SlotSpan {
+  int hv_idx;
+  int start;                        // first byte in the new header region
+  int length;
+  int csum_kind;
+};
+
 struct DeparseOut {
   int status = kSent;
   PtpJob ptp;
+  IntJob int_job;
+  std::vector<SlotSpan> spans;      // emitted slots in emit order
   std::vector<uint8_t> bytes;       // egress packet, padded to 60
   std::vector<uint8_t> known;       // 0 where the byte comes from an unmapped template byte
   uint32_t port = 0;
@@ -101,6 +138,17 @@ uint64_t ptp_egress_time(uint64_t ts_lag, uint32_t bytes_ahead, uint32_t byte_ti
 uint64_t ptp_apply(const PtpJob &job, uint64_t egress_time, uint64_t ingress_time, uint64_t delay,
                    std::vector<uint8_t> &bytes);
 uint16_t ptp_checksum(uint16_t written, uint64_t before, uint64_t after, bool udp);
+
+// IN-BAND TELEMETRY
+// R = E - I + D, latency 0 for R < 0, all ones from 2^48, else R / 2^16, and
+// the timestamp (E + sext(G)) / 2^16. The checksum word by RFC 1624 over the
+// written fields, a UDP result of zero sent as ffff. Writes the written
+// fields and the word into the egress bytes.
+IntFields int_fields(const IntJob &job, uint64_t egress_time, uint64_t ingress_time, uint64_t delay,
+                     uint32_t egress_delay);
+IntFields int_apply(const IntJob &job, uint64_t egress_time, uint64_t ingress_time, uint64_t delay,
+                    uint32_t egress_delay, std::vector<uint8_t> &bytes);
+uint16_t int_checksum(uint16_t written, uint64_t words_before, uint64_t words_after, bool udp);
 
 // Pairing of a return with the buffer head by ID
 enum PairAction { kPair = 0, kDiscardBuffer = 1, kDiscardReturn = 2 };

@@ -1397,6 +1397,10 @@ int ppu_selftest_banks(void) {
   pack_meta(b, words);
   expect_eq(get_bits(words, 357, 1), 1, "ptp bit 357");
   expect(unpack_meta(words).ptp, "ptp unpacked");
+  b.int_md = true;
+  pack_meta(b, words);
+  expect_eq(get_bits(words, 358, 1), 1, "int_md bit 358");
+  expect(unpack_meta(words).int_md, "int_md unpacked");
 
   banks.reset();
   expect(banks.active() == 0 && banks.entries() == 0 && banks.switches() == 0, "bank model after reset");

@@ -44,6 +44,7 @@ constexpr Field kEgrPort{347, 8};
 constexpr Field kDrop{355, 1};
 constexpr Field kBank{356, 1};
 constexpr Field kPtp{357, 1};
+constexpr Field kIntMd{358, 1};
 
 uint64_t get(const uint32_t *words, Field field, int offset = 0) {
   uint64_t value = 0;
@@ -86,6 +87,7 @@ Meta meta_unpack(const uint32_t *w) {
   m.drop = get(w, kDrop);
   m.bank = get(w, kBank);
   m.ptp = get(w, kPtp);
+  m.int_md = get(w, kIntMd);
   return m;
 }
 
@@ -110,6 +112,7 @@ void meta_pack(const Meta &m, uint32_t *w) {
   put(w, kDrop, m.drop);
   put(w, kBank, m.bank);
   put(w, kPtp, m.ptp);
+  put(w, kIntMd, m.int_md);
 }
 
 namespace {

@@ -10,7 +10,7 @@
 namespace tb {
 
 constexpr int PHV_BYTES = 512;
-constexpr int META_BITS = 358;
+constexpr int META_BITS = 359;
 constexpr int META_WORDS = (META_BITS + 31) / 32;
 constexpr int WINDOW_BYTES = 256;
 
@@ -34,6 +34,7 @@ struct Meta {
   uint32_t drop = 0;
   uint32_t bank = 0;
   uint32_t ptp = 0;
+  uint32_t int_md = 0;
 };
 
 Meta meta_unpack(const uint32_t *words);
