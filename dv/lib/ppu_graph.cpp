@@ -43,6 +43,15 @@ const Layout kInnerUdpLayout = {{0, 8, 10, 8}};
 const Layout kInnerVlanLayout = {{0, 4, 1, 12}};
 const Layout kPtpLayout = {{0, 16, 1, 16}};
 
+// INT graph only
+const Layout kIntGeneveLayout = {{0, 16, 12, 8}};
+const Layout kIntLayout = {{0, 16, 1, 16}};
+const Layout kIntShimLayout = {{0, 4, 1, 16}};
+const Layout kIntMdLayout = {{0, 12, 1, 20}};
+// Metadata field containers: slices 4, 5 and 11 from byte 16, then slice 1
+const int kIntFieldPhv[kIntFields] = {4 * 32 + 16, 4 * 32 + 20, 4 * 32 + 24, 4 * 32 + 28, 5 * 32 + 16,
+                                      5 * 32 + 24, 11 * 32 + 16, 11 * 32 + 24, 11 * 32 + 28, 1 * 32 + 0};
+
 constexpr uint32_t kPtpEthertype = 0x88F7;
 constexpr uint32_t kPtpEventPort = 319;
 constexpr uint32_t kPtpGeneralPort = 320;
@@ -150,6 +159,19 @@ enum StateId {
   kInnerUdp,
   kInnerVlan,
   kPtp,
+  kIntIpv4Fixed,
+  kIntIpv6Mid,
+  kIntIpv6Last,
+  kIntTcp,
+  kIntTcpFixed,
+  kIntUdp,
+  kIntInnerIpv4Last,
+  kIntInnerIpv6Mid,
+  kIntInnerIpv6Last,
+  kIntInnerTcp,
+  kIntInnerTcpLast,
+  kIntInnerUdp,
+  kInt,
 };
 
 State make_state(const std::string &name, int id, const KeyControl &kctl) {
@@ -740,7 +762,327 @@ Graph make_graph(bool tunnels, bool inner_mark, bool ptp = false) {
   return g;
 }
 
+
+// INT GRAPH
+// Each header on the path to an INT stack comes in two forms, one after a
+// DSCP of 0x17 and one without, because the L4 header decides only with the
+// DSCP of the IP header ahead of it.
+Graph make_int_graph() {
+  Graph g;
+  g.name = "int";
+  g.start_state = kEth;
+  g.vlan_limit = 0;
+  g.mpls_limit = 0;
+  const uint32_t v4_key_int = 5 | kIntDscp << 4;
+  const uint32_t v6_key_int = (kIntDscp >> 2) | (kIntDscp & 3) << 4;
+
+  // ETHERNET
+  State eth = make_state("eth", kEth, key_field(12, 2));
+  Action a;
+  extract(a, kEthLayout, 0, 14);
+  a.len_const = 14;
+  a.hv_en = true;
+  a.hv_idx = kHvEthernet;
+  eth.transitions.push_back(on(0x0800, 0xFFFF, go(a, kIpv4)));
+  eth.transitions.push_back(on(0x86DD, 0xFFFF, go(a, kIpv6)));
+  eth.transitions.push_back(on(0, 0, done(a)));
+  g.states.push_back(eth);
+
+  // IP HEADERS OF ONE LEVEL
+  // key bits 3:0 IHL and 9:4 DSCP for IPv4, bits 5:0 the DSCP split across
+  // the first two bytes for IPv6
+  KeyControl v4_key = key_bits(0, 0x0F);
+  v4_key.bytes.push_back({1, 0xFC});
+  KeyControl v6_key = key_bits(0, 0x0F);
+  v6_key.bytes.push_back({1, 0xC0});
+  KeyControl protocol = with_length(key_field(9, 1), 0, 0, 4);
+  KeyControl data_offset = with_length(KeyControl(), 12, 4, 4);
+
+  struct Level {
+    int ipv4, ipv4_last, ipv4_last_int;
+    int ipv6, ipv6_mid, ipv6_mid_int, ipv6_last, ipv6_last_int;
+    int tcp, tcp_int, tcp_last, tcp_last_int, udp, udp_int;
+    const Layout *ipv4_layout, *ipv6_layout, *tcp_layout, *udp_layout;
+    int hv_ipv4, hv_ipv6, hv_tcp, hv_udp;
+    int kind_ipv4, kind_ipv6, kind_tcp, kind_udp;
+    const char *prefix;
+  };
+  const Level levels[2] = {
+      {kIpv4, kIpv4Fixed, kIntIpv4Fixed, kIpv6, kIpv6Mid, kIntIpv6Mid, kIpv6Last, kIntIpv6Last, kTcp, kIntTcp,
+       kTcpFixed, kIntTcpFixed, kUdp, kIntUdp, &kIpv4Layout, &kIpv6Layout, &kTcpLayout, &kUdpLayout, kHvIpv4,
+       kHvIpv6, kHvTcp, kHvUdp, 1, 3, 6, 5, ""},
+      {kInnerIpv4, kInnerIpv4Last, kIntInnerIpv4Last, kInnerIpv6, kInnerIpv6Mid, kIntInnerIpv6Mid, kInnerIpv6Last,
+       kIntInnerIpv6Last, kInnerTcp, kIntInnerTcp, kInnerTcpLast, kIntInnerTcpLast, kInnerUdp, kIntInnerUdp,
+       &kInnerIpv4Layout, &kInnerIpv6Layout, &kInnerTcpLayout, &kInnerUdpLayout, kHvInnerIpv4, kHvInnerIpv6,
+       kHvInnerTcp, kHvInnerUdp, 2, 4, 8, 7, "inner_"},
+  };
+
+  for (int v = 0; v < 2; v++) {
+    const Level &l = levels[v];
+    std::string p = l.prefix;
+
+    State ipv4 = make_state(p + "ipv4", l.ipv4, v4_key);
+    a = Action();
+    extract(a, *l.ipv4_layout, 0, 16);
+    a.csum_kind = l.kind_ipv4;
+    a.v4_verify = true;
+    ipv4.transitions.push_back(on(v4_key_int, 0x3FF, go(a, l.ipv4_last_int)));
+    ipv4.transitions.push_back(on(5, 0xF, go(a, l.ipv4_last)));
+    ipv4.transitions.push_back(on(0, 0, done(Action())));
+    g.states.push_back(ipv4);
+
+    for (int marked = 0; marked < 2; marked++) {
+      State last = make_state(p + (marked ? "ipv4_last_int" : "ipv4_last"), marked ? l.ipv4_last_int : l.ipv4_last,
+                              protocol);
+      a = Action();
+      extract(a, *l.ipv4_layout, 16, 20);
+      a.len_mode = 2;
+      a.hv_en = true;
+      a.hv_idx = l.hv_ipv4;
+      last.transitions.push_back(on(6, 0xFF, go(a, marked ? l.tcp_int : l.tcp)));
+      last.transitions.push_back(on(17, 0xFF, go(a, marked ? l.udp_int : l.udp)));
+      last.transitions.push_back(on(0, 0, done(a)));
+      g.states.push_back(last);
+    }
+
+    State ipv6 = make_state(p + "ipv6", l.ipv6, v6_key);
+    a = Action();
+    extract(a, *l.ipv6_layout, 0, 16);
+    a.csum_kind = l.kind_ipv6;
+    ipv6.transitions.push_back(on(v6_key_int, 0x3F, go(a, l.ipv6_mid_int)));
+    ipv6.transitions.push_back(on(0, 0, go(a, l.ipv6_mid)));
+    g.states.push_back(ipv6);
+
+    for (int marked = 0; marked < 2; marked++) {
+      State mid = make_state(p + (marked ? "ipv6_mid_int" : "ipv6_mid"), marked ? l.ipv6_mid_int : l.ipv6_mid,
+                             KeyControl());
+      a = Action();
+      extract(a, *l.ipv6_layout, 16, 32);
+      mid.transitions.push_back(on(0, 0, go(a, marked ? l.ipv6_last_int : l.ipv6_last)));
+      g.states.push_back(mid);
+
+      State last = make_state(p + (marked ? "ipv6_last_int" : "ipv6_last"), marked ? l.ipv6_last_int : l.ipv6_last,
+                              key_field(6, 1));
+      a = Action();
+      extract(a, *l.ipv6_layout, 32, 40);
+      a.len_const = 40;
+      a.hv_en = true;
+      a.hv_idx = l.hv_ipv6;
+      last.transitions.push_back(on(6, 0xFF, go(a, marked ? l.tcp_int : l.tcp)));
+      last.transitions.push_back(on(17, 0xFF, go(a, marked ? l.udp_int : l.udp)));
+      last.transitions.push_back(on(0, 0, done(a)));
+      g.states.push_back(last);
+    }
+
+    // TCP without options, its second part going on to INT after a marked DSCP
+    for (int marked = 0; marked < 2; marked++) {
+      State tcp = make_state(p + (marked ? "tcp_int" : "tcp"), marked ? l.tcp_int : l.tcp, key_bits(12, 0xF0));
+      a = Action();
+      extract(a, *l.tcp_layout, 0, 16);
+      a.csum_kind = l.kind_tcp;
+      tcp.transitions.push_back(on(5, 0xF, go(a, marked ? l.tcp_last_int : l.tcp_last)));
+      tcp.transitions.push_back(on(0, 0, done(Action())));
+      g.states.push_back(tcp);
+
+      State last = make_state(p + (marked ? "tcp_last_int" : "tcp_last"), marked ? l.tcp_last_int : l.tcp_last,
+                              data_offset);
+      a = Action();
+      extract(a, *l.tcp_layout, 16, 20);
+      a.len_mode = 2;
+      a.hv_en = true;
+      a.hv_idx = l.hv_tcp;
+      last.transitions.push_back(on(0, 0, marked ? go(a, kInt) : done(a)));
+      g.states.push_back(last);
+    }
+
+    // UDP: the tunnels at the outer level, INT by port or after a marked DSCP
+    for (int marked = 0; marked < 2; marked++) {
+      State udp = make_state(p + (marked ? "udp_int" : "udp"), marked ? l.udp_int : l.udp, key_field(2, 2));
+      a = Action();
+      extract(a, *l.udp_layout, 0, 8);
+      a.len_const = 8;
+      a.csum_kind = l.kind_udp;
+      a.hv_en = true;
+      a.hv_idx = l.hv_udp;
+      if (v == 0) {
+        udp.transitions.push_back(on(4789, 0xFFFF, go(a, kVxlan)));
+        udp.transitions.push_back(on(6081, 0xFFFF, go(a, kGeneve)));
+      }
+      udp.transitions.push_back(on(kIntUdpPort, 0xFFFF, go(a, kInt)));
+      udp.transitions.push_back(on(0, 0, marked ? go(a, kInt) : done(a)));
+      g.states.push_back(udp);
+    }
+  }
+
+  // TUNNELS
+  State vxlan = make_state("vxlan", kVxlan, KeyControl());
+  a = Action();
+  extract(a, kVxlanLayout, 0, 8);
+  a.len_const = 8;
+  a.hv_en = true;
+  a.hv_idx = kHvVxlan;
+  vxlan.transitions.push_back(on(0, 0, go(a, kInnerEth)));
+  g.states.push_back(vxlan);
+
+  // GENEVE with up to 8 bytes of options, extracted with the fixed header.
+  // Longer options end the parse after the fixed header with the mark there.
+  KeyControl geneve_key = with_length(key_field(2, 2), 0, 0, 6);
+  geneve_key.bytes.push_back({0, 0x3F});
+  State geneve = make_state("geneve", kGeneve, geneve_key);
+  for (int words = 0; words <= 2; words++) {
+    a = Action();
+    extract(a, kIntGeneveLayout, 0, 8 + 4 * words);
+    a.len_mode = 2;
+    a.len_const = 8;
+    a.hv_en = true;
+    a.hv_idx = kHvGeneve;
+    geneve.transitions.push_back(on(0x6558u | static_cast<uint32_t>(words) << 16, 0x3FFFFF, go(a, kInnerEth)));
+  }
+  a = Action();
+  extract(a, kIntGeneveLayout, 0, 8);
+  a.len_mode = 2;
+  a.len_const = 8;
+  a.hv_en = true;
+  a.hv_idx = kHvGeneve;
+  a.mark_en = true;
+  a.mark_const = 8;
+  geneve.transitions.push_back(on(0, 0, done(a)));
+  g.states.push_back(geneve);
+
+  State inner_eth = make_state("inner_eth", kInnerEth, key_field(12, 2));
+  a = Action();
+  extract(a, kInnerEthLayout, 0, 14);
+  a.len_const = 14;
+  a.hv_en = true;
+  a.hv_idx = kHvInnerEth;
+  inner_eth.transitions.push_back(on(0x0800, 0xFFFF, go(a, kInnerIpv4)));
+  inner_eth.transitions.push_back(on(0x86DD, 0xFFFF, go(a, kInnerIpv6)));
+  inner_eth.transitions.push_back(on(0, 0, done(a)));
+  g.states.push_back(inner_eth);
+
+  // INT
+  // Shim type 1 is INT-MD. The stack after the INT-MD header stays in the body.
+  State int_state = make_state("int", kInt, key_bits(0, 0xF0));
+  a = Action();
+  extract(a, kIntLayout, 0, kIntHeaderBytes);
+  a.len_const = kIntHeaderBytes;
+  a.hv_en = true;
+  a.hv_idx = kHvInt;
+  a.mark_en = true;
+  a.mark_const = kIntHeaderBytes;
+  int_state.transitions.push_back(on(1, 0xF, done(a)));
+  int_state.transitions.push_back(on(0, 0, done(Action())));
+  g.states.push_back(int_state);
+
+  // FIELD TABLE
+  std::vector<HeaderField> eth_fields = {{"dst", 0, 48}, {"src", 48, 48}, {"type", 96, 16}};
+  std::vector<HeaderField> ipv4_fields = {{"version", 0, 4}, {"ihl", 4, 4},      {"tos", 8, 8},    {"len", 16, 16},
+                                          {"id", 32, 16},    {"flags", 48, 3},   {"frag", 51, 13}, {"ttl", 64, 8},
+                                          {"proto", 72, 8},  {"chksum", 80, 16}, {"src", 96, 32},  {"dst", 128, 32}};
+  std::vector<HeaderField> ipv6_fields = {{"version", 0, 4}, {"tc", 4, 8},    {"fl", 12, 20},   {"plen", 32, 16},
+                                          {"nh", 48, 8},     {"hlim", 56, 8}, {"src", 64, 128}, {"dst", 192, 128}};
+  std::vector<HeaderField> tcp_fields = {{"sport", 0, 16},    {"dport", 16, 16},    {"seq", 32, 32},
+                                         {"ack", 64, 32},     {"dataofs", 96, 4},   {"reserved", 100, 3},
+                                         {"flags", 103, 9},   {"window", 112, 16},  {"chksum", 128, 16},
+                                         {"urgptr", 144, 16}};
+  std::vector<HeaderField> udp_fields = {{"sport", 0, 16}, {"dport", 16, 16}, {"len", 32, 16}, {"chksum", 48, 16}};
+  std::vector<HeaderField> shim_fields = {{"type", 0, 4}, {"npt", 4, 2}, {"res1", 6, 2}, {"length", 8, 8},
+                                          {"info", 16, 16}};
+  std::vector<HeaderField> md_fields = {{"ver", 0, 4},      {"d", 4, 1},        {"e", 5, 1},
+                                        {"m", 6, 1},        {"res", 7, 12},     {"hop_ml", 19, 5},
+                                        {"rhc", 24, 8},     {"bitmap", 32, 16}, {"ds_id", 48, 16},
+                                        {"ds_instr", 64, 16}, {"ds_flags", 80, 16}};
+
+  HeaderInfo h = header("eth", "Ether", kHvEthernet, kEthLayout, 14);
+  h.fields = eth_fields;
+  g.headers.push_back(h);
+  h = header("ipv4", "IP", kHvIpv4, kIpv4Layout, 60);
+  h.fields = ipv4_fields;
+  g.headers.push_back(h);
+  h = header("ipv6", "IPv6", kHvIpv6, kIpv6Layout, 40);
+  h.fields = ipv6_fields;
+  g.headers.push_back(h);
+  h = header("tcp", "TCP", kHvTcp, kTcpLayout, 60);
+  h.fields = tcp_fields;
+  g.headers.push_back(h);
+  h = header("udp", "UDP", kHvUdp, kUdpLayout, 8);
+  h.fields = udp_fields;
+  g.headers.push_back(h);
+  h = header("vxlan", "VXLAN", kHvVxlan, kVxlanLayout, 8);
+  h.fields = {{"flags", 0, 8}, {"vni", 32, 24}};
+  g.headers.push_back(h);
+  h = header("geneve", "GENEVE", kHvGeneve, kIntGeneveLayout, 16);
+  h.fields = {{"version", 0, 2}, {"optionlen", 2, 6}, {"proto", 16, 16}, {"vni", 32, 24}};
+  g.headers.push_back(h);
+  h = header("inner_eth", "Ether", kHvInnerEth, kInnerEthLayout, 14, 1);
+  h.fields = eth_fields;
+  g.headers.push_back(h);
+  h = header("inner_ipv4", "IP", kHvInnerIpv4, kInnerIpv4Layout, 20, 1);
+  h.fields = ipv4_fields;
+  g.headers.push_back(h);
+  h = header("inner_ipv6", "IPv6", kHvInnerIpv6, kInnerIpv6Layout, 40, 1);
+  h.fields = ipv6_fields;
+  g.headers.push_back(h);
+  h = header("inner_tcp", "TCP", kHvInnerTcp, kInnerTcpLayout, 20, 1);
+  h.fields = tcp_fields;
+  g.headers.push_back(h);
+  h = header("inner_udp", "UDP", kHvInnerUdp, kInnerUdpLayout, 8, 1);
+  h.fields = udp_fields;
+  g.headers.push_back(h);
+  for (int level = 0; level < 2; level++) {
+    std::string p = level ? "inner_" : "";
+    h = header(p + "int_shim", "INTShim", kHvInt, kIntShimLayout, 4, level);
+    h.fields = shim_fields;
+    g.headers.push_back(h);
+    h = header(p + "int_md", "INTMD", kHvInt, kIntMdLayout, 12, level);
+    h.fields = md_fields;
+    g.headers.push_back(h);
+  }
+  g.tunnel_layers = {"VXLAN", "GENEVE"};
+  g.stop_layers = {"GENEVE"};
+
+  // DEPARSE PROGRAM
+  g.deparse.template_source.assign(kTemplateBytes, -1);
+  add_slot(g, kHvEthernet, 14, 0, phv_map(kEthLayout, 14));
+  std::vector<int> ipv4_map = phv_map(kIpv4Layout, 60);
+  ipv4_map.resize(20);
+  add_slot(g, kHvIpv4, 20, 1, ipv4_map);
+  length_by_field(g.deparse.slots.back(), ipv4_map[0], 0, 4);
+  add_slot(g, kHvIpv6, 40, 3, phv_map(kIpv6Layout, 40));
+  std::vector<int> tcp_map = phv_map(kTcpLayout, 60);
+  tcp_map.resize(20);
+  add_slot(g, kHvTcp, 20, 6, tcp_map);
+  length_by_field(g.deparse.slots.back(), tcp_map[12], 4, 4);
+  add_slot(g, kHvUdp, 8, 5, phv_map(kUdpLayout, 8));
+  add_slot(g, kHvVxlan, 8, 0, phv_map(kVxlanLayout, 8));
+  std::vector<int> geneve_map = phv_map(kIntGeneveLayout, 16);
+  add_slot(g, kHvGeneve, 16, 0, geneve_map);
+  length_by_field(g.deparse.slots.back(), geneve_map[0], 0, 6);
+  g.deparse.slots.back().len_const = 8;
+  add_slot(g, kHvInnerEth, 14, 0, phv_map(kInnerEthLayout, 14));
+  std::vector<int> inner_ipv4_map = phv_map(kInnerIpv4Layout, 20);
+  add_slot(g, kHvInnerIpv4, 20, 2, inner_ipv4_map);
+  length_by_field(g.deparse.slots.back(), inner_ipv4_map[0], 0, 4);
+  add_slot(g, kHvInnerIpv6, 40, 4, phv_map(kInnerIpv6Layout, 40));
+  std::vector<int> inner_tcp_map = phv_map(kInnerTcpLayout, 20);
+  add_slot(g, kHvInnerTcp, 20, 8, inner_tcp_map);
+  length_by_field(g.deparse.slots.back(), inner_tcp_map[12], 4, 4);
+  add_slot(g, kHvInnerUdp, 8, 7, phv_map(kInnerUdpLayout, 8));
+  add_slot(g, kHvInt, kIntHeaderBytes, 0, phv_map(kIntLayout, kIntHeaderBytes));
+  for (int f = 0; f < kIntFields; f++) {
+    std::vector<int> map;
+    for (int i = 0; i < kIntFieldBytes[f]; i++) map.push_back(kIntFieldPhv[f] + i);
+    int kind = f == kIntLatencyField ? 10 : f == kIntStampField ? 11 : 0;
+    add_slot(g, kHvIntField + f, kIntFieldBytes[f], kind, map);
+  }
+  return g;
+}
+
 }  // namespace
+
+int int_field_phv(int field) { return kIntFieldPhv[field]; }
+
+int int_header_phv() { return 1 * kSliceBytes + 16; }
 
 Graph fixed_graph() { return make_graph(false, false); }
 
@@ -749,5 +1091,7 @@ Graph tunnel_graph() { return make_graph(true, false); }
 Graph tunnel_mark_graph() { return make_graph(true, true); }
 
 Graph ptp_graph() { return make_graph(true, false, true); }
+
+Graph int_graph() { return make_int_graph(); }
 
 }  // namespace ppu

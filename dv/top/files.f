@@ -19,4 +19,5 @@ dv/top/tb_cover.sv
 dv/top/tb_cover_csum.sv
 dv/top/tb_cover_parity.sv
 dv/top/tb_cover_ptp.sv
+dv/top/tb_cover_int.sv
 dv/top/tb_cover_bind.sv

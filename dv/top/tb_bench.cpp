@@ -217,6 +217,7 @@ struct Bench {
   };
   std::vector<Change> ptp_delay;
   std::vector<Change> ptp_byte_time;
+  std::vector<Change> ts_egress_delay;
   uint32_t ptp_staged_low = 0;
   int ptp_missed = 0;                  // sent with ptp and no usable slot, counter 16
   int ptp_review[2] = {0, 0};          // review packets with the inner word adjusted, or the outer without it
@@ -250,6 +251,25 @@ struct Bench {
   std::map<int, int> learnt_beat;
   int64_t burst_take = -1;             // take cycle of the latest beat of the burst
   int burst_beats = 0;
+  // INT
+  int int_missed = 0;                  // sent with int_md not served whole, counter 17
+  int int_updated = 0;                 // packets whose INT fields were written
+  int int_both = 0;                    // of them, with both fields
+  int int_latency_only = 0;
+  int int_stamp_only = 0;
+  int int_adjusted[2] = {0, 0};        // checksum words adjusted, outer and inner
+  int int_csum_all_ones = 0;
+  int int_held = 0;
+  int int_held_long = 0;
+  int int_later_beat = 0;
+  int int_four_beat = 0;
+  int int_present_checks = 0;
+  int int_i2 = 0;                      // review packets with the outer checksum adjusted
+  int int_roles[4] = {0, 0, 0, 0};     // egress frames by role
+  std::set<int> int_holds_seen;
+  std::vector<IntExpect> int_expect;
+  std::vector<int> int_inputs;         // packet index of each line of the INT input file
+
   std::vector<uint8_t> tx_prev;        // beat data of the previous cycle
   bool tx_prev_valid = false;
   int64_t tx_prev_cycle = -1;
@@ -353,6 +373,7 @@ int compare_phv(const Phv &seen, const Phv &expected, bool report, const char *l
   field("drop", s.drop, e.drop);
   field("bank", s.bank, e.bank);
   field("ptp", s.ptp, e.ptp);
+  field("int_md", s.int_md, e.int_md);
   return differences;
 }
 
@@ -487,6 +508,12 @@ void close_run() {
 constexpr uint32_t kRegPtpDelayLo = 0x0030;
 constexpr uint32_t kRegPtpDelayHi = 0x0034;
 constexpr uint32_t kRegPtpByteTime = 0x0038;
+#ifdef PPU_REG_TS_EGRESS_DELAY
+constexpr uint32_t kRegTsEgressDelay = PPU_REG_TS_EGRESS_DELAY;
+#else
+constexpr uint32_t kRegTsEgressDelay = 0x003C;
+#endif
+constexpr int kIntCounter = 17;
 constexpr uint32_t kPtpByteTimeReset = 0x051EB852;
 constexpr int64_t kPtpWindow = 2;      // cycles after a write in which either value is allowed
 constexpr int kPtpCounter = 16;
@@ -494,6 +521,7 @@ constexpr int kPtpCounter = 16;
 void ptp_regs_reset(int64_t cycle) {
   bench.ptp_delay.assign(1, {cycle, 0});
   bench.ptp_byte_time.assign(1, {cycle, kPtpByteTimeReset});
+  bench.ts_egress_delay.assign(1, {cycle, 0});
   bench.ptp_staged_low = 0;
 }
 
@@ -536,6 +564,43 @@ void ptp_choices(const Packet &packet, uint64_t ts_lag, uint32_t ahead, std::vec
       bytes.push_back(egress);
     }
   }
+}
+
+// The same for the INT fields, over PTP_DELAY, PTP_BYTE_TIME and
+// TS_EGRESS_DELAY
+void int_choices(const Packet &packet, uint64_t ts_lag, uint32_t ahead, std::vector<std::vector<uint8_t>> &bytes,
+                 std::vector<Packet::IntChoice> &values) {
+  bytes.clear();
+  values.clear();
+  std::vector<uint64_t> delays = ptp_values(bench.ptp_delay, packet.rtn_cycle);
+  std::vector<uint64_t> times = ptp_values(bench.ptp_byte_time, packet.rtn_cycle);
+  std::vector<uint64_t> egress_delays = ptp_values(bench.ts_egress_delay, packet.rtn_cycle);
+  for (size_t d = delays.size(); d-- > 0;) {
+    for (size_t t = times.size(); t-- > 0;) {
+      for (size_t g = egress_delays.size(); g-- > 0;) {
+        std::vector<uint8_t> egress = packet.egress;
+        uint64_t e = ppu::ptp_egress_time(ts_lag, ahead, static_cast<uint32_t>(times[t]));
+        uint32_t delay_g = static_cast<uint32_t>(egress_delays[g]);
+        ppu::IntFields f = ppu::int_apply(packet.int_job, e, packet.phv.meta.ts, delays[d], delay_g, egress);
+        values.push_back({delays[d], static_cast<uint32_t>(times[t]), delay_g, f});
+        bytes.push_back(egress);
+      }
+    }
+  }
+}
+
+// Byte positions of the written INT fields and the adjusted word
+std::vector<int> int_positions(const ppu::IntJob &job) {
+  std::vector<int> positions;
+  if (job.latency)
+    for (int i = 0; i < 4; i++) positions.push_back(job.latency_pos + i);
+  if (job.stamp)
+    for (int i = 0; i < 8; i++) positions.push_back(job.stamp_pos + i);
+  if (job.csum) {
+    positions.push_back(job.csum_pos);
+    positions.push_back(job.csum_pos + 1);
+  }
+  return positions;
 }
 
 // PTP ARITHMETIC CORNERS
@@ -736,6 +801,7 @@ int tb_setup(const char *test, int seed, int count) {
     printf("setup of %s failed: %s\n", test, reason.c_str());
     return 1;
   }
+  for (size_t i = 0; i < bench.packets.size(); i++) bench.packets[i].int_input = static_cast<int>(i);
   printf("test %s seed %d: %zu packets, graph %s\n", test, seed, bench.packets.size(),
          bench.config.graph_name.c_str());
   fflush(stdout);
@@ -975,6 +1041,7 @@ int tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
   if (edit.egr_port >= 0) phv.meta.egr_port = static_cast<uint32_t>(edit.egr_port);
   if (edit.drop) phv.meta.drop = 1;
   if (edit.ptp) phv.meta.ptp = 1;
+  if (edit.int_md) phv.meta.int_md = 1;
 
   // faults a test asks for
   int requested = kFaultNone;
@@ -1156,6 +1223,7 @@ int tb_tx_present(int valid, int sop, int eop, const svBitVecVal *counts, const 
   size_t offset = bench.tx_bytes.size();
   size_t queued = 0;
   int updates = 0;
+  int int_updates = 0;
   bench.arith_present.clear();
   bench.arith_present_cycle = cycle;
   for (int s = 0; s < 4 && ((valid >> s) & 1); s++) {
@@ -1163,14 +1231,23 @@ int tb_tx_present(int valid, int sop, int eop, const svBitVecVal *counts, const 
     if ((sop >> s) & 1) {
       current = queued < bench.egress_queue.size() ? bench.egress_queue[queued++] : -2;
       offset = 0;
-      if (current >= 0 && bench.packets[current].ptp_job.update) {
+      bool timed = current >= 0 && (bench.packets[current].ptp_job.update || bench.packets[current].int_job.update);
+      if (timed) {
         Packet &packet = bench.packets[current];
+        bool is_int = packet.int_job.update;
         updates++;
+        if (is_int) int_updates++;
         if (held) packet.ptp_held_cycles++;
         std::vector<std::vector<uint8_t>> choices;
         std::vector<uint64_t> corrections;
-        ptp_choices(packet, ts_lag, bytes_ahead(valid, eop, count, s), choices, corrections);
-        bench.arith_present.push_back({current, corrections[0]});
+        std::vector<Packet::IntChoice> values;
+        if (is_int) {
+          int_choices(packet, ts_lag, bytes_ahead(valid, eop, count, s), choices, values);
+          bench.int_present_checks++;
+        } else {
+          ptp_choices(packet, ts_lag, bytes_ahead(valid, eop, count, s), choices, corrections);
+          bench.arith_present.push_back({current, corrections[0]});
+        }
 
         // the packet's bytes that lie in this beat, from segment s on
         size_t in_beat = 0;
@@ -1179,10 +1256,14 @@ int tb_tx_present(int valid, int sop, int eop, const svBitVecVal *counts, const 
           if (((eop >> t) & 1)) break;
         }
         std::vector<int> positions;
-        for (int i = 0; i < 8; i++) positions.push_back(packet.ptp_job.field_pos + i);
-        if (packet.ptp_job.csum) {
-          positions.push_back(packet.ptp_job.csum_pos);
-          positions.push_back(packet.ptp_job.csum_pos + 1);
+        if (is_int) {
+          positions = int_positions(packet.int_job);
+        } else {
+          for (int i = 0; i < 8; i++) positions.push_back(packet.ptp_job.field_pos + i);
+          if (packet.ptp_job.csum) {
+            positions.push_back(packet.ptp_job.csum_pos);
+            positions.push_back(packet.ptp_job.csum_pos + 1);
+          }
         }
         bool any = false;
         for (const std::vector<uint8_t> &choice : choices) {
@@ -1217,7 +1298,8 @@ int tb_tx_present(int valid, int sop, int eop, const svBitVecVal *counts, const 
     offset += static_cast<size_t>(length);
     if ((eop >> s) & 1) current = -1;
   }
-  if (updates == 4) bench.ptp_four_beat++;
+  if (updates == 4 && int_updates == 0) bench.ptp_four_beat++;
+  if (int_updates == 4) bench.int_four_beat++;
 
   // every other byte holds while the beat waits
   if (held && bench.tx_prev_valid && bench.tx_prev_cycle == cycle - 1) {
@@ -1260,6 +1342,36 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
     bench.tx_sop_cycles.push_back(cycle);
     Packet *packet = bench.tx_current >= 0 ? &bench.packets[bench.tx_current] : nullptr;
     if (packet && packet->ptp_job.miss) bench.ptp_missed++;
+    if (packet && packet->int_job.miss) bench.int_missed++;
+    if (packet && packet->int_job.update) {
+      std::vector<std::vector<uint8_t>> choices;
+      int_choices(*packet, ts_lag, static_cast<uint32_t>(ahead), choices, packet->int_choices);
+      packet->egress = choices[0];
+      packet->egress_choices.assign(choices.begin() + 1, choices.end());
+      packet->int_taken = true;
+      packet->ptp_take_cycle = cycle;
+      packet->ptp_sop_segment = seg;
+      packet->ptp_ts_lag = ts_lag;
+      packet->ptp_ahead = static_cast<uint32_t>(ahead);
+      packet->ptp_full_ahead = full_ahead;
+      size_t in_beat = static_cast<size_t>(64 * (4 - seg));
+      int last = 0;
+      for (int at : int_positions(packet->int_job)) last = std::max(last, at + 1);
+      packet->ptp_later_beat = static_cast<size_t>(last) > in_beat;
+      bench.int_updated++;
+      if (packet->int_job.latency && packet->int_job.stamp) bench.int_both++;
+      else if (packet->int_job.latency) bench.int_latency_only++;
+      else bench.int_stamp_only++;
+      if (packet->int_job.csum) bench.int_adjusted[packet->int_job.csum_level]++;
+      if (packet->int_job.csum && packet->int_job.csum_level == 0 && packet->name.find("i2") != std::string::npos)
+        bench.int_i2++;
+      if (packet->ptp_held_cycles > 0) bench.int_held++;
+      bench.int_holds_seen.insert(std::min(packet->ptp_held_cycles, 1000));
+      if (packet->ptp_held_cycles >= 1000) bench.int_held_long++;
+      if (packet->ptp_later_beat) bench.int_later_beat++;
+      if (packet->int_job.csum && packet->int_job.csum_udp && packet->int_choices[0].fields.csum == 0xFFFF)
+        bench.int_csum_all_ones++;
+    }
     if (packet && packet->ptp_job.update) {
       std::vector<std::vector<uint8_t>> choices;
       ptp_choices(*packet, ts_lag, static_cast<uint32_t>(ahead), choices, packet->correction_choices);
@@ -1339,6 +1451,25 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
     bench.ptp_choices_used++;
   }
   if (choice > 0) packet.egress = packet.egress_choices[choice - 1];
+  if (packet.int_taken) packet.int_choice_used = choice;
+  if (bench.config.int_check) {
+    IntExpect row;
+    row.frame = static_cast<int>(bench.capture.size());
+    row.input = packet.int_input;
+    row.role = packet.int_role;
+    row.bitmap = packet.int_bitmap;
+    row.hop_ml = packet.int_hop_ml;
+    row.rhc_out = packet.int_rhc_out;
+    row.e_bit = packet.int_e;
+    if (packet.int_role == kIntTransit || packet.int_role == kIntSource) {
+      for (const ppu::SlotSpan &span : packet.spans) {
+        if (span.hv_idx < ppu::kHvIntField || span.hv_idx >= ppu::kHvIntField + ppu::kIntFields) continue;
+        row.hop_hex += hex_bytes(packet.egress.data() + span.start, span.length);
+      }
+    }
+    bench.int_expect.push_back(row);
+    bench.int_roles[packet.int_role & 3]++;
+  }
   if (packet.ptp_job.update && choice < packet.correction_choices.size())
     packet.correction_sent = packet.correction_choices[choice];
   if (packet.ptp_job.update && same) arith_cover(packet, choice);
@@ -1503,6 +1634,23 @@ int tb_ptp_events() {
   return events;
 }
 
+// INT COVER POINTS
+// Bit n is set when figure n below moved since the previous call.
+int tb_int_events() {
+  static int last[13] = {};
+  const int now[13] = {bench.int_both,         bench.int_latency_only, bench.int_stamp_only,
+                       bench.int_held,         bench.int_held_long,    bench.int_later_beat,
+                       bench.int_four_beat,    bench.int_adjusted[0],  bench.int_adjusted[1],
+                       bench.int_csum_all_ones, bench.int_missed,      bench.int_i2,
+                       bench.int_roles[kIntSource]};
+  int events = 0;
+  for (int i = 0; i < 13; i++) {
+    if (now[i] != last[i]) events |= 1 << i;
+    last[i] = now[i];
+  }
+  return events;
+}
+
 // Bit n is set when the count of arithmetic corner n moved since the
 // previous call.
 long long tb_ptp_arith_events() {
@@ -1554,6 +1702,10 @@ int tb_ptp_count(const char *what) {
   if (name == "delay_lo") return static_cast<int>(static_cast<uint32_t>(bench.config.ptp_delay));
   if (name == "delay_hi") return static_cast<int>(static_cast<uint32_t>(bench.config.ptp_delay >> 32));
   if (name == "byte_time") return static_cast<int>(bench.config.ptp_byte_time);
+  if (name == "egress_delay") return static_cast<int>(bench.config.ts_egress_delay);
+  if (name == "int_updated") return bench.int_updated;
+  if (name == "int_missed") return bench.int_missed;
+  if (name == "int_four_beat") return bench.int_four_beat;
   if (name == "updated") return bench.ptp_updated;
   if (name == "missed") return bench.ptp_missed;
   if (name == "later_beat") return bench.ptp_later_beat;
@@ -1569,6 +1721,7 @@ int tb_ptp_reg(int addr) {
   uint64_t delay = ptp_current(bench.ptp_delay);
   if (word == kRegPtpDelayLo) return static_cast<int>(static_cast<uint32_t>(delay));
   if (word == kRegPtpDelayHi) return static_cast<int>(static_cast<uint32_t>(delay >> 32));
+  if (word == kRegTsEgressDelay) return static_cast<int>(static_cast<uint32_t>(ptp_current(bench.ts_egress_delay)));
   return static_cast<int>(static_cast<uint32_t>(ptp_current(bench.ptp_byte_time)));
 }
 
@@ -1613,6 +1766,7 @@ void tb_reset_epoch() {
   bench.tx_sop_cycles.clear();
   bench.cleared.clear();
   bench.ptp_missed = 0;
+  bench.int_missed = 0;
   bench.tx_prev_valid = false;
   for (int &count : bench.bus_faults) count = 0;
 }
@@ -1633,6 +1787,7 @@ long long tb_expect_counter(int index) {
     case 13: return bench.mismatches;
     case 14: return bench.drops;
     case kPtpCounter: return bench.ptp_missed;
+    case kIntCounter: return bench.int_missed;
     default: return bench.config.table_parity_expected;
   }
 }
@@ -1732,6 +1887,100 @@ void tb_cfg_get(int which, int index, int *addr, int *data) {
   *addr = static_cast<int>(writes[index].first);
   *data = static_cast<int>(writes[index].second);
 }
+
+}  // extern "C"
+
+namespace tb {
+namespace {
+
+// The source tree, from where this file was compiled
+std::string source_root() {
+  std::string path = __FILE__;
+  size_t at = path.rfind("/dv/top/");
+  return at == std::string::npos ? std::string() : path.substr(0, at);
+}
+
+const char *const kIntRoleNames[4] = {"plain", "transit", "source", "rhc0"};
+
+// The input file, the expectations and the INT stack check of the capture
+int int_stack_check() {
+  FILE *inputs = fopen("int_inputs.txt", "w");
+  if (!inputs) return -1;
+  for (const Packet &packet : bench.packets)
+    fprintf(inputs, "%s %s\n", packet.name.c_str(),
+            hex_bytes(packet.bytes.data(), static_cast<int>(packet.bytes.size())).c_str());
+  fclose(inputs);
+  FILE *expect = fopen("int_expect.tsv", "w");
+  if (!expect) return -1;
+  fprintf(expect, "frame\tinput\trole\tbitmap\thop_ml\trhc_out\te_bit\thop_hex\n");
+  for (const IntExpect &row : bench.int_expect)
+    fprintf(expect, "%d\t%d\t%s\t%04x\t%d\t%d\t%d\t%s\n", row.frame, row.input, kIntRoleNames[row.role & 3],
+            row.bitmap, row.hop_ml, row.rhc_out, row.e_bit, row.hop_hex.empty() ? "-" : row.hop_hex.c_str());
+  fclose(expect);
+  std::string root = source_root();
+  if (root.empty()) {
+    printf("INT stack check: the source tree is not known\n");
+    return -1;
+  }
+  std::string command = "python3 " + root +
+                        "/dv/gen/check_int.py --egress egress.pcap --expect int_expect.tsv --inputs int_inputs.txt"
+                        " > check_int.log 2>&1";
+  int code = system(command.c_str());
+  FILE *log = fopen("check_int.log", "r");
+  if (log) {
+    char line[512];
+    int lines = 0;
+    while (fgets(line, sizeof line, log) && lines++ < 40) printf("check_int: %s", line);
+    fclose(log);
+  }
+  printf("INT stack check of %zu frames: exit %d\n", bench.int_expect.size(), code);
+  return code == 0 ? 0 : 1;
+}
+
+void int_final() {
+  auto need = [&](bool ok, const char *what) {
+    if (ok) return;
+    printf("INT: %s\n", what);
+    bench.failures++;
+  };
+  printf("INT: %d packets with fields written (both %d, latency alone %d, timestamp alone %d), checksums adjusted"
+         " outer %d inner %d, %d sent as ffff from zero, %d missed; %d SOP beats held, %d for 1,000 cycles or more,"
+         " %d fields partly in a later beat, %d egress beats with four INT SOPs, %d beat checks\n",
+         bench.int_updated, bench.int_both, bench.int_latency_only, bench.int_stamp_only, bench.int_adjusted[0],
+         bench.int_adjusted[1], bench.int_csum_all_ones, bench.int_missed, bench.int_held, bench.int_held_long,
+         bench.int_later_beat, bench.int_four_beat, bench.int_present_checks);
+  printf("INT: egress frames plain %d, transit %d, source %d, no hop left %d\n", bench.int_roles[kIntPlain],
+         bench.int_roles[kIntTransit], bench.int_roles[kIntSource], bench.int_roles[kIntRhcZero]);
+  const std::string &test = bench.test;
+  if (test != "int_edit") need(bench.int_updated > 0, "no packet had its INT fields written");
+  if (bench.config.int_check) {
+    need(bench.int_roles[kIntTransit] > 0 && bench.int_roles[kIntSource] > 0 &&
+             (test == "int_i2" || bench.int_roles[kIntRhcZero] > 0),
+         "not every role reached the egress");
+    need(int_stack_check() == 0, "the INT stack check of the capture failed or could not run");
+  }
+  if (test == "int_mix" || test == "int_bitmap") {
+    need(bench.int_both > 0 && bench.int_latency_only > 0 && bench.int_stamp_only > 0,
+         "not every combination of the two fields was written");
+    need(bench.int_adjusted[0] > 0 && bench.int_adjusted[1] > 0, "no outer or no inner checksum was adjusted");
+  }
+  if (test == "int_i2") need(bench.int_i2 > 0, "no review packet had its outer checksum adjusted");
+  if (test == "int_hold") {
+    for (int hold : {0, 1, 2, 3, 1000}) {
+      char what[64];
+      snprintf(what, sizeof what, "no INT SOP beat held %d cycles", hold);
+      need(bench.int_holds_seen.count(hold) > 0, what);
+    }
+    need(bench.int_later_beat > 0, "no INT field reached past its SOP beat");
+  }
+  if (test == "int_beat") need(bench.int_four_beat > 0, "no egress beat held four INT SOPs");
+  if (test == "int_edit") need(bench.int_missed > 0, "nothing counted in INT_MISSED");
+}
+
+}  // namespace
+}  // namespace tb
+
+extern "C" {
 
 // Statistics, the capture file and tshark. Returns the failures of the run.
 int tb_final(int line_rate) {
@@ -1887,6 +2136,9 @@ int tb_final(int line_rate) {
         tshark_ptp_check("egress.pcap", bench.capture_ptp, bench.capture_correction) != 0)
       bench.failures++;
   }
+
+  // INT
+  if (bench.test.rfind("int_", 0) == 0) int_final();
 
   // PTP
   if (bench.test.rfind("ptp_", 0) == 0) {
@@ -2117,6 +2369,11 @@ void tb_axi_write(int addr, int data, int strobe, long long cycle) {
   if (word == kRegPtpByteTime) {
     uint32_t old_time = static_cast<uint32_t>(ptp_current(bench.ptp_byte_time));
     bench.ptp_byte_time.push_back({cycle, (old_time & keep) | value});
+    return;
+  }
+  if (word == kRegTsEgressDelay) {
+    uint32_t old_delay = static_cast<uint32_t>(ptp_current(bench.ts_egress_delay));
+    bench.ts_egress_delay.push_back({cycle, (old_delay & keep) | value});
     return;
   }
   if (word != PPU_REG_DP_CTRL) return;

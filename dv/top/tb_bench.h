@@ -49,6 +49,7 @@ struct Phv {
 struct Edit {
   bool drop = false;
   bool ptp = false;             // correction update asked for
+  bool int_md = false;          // INT time fields asked for
   int egr_port = -1;            // -1 leaves the parser's value
   uint64_t hv_clear = 0;        // header-valid bits cleared
   uint64_t hv_set = 0;          // header-valid bits set, for inserted headers
@@ -76,6 +77,27 @@ enum ArithPlan {
   kArithFieldZero = 8,  // field 0 at the take
   kArithFieldOnes = 9,  // field all ones at the take
   kArithCsumZero = 10,  // adjusted UDP checksum 0 at the take, sent as ffff
+};
+
+// INT ROLES
+// What match-action does to a packet of an INT test, and what it did
+enum IntRole {
+  kIntPlain = 0,        // no INT edit
+  kIntTransit = 1,      // a hop added on top of the stack
+  kIntSource = 2,       // shim, INT-MD header and the first hop inserted
+  kIntRhcZero = 3,      // no hop left: the E bit is set and nothing inserted
+};
+
+// One INT egress frame's expectation for the stack check
+struct IntExpect {
+  int frame = 0;
+  int input = 0;
+  int role = kIntPlain;
+  uint32_t bitmap = 0;
+  int hop_ml = 0;
+  int rhc_out = 0;
+  int e_bit = 0;
+  std::string hop_hex;          // empty for none
 };
 
 struct Packet {
@@ -151,6 +173,39 @@ struct Packet {
   int arith_beat = 0;           // planned egress beat in its burst
   uint32_t arith_ahead = 0;     // planned bytes ahead
   uint64_t arith_target = 0;    // field aimed at by a take plan
+
+  // INT
+  int int_plan = kIntPlain;     // edit asked for, transit follows the packet's own stack
+  bool int_by_port = false;     // a source marks INT by UDP port 5000 instead of DSCP
+  uint32_t int_source_bitmap = 0;
+  int int_source_rhc = 0;       // remaining hop count a source starts with
+  int int_extra = 0;            // extra edit of an INT test, see IntExtra
+  int int_input = -1;           // index in the INT input file
+  int int_role = kIntPlain;     // as match-action did it
+  uint32_t int_bitmap = 0;
+  int int_hop_ml = 0;
+  int int_rhc_out = 0;
+  int int_e = 0;
+  ppu::IntJob int_job;          // from the deparse model, all but the egress time
+  std::vector<ppu::SlotSpan> spans;
+  struct IntChoice {
+    uint64_t delay;
+    uint32_t byte_time;
+    uint32_t egress_delay;
+    ppu::IntFields fields;
+  };
+  std::vector<IntChoice> int_choices;   // register values of egress, then of each choice
+  size_t int_choice_used = 0;
+  bool int_taken = false;
+};
+
+// EXTRA EDITS OF THE INT TESTS
+enum IntExtra {
+  kIntExtraNone = 0,
+  kIntExtraDrop = 1,    // dropped as well
+  kIntExtraPtp = 2,     // ptp set as well
+  kIntExtraCapacity = 3, // a deparse error as well
+  kIntExtraMdOnly = 4,  // int_md on a packet that gets no INT slot
 };
 
 // DIRECTED EDITS

@@ -55,3 +55,11 @@ bind ppu_top tb_cover_ptp u_cover_ptp (
     .rtn_ready(rtn_ready),
     .rtn_meta (rtn_meta)
 );
+
+bind ppu_top tb_cover_int u_cover_int (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .rtn_valid(rtn_valid),
+    .rtn_ready(rtn_ready),
+    .rtn_meta (rtn_meta)
+);

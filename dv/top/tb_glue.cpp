@@ -25,6 +25,8 @@ const ppu::HeaderInfo *find_header(const ppu::Graph &graph, const std::string &n
   return nullptr;
 }
 
+}  // namespace
+
 // Parser tables of a graph, whose deparse program must route
 bool load_graph(Config &config, int which, const ppu::Graph &graph, std::string &reason) {
   if (static_cast<int>(config.graph.size()) <= which) {
@@ -43,6 +45,8 @@ bool load_graph(Config &config, int which, const ppu::Graph &graph, std::string 
   if (which == 0) config.graph_name = graph.name;
   return true;
 }
+
+namespace {
 
 // BUILT TRAFFIC
 // Bus frames carry no FCS, so a 64-byte frame is 60 bytes on the bus.
@@ -967,6 +971,7 @@ int graph_by_name(Config &config, const std::string &name, std::string &reason) 
   else if (name == "edit") graph = edit_graph();
   else if (name == "loop") graph = loop_graph();
   else if (name == "ptp") graph = ppu::ptp_graph();
+  else if (name == "int") graph = ppu::int_graph();
   else {
     reason = "no graph named " + name;
     return -1;
@@ -992,13 +997,13 @@ const ppu::DeparseProgram *bank_program(Config &config, int graph, int variant, 
       ppu::DeparseProgram changed = program;
       bool found = false;
       for (ppu::DeparseSlot &slot : changed.slots) {
-        if (slot.csum_kind != 9) continue;
+        if (slot.csum_kind < 9) continue;
         found = true;
         if (variant == 2) slot.csum_kind = 0;
-        else slot.len_const = 12;
+        else slot.len_const = slot.csum_kind == 9 ? 12 : slot.csum_kind == 10 ? 2 : 4;
       }
       if (!found) {
-        reason = "the program has no PTP slot";
+        reason = "the program has no PTP or INT slot";
         return nullptr;
       }
       config.variants[key] = changed;
@@ -1336,6 +1341,10 @@ bool make_scenario(const std::string &test, int seed, int count, Config &config,
     Rng rng(static_cast<uint64_t>(seed) * 1000003 + test.size());
     return ptp_scenario(test, count, config, packets, rng, reason);
   }
+  if (test.rfind("int_", 0) == 0) {
+    Rng rng(static_cast<uint64_t>(seed) * 1000003 + test.size());
+    return int_scenario(test, count, config, packets, rng, reason);
+  }
   Rng rng(static_cast<uint64_t>(seed) * 1000003 + test.size());
   bool tunnels = test == "edit_tunnel" || test == "corner";
   bool deparse = test == "insert_small" || test == "insert_uniform" || test == "remove_small" ||
@@ -1551,6 +1560,10 @@ bool make_scenario(const std::string &test, int seed, int count, Config &config,
 
 }  // namespace
 
+bool read_scapy_set(Config &config, std::vector<Packet> &packets, std::string &reason, const std::string &prefix) {
+  return scapy_packets(config, packets, reason, prefix, true);
+}
+
 // Staging image of a loaded entry, as a readback returns it
 uint32_t entry_image_word(const Config &config, int stage, int index, int word) {
   ppu::Words image = ppu::staging_image(config.tables[0].entry[stage][index]);
@@ -1623,6 +1636,8 @@ bool model_deparse(const ppu::DeparseProgram &program, bool loaded, int buffer_b
   result.egress_err = packet.err;
   result.dp_error = out.status == ppu::kCapacity || out.status == ppu::kNoProgram || out.status == ppu::kBankMismatch;
   result.ptp_job = out.status == ppu::kSent ? out.ptp : ppu::PtpJob();
+  result.int_job = out.status == ppu::kSent ? out.int_job : ppu::IntJob();
+  result.spans = out.spans;
   return out.status == ppu::kSent;
 }
 
@@ -1863,6 +1878,10 @@ void ptp_mark(const Config &config, Rng &rng, const Packet &packet, const Phv &p
 void choose_edit(const Config &config, Rng &rng, Packet &packet, const Phv &phv) {
   Edit &edit = packet.edit;
   edit = Edit();
+  if (config.int_mode) {
+    int_edit(config, rng, packet, phv);
+    return;
+  }
   ptp_mark(config, rng, packet, phv, edit);
   if (packet.edit_kind != kEditRandom) {
     if (phv.meta.err_code == 0 && !directed_edit(config, packet, phv))

@@ -78,6 +78,12 @@ struct Config {
   std::vector<uint64_t> phase_delay;    // PTP_DELAY and PTP_BYTE_TIME of each phase
   std::vector<uint32_t> phase_byte_time;
 
+  // INT
+  bool int_mode = false;                // match-action makes INT edits
+  uint32_t ts_egress_delay = 0;         // TS_EGRESS_DELAY at bring-up
+  bool int_check = false;               // the egress capture goes through the INT stack check
+  std::vector<uint32_t> phase_egress_delay;   // TS_EGRESS_DELAY of each phase
+
   // SOAK
   bool soak = false;                    // graphs change at resets and bank switches, edits drawn per packet
 };
@@ -104,8 +110,10 @@ bool bank_scenario(const std::string &test, int seed, int count, Config &config,
 // The table parity priority test, on the fixed graph
 bool parity_scenario(int seed, int count, Config &config, std::vector<Packet> &packets, std::string &reason);
 int graph_by_name(Config &config, const std::string &name, std::string &reason);
+bool load_graph(Config &config, int which, const ppu::Graph &graph, std::string &reason);
 // Variant 0 is the graph's program, 1 swaps the Ethernet addresses, 2 has
-// its PTP slot as a plain slot and 3 a PTP slot of 12 bytes.
+// its PTP and INT slots as plain slots and 3 a PTP slot of 12 bytes, a hop
+// latency slot of 2 and an egress timestamp slot of 4.
 const ppu::DeparseProgram *bank_program(Config &config, int graph, int variant, std::string &reason);
 bool bank_writes(Config &config, int graph, int variant, int bank, bool clear_unused, std::string &reason);
 const WriteList &config_writes(const Config &config, int which);
@@ -121,6 +129,34 @@ std::string dissection_check(const Config &config, int graph, const Packet &pack
 int kind_error(const std::string &name);
 void choose_edit(const Config &config, Rng &rng, Packet &packet, const Phv &phv);
 void soak_edit(const Config &config, Rng &rng, Packet &packet, const Phv &phv);
+bool read_scapy_set(Config &config, std::vector<Packet> &packets, std::string &reason, const std::string &prefix);
+
+// INT TRAFFIC
+enum IntTunnel { kIntTunnelNone = 0, kIntTunnelVxlan = 1, kIntTunnelGeneve = 2 };
+
+struct IntShape {
+  bool ipv6 = false;
+  bool tcp = false;
+  int tunnel = kIntTunnelNone;
+  int geneve_words = 0;                 // option words of a GENEVE header
+  bool inner_ipv6 = false;
+  bool inner_tcp = false;
+  bool with_int = true;                 // false builds a packet a source marks
+  bool by_port = false;                 // INT found by UDP port 5000, not by DSCP
+  uint32_t bitmap = 0;
+  int hops = 0;                         // earlier hops on the stack
+  int rhc = 0;
+  bool e_bit = false;
+  int payload = 32;
+  bool outer_udp_zero = false;
+  bool inner_udp_zero = false;
+};
+
+int int_hop_ml(uint32_t bitmap);
+Packet build_int(const IntShape &shape, uint32_t serial, Rng &rng);
+void int_edit(const Config &config, Rng &rng, Packet &packet, const Phv &phv);
+bool int_scenario(const std::string &test, int count, Config &config, std::vector<Packet> &packets, Rng &rng,
+                  std::string &reason);
 
 }  // namespace tb
 

@@ -490,7 +490,7 @@ module tb_top
   task automatic check_counters();
     bit [31:0] value;
     longint    expected;
-    for (int i = 0; i < 17; i++) begin
+    for (int i = 0; i < COUNTERS; i++) begin
       reg_read(regs.reg_count_base + 16'(4 * i), value);
       if (tb_counter_cleared(i) != 0) begin
         if (tb_cleared_check(i, value) != 0) fail($sformatf("counter %0d after its clear under traffic", i));
@@ -783,10 +783,11 @@ module tb_top
     reg_expect(regs.reg_dp_ctrl, 32'h0);
     reg_expect(regs.reg_cnt_clear, 32'h0);
     reg_expect(regs.reg_cmd, 32'h0);
-    for (int i = 0; i < 17; i++) reg_expect(regs.reg_count_base + 16'(4 * i), 32'h0);
+    for (int i = 0; i < COUNTERS; i++) reg_expect(regs.reg_count_base + 16'(4 * i), 32'h0);
     reg_expect(16'h0030, 32'h0);
     reg_expect(16'h0034, 32'h0);
     reg_expect(16'h0038, 32'h051E_B852);
+    reg_expect(16'h003C, 32'h0);
     for (int w = 0; w < 64; w++) reg_expect(regs.reg_stage_base + 16'(4 * w), 32'h0);
     if (irq !== 1'b0) fail("irq set after reset");
 
@@ -1226,6 +1227,7 @@ module tb_top
   `include "test_soak.svh"
   `include "test_bank.svh"
   `include "test_ptp.svh"
+  `include "test_int.svh"
 
   initial begin
     rst_n          = 1'b0;
@@ -1272,6 +1274,8 @@ module tb_top
       "bank_switch_end": test_bank();
       "ptp_mix", "ptp_hold", "ptp_beat", "ptp_regs", "ptp_edit", "ptp_reset", "ptp_latency",
           "ptp_rate", "ptp_arith": test_ptp();
+      "int_mix", "int_i2", "int_bitmap", "int_edit", "int_hold", "int_beat", "int_rate", "int_latency",
+          "int_regs": test_int();
       default:  $fatal(1, "no test named %s", test_name);
     endcase
   end
