@@ -7,9 +7,9 @@
 # unit bench costs 5 to 17 CPU minutes, against the one top-level build
 # that all these runs share. The longest runs come first (CPU seconds under
 # Verilator, 2026-12-21: bank_c1_short 398, top_soak 188, bank_switch_line64
-# 143, top_dp_latency 102, the rest 10 to 86). The PTP tests and the switch
-# end test came later, and top_ptp_hold runs here as well as under the
-# simulator in make test, for its cover points.
+# 143, top_dp_latency 102, the rest 10 to 86). The PTP and INT tests and the
+# switch end test came later, and top_ptp_hold and top_int_hold run here as
+# well as under the simulator in make test, for their cover points.
 COVERAGE_RUNS ?= bank_c1_short:1 top_soak:1 bank_switch_line64:1 top_ptp_edit:1 top_ptp_arith:1 \
     top_ptp_rate:1 top_dp_latency:1 bank_reset:1 top_ptp_beat:1 top_ptp_mix:1 bank_switch_end:1 \
     top_ptp_regs:1 top_ptp_reset:1 top_ptp_latency:1 top_ptp_hold:1 \
@@ -19,7 +19,9 @@ COVERAGE_RUNS ?= bank_c1_short:1 top_soak:1 bank_switch_line64:1 top_ptp_edit:1 
     top_collide_parity_short:1 top_collide_parity_wide:1 top_collide_parity_prio:1 \
     top_smoke:1 top_collide_regs:1 \
     top_insert_small:1 top_remove_small:1 top_collide_drop:1 top_mismatch:1 top_edit:1 \
-    top_errors:1 top_errors_bounds:1
+    top_errors:1 top_errors_bounds:1 \
+    top_int_mix:1 top_int_i2:1 top_int_bitmap:1 top_int_edit:1 top_int_beat:1 top_int_rate:1 \
+    top_int_latency:1 top_int_regs:1 top_int_hold:1
 # Runs at a time: a top-level run holds about 0.4 GB, and the builds are
 # held to memory by TEST_BUILD_JOBS and TEST_BUILDS (tools/tools.mk)
 COVERAGE_JOBS ?= $(call fit_jobs,$(NPROC),0,400)

@@ -44,13 +44,13 @@ const Layout kInnerVlanLayout = {{0, 4, 1, 12}};
 const Layout kPtpLayout = {{0, 16, 1, 16}};
 
 // INT graph only
-const Layout kIntGeneveLayout = {{0, 16, 12, 8}};
+const Layout kIntGeneveLayout = {{0, 16, 8, 0}};
 const Layout kIntLayout = {{0, 16, 1, 16}};
 const Layout kIntShimLayout = {{0, 4, 1, 16}};
 const Layout kIntMdLayout = {{0, 12, 1, 20}};
-// Metadata field containers: slices 4, 5 and 11 from byte 16, then slice 1
-const int kIntFieldPhv[kIntFields] = {4 * 32 + 16, 4 * 32 + 20, 4 * 32 + 24, 4 * 32 + 28, 5 * 32 + 16,
-                                      5 * 32 + 24, 11 * 32 + 16, 11 * 32 + 24, 11 * 32 + 28, 1 * 32 + 0};
+// Metadata field containers in bytes no header of the INT graph uses
+const int kIntFieldPhv[kIntFields] = {1 * 32 + 0,  1 * 32 + 4,  1 * 32 + 8,  1 * 32 + 12, 3 * 32 + 0,
+                                      3 * 32 + 8,  13 * 32 + 12, 2 * 32 + 20, 2 * 32 + 24, 2 * 32 + 28};
 
 constexpr uint32_t kPtpEthertype = 0x88F7;
 constexpr uint32_t kPtpEventPort = 319;
@@ -172,6 +172,12 @@ enum StateId {
   kIntInnerTcpLast,
   kIntInnerUdp,
   kInt,
+  kIntIpv4Opt1,
+  kIntIpv4Opt2,
+  kIntIpv4Opt3,
+  kIntTcpOpt1,
+  kIntTcpOpt2,
+  kIntTcpOpt3,
 };
 
 State make_state(const std::string &name, int id, const KeyControl &kctl) {
@@ -828,8 +834,44 @@ Graph make_int_graph() {
     a.v4_verify = true;
     ipv4.transitions.push_back(on(v4_key_int, 0x3FF, go(a, l.ipv4_last_int)));
     ipv4.transitions.push_back(on(5, 0xF, go(a, l.ipv4_last)));
-    ipv4.transitions.push_back(on(0, 0, done(Action())));
+    if (v == 0) {
+      // Options only outside a tunnel, the second part of each of its two
+      // forms keyed by the DSCP alone
+      ipv4.transitions.push_back(on(kIntDscp << 4, 0x3F0, go(a, kIntIpv4Opt1)));
+      ipv4.transitions.push_back(on(0, 0, go(a, kIpv4Opt1)));
+    } else {
+      ipv4.transitions.push_back(on(0, 0, done(Action())));
+    }
     g.states.push_back(ipv4);
+
+    if (v == 0) {
+      for (int marked = 0; marked < 2; marked++) {
+        const char *tag = marked ? "_int" : "";
+        int first = marked ? kIntIpv4Opt1 : kIpv4Opt1;
+        int second = marked ? kIntIpv4Opt2 : kIpv4Opt2;
+        int third = marked ? kIntIpv4Opt3 : kIpv4Opt3;
+        State opt1 = make_state(std::string("ipv4_opt1") + tag, first, KeyControl());
+        a = Action();
+        extract(a, kIpv4Layout, 16, 32);
+        opt1.transitions.push_back(on(0, 0, go(a, second)));
+        g.states.push_back(opt1);
+        State opt2 = make_state(std::string("ipv4_opt2") + tag, second, KeyControl());
+        a = Action();
+        extract(a, kIpv4Layout, 32, 48);
+        opt2.transitions.push_back(on(0, 0, go(a, third)));
+        g.states.push_back(opt2);
+        State opt3 = make_state(std::string("ipv4_opt3") + tag, third, protocol);
+        a = Action();
+        extract(a, kIpv4Layout, 48, 60);
+        a.len_mode = 2;
+        a.hv_en = true;
+        a.hv_idx = kHvIpv4;
+        opt3.transitions.push_back(on(6, 0xFF, go(a, marked ? l.tcp_int : l.tcp)));
+        opt3.transitions.push_back(on(17, 0xFF, go(a, marked ? l.udp_int : l.udp)));
+        opt3.transitions.push_back(on(0, 0, done(a)));
+        g.states.push_back(opt3);
+      }
+    }
 
     for (int marked = 0; marked < 2; marked++) {
       State last = make_state(p + (marked ? "ipv4_last_int" : "ipv4_last"), marked ? l.ipv4_last_int : l.ipv4_last,
@@ -881,8 +923,34 @@ Graph make_int_graph() {
       extract(a, *l.tcp_layout, 0, 16);
       a.csum_kind = l.kind_tcp;
       tcp.transitions.push_back(on(5, 0xF, go(a, marked ? l.tcp_last_int : l.tcp_last)));
-      tcp.transitions.push_back(on(0, 0, done(Action())));
+      if (v == 0) tcp.transitions.push_back(on(0, 0, go(a, marked ? kIntTcpOpt1 : kTcpOpt1)));
+      else tcp.transitions.push_back(on(0, 0, done(Action())));
       g.states.push_back(tcp);
+
+      if (v == 0) {
+        const char *tag = marked ? "_int" : "";
+        int first = marked ? kIntTcpOpt1 : kTcpOpt1;
+        int second = marked ? kIntTcpOpt2 : kTcpOpt2;
+        int third = marked ? kIntTcpOpt3 : kTcpOpt3;
+        State opt1 = make_state(std::string("tcp_opt1") + tag, first, KeyControl());
+        a = Action();
+        extract(a, kTcpLayout, 16, 32);
+        opt1.transitions.push_back(on(0, 0, go(a, second)));
+        g.states.push_back(opt1);
+        State opt2 = make_state(std::string("tcp_opt2") + tag, second, KeyControl());
+        a = Action();
+        extract(a, kTcpLayout, 32, 48);
+        opt2.transitions.push_back(on(0, 0, go(a, third)));
+        g.states.push_back(opt2);
+        State opt3 = make_state(std::string("tcp_opt3") + tag, third, data_offset);
+        a = Action();
+        extract(a, kTcpLayout, 48, 60);
+        a.len_mode = 2;
+        a.hv_en = true;
+        a.hv_idx = kHvTcp;
+        opt3.transitions.push_back(on(0, 0, marked ? go(a, kInt) : done(a)));
+        g.states.push_back(opt3);
+      }
 
       State last = make_state(p + (marked ? "tcp_last_int" : "tcp_last"), marked ? l.tcp_last_int : l.tcp_last,
                               data_offset);
@@ -998,12 +1066,16 @@ Graph make_int_graph() {
   g.headers.push_back(h);
   h = header("ipv4", "IP", kHvIpv4, kIpv4Layout, 60);
   h.fields = ipv4_fields;
+  h.options_start = 20;
+  h.options_len_field = "ihl";
   g.headers.push_back(h);
   h = header("ipv6", "IPv6", kHvIpv6, kIpv6Layout, 40);
   h.fields = ipv6_fields;
   g.headers.push_back(h);
   h = header("tcp", "TCP", kHvTcp, kTcpLayout, 60);
   h.fields = tcp_fields;
+  h.options_start = 20;
+  h.options_len_field = "dataofs";
   g.headers.push_back(h);
   h = header("udp", "UDP", kHvUdp, kUdpLayout, 8);
   h.fields = udp_fields;
@@ -1045,13 +1117,11 @@ Graph make_int_graph() {
   g.deparse.template_source.assign(kTemplateBytes, -1);
   add_slot(g, kHvEthernet, 14, 0, phv_map(kEthLayout, 14));
   std::vector<int> ipv4_map = phv_map(kIpv4Layout, 60);
-  ipv4_map.resize(20);
-  add_slot(g, kHvIpv4, 20, 1, ipv4_map);
+  add_slot(g, kHvIpv4, 60, 1, ipv4_map);
   length_by_field(g.deparse.slots.back(), ipv4_map[0], 0, 4);
   add_slot(g, kHvIpv6, 40, 3, phv_map(kIpv6Layout, 40));
   std::vector<int> tcp_map = phv_map(kTcpLayout, 60);
-  tcp_map.resize(20);
-  add_slot(g, kHvTcp, 20, 6, tcp_map);
+  add_slot(g, kHvTcp, 60, 6, tcp_map);
   length_by_field(g.deparse.slots.back(), tcp_map[12], 4, 4);
   add_slot(g, kHvUdp, 8, 5, phv_map(kUdpLayout, 8));
   add_slot(g, kHvVxlan, 8, 0, phv_map(kVxlanLayout, 8));

@@ -184,7 +184,7 @@ Packet build_int(const IntShape &shape, uint32_t serial, Rng &rng) {
     b.resize(at + ppu::kIntHeaderBytes + stack, 0);
     b[at] = static_cast<uint8_t>(1 << 4 | (by_port ? 1 : 0) << 2);
     b[at + 1] = static_cast<uint8_t>((ppu::kIntHeaderBytes + stack) / 4);
-    put16(b, at + 2, by_port ? plain_port(rng) : static_cast<uint32_t>(rng.below(0x17)));
+    put16(b, at + 2, by_port ? plain_port(rng) : rng.below(0x17) << 10);
     b[at + 4] = static_cast<uint8_t>(2 << 4 | (shape.e_bit ? 0x04 : 0));
     b[at + 6] = static_cast<uint8_t>(hop_ml & 0x1F);
     b[at + 7] = static_cast<uint8_t>(shape.rhc);
@@ -334,12 +334,12 @@ void int_edit(const Config &config, Rng &rng, Packet &packet, const Phv &phv) {
       set_field(udp, edit, 2, 2, ppu::kIntUdpPort);
     } else if (valid(phv, ip4->hv_idx)) {
       uint32_t tos = field_of(ip4, phv, 1, 1);
-      info = tos >> 2;
+      info = (tos >> 2) << 10;
       set_field(ip4, edit, 1, 1, static_cast<uint32_t>(ppu::kIntDscp) << 2 | (tos & 3));
     } else if (valid(phv, ip6->hv_idx)) {
       uint32_t head = field_of(ip6, phv, 0, 2);
       uint32_t tc = head >> 4 & 0xFF;
-      info = tc >> 2;
+      info = (tc >> 2) << 10;
       tc = static_cast<uint32_t>(ppu::kIntDscp) << 2 | (tc & 3);
       set_field(ip6, edit, 0, 2, (head & 0xF00F) | tc << 4);
     }
