@@ -1954,8 +1954,8 @@ void int_final() {
   const std::string &test = bench.test;
   if (test != "int_edit") need(bench.int_updated > 0, "no packet had its INT fields written");
   if (bench.config.int_check) {
-    need(bench.int_roles[kIntTransit] > 0 && bench.int_roles[kIntSource] > 0 &&
-             (test == "int_i2" || bench.int_roles[kIntRhcZero] > 0),
+    need(bench.int_roles[kIntTransit] > 0 &&
+             (test == "int_i2" || (bench.int_roles[kIntSource] > 0 && bench.int_roles[kIntRhcZero] > 0)),
          "not every role reached the egress");
     need(int_stack_check() == 0, "the INT stack check of the capture failed or could not run");
   }

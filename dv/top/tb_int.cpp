@@ -194,7 +194,8 @@ Packet build_int(const IntShape &shape, uint32_t serial, Rng &rng) {
     put16(b, at + 14, rng.below(65536));
     for (int i = 0; i < stack; i++) b[at + ppu::kIntHeaderBytes + i] = static_cast<uint8_t>(rng.next());
   }
-  for (int i = 0; i < shape.payload; i++) b.push_back(static_cast<uint8_t>(serial * 11 + i));
+  // The payload fills a short frame, so every length covers the whole frame
+  for (int i = 0; i < shape.payload || b.size() < 60; i++) b.push_back(static_cast<uint8_t>(serial * 11 + i));
 
   // lengths and checksums, inside out
   for (size_t k = levels.size(); k-- > 0;) {
@@ -205,7 +206,6 @@ Packet build_int(const IntShape &shape, uint32_t serial, Rng &rng) {
     l4_checksum(b, l.ip, l.l4, l.udp, l.zero);
     if (!l.ip.v6) ipv4_checksum(b, l.ip.at);
   }
-  if (b.size() < 60) b.resize(60, 0);
 
   char name[96];
   snprintf(name, sizeof name, "int_%s%s_%s%s%s_%s_h%d", shape.ipv6 ? "ip6" : "ip4",
