@@ -251,6 +251,14 @@ struct Bench {
   std::map<int, int> learnt_beat;
   int64_t burst_take = -1;             // take cycle of the latest beat of the burst
   int burst_beats = 0;
+  int int_arith_hits[32] = {};         // frames that reached each INT arithmetic corner
+  struct IntPresent {
+    int index;
+    uint64_t ts_lag;                   // lagged ts in the cycle of the beat's check
+    uint32_t ahead;
+  };
+  std::vector<IntPresent> int_arith_present;
+  int64_t int_arith_present_cycle = -1;
   // INT
   int int_missed = 0;                  // sent with int_md not served whole, counter 17
   int int_updated = 0;                 // packets whose INT fields were written
@@ -772,6 +780,169 @@ void arith_cover(const Packet &packet, size_t choice) {
     if (hit[k]) bench.arith_hits[k]++;
 }
 
+// INT ARITHMETIC CORNERS
+constexpr int64_t kIntArithAim = 800;        // planned take, cycles after the receive
+constexpr int64_t kIntArithWaitMax = 16000;  // longest hold of a SOP beat, below the stall limit
+constexpr uint64_t kIntReviewBase = 0xFFFFF00000100000ull;
+constexpr uint64_t kIntReviewR = 0x0C358000ull;
+constexpr uint64_t kTop = 1ull << 48;
+
+enum IntArithCorner {
+  kIntLowWord, kIntLatCarry0, kIntLatCarry1, kIntStampCarry0, kIntStampCarry1, kIntSaturated, kIntNegative,
+  kIntTopMinusOne, kIntTop, kIntLatSum, kIntStampSum, kIntBeforeWrap, kIntAfterWrap, kIntUdpZeroV4,
+  kIntUdpZeroV6, kIntTcp, kIntUdp, kIntReview,
+  kIntArithCorners
+};
+
+const char *const kIntArithNames[kIntArithCorners] = {
+    "R[15:0] at ff00 or above", "latency add low column carry 0", "latency add low column carry 1",
+    "timestamp add low column carry 0", "timestamp add low column carry 1", "latency saturated, R at 2^48 or above",
+    "negative R", "R = 2^48 - 1", "R = 2^48", "latency word sum a multiple of ffff",
+    "timestamp word sum a multiple of ffff", "lagged ts within 2^20 before its wrap",
+    "lagged ts within 2^20 after its wrap", "IPv4 UDP checksum 0 sent as ffff", "IPv6 UDP checksum 0 sent as ffff",
+    "TCP checksum adjusted", "UDP checksum adjusted", "review case I1"};
+
+// Corners a take with this lagged ts reaches, as the model splits the adds:
+// the latency add is (D - I + offset) + ts, the timestamp add (G + offset) + ts.
+uint32_t int_arith_corners(const Packet &packet, uint64_t ts_lag, uint32_t ahead, uint64_t delay, uint32_t byte_time,
+                           uint32_t egress_delay) {
+  const ppu::IntJob &job = packet.int_job;
+  if (!job.update) return 0;
+  uint64_t e = ppu::ptp_egress_time(ts_lag, ahead, byte_time);
+  uint64_t offset = e - ts_lag;
+  uint64_t ingress = packet.phv.meta.ts;
+  uint64_t r = e - ingress + delay;
+  uint64_t lat_base = delay - ingress + offset;
+  uint64_t stamp_base = static_cast<uint64_t>(static_cast<int64_t>(static_cast<int32_t>(egress_delay))) + offset;
+  ppu::IntFields f = ppu::int_fields(job, e, ingress, delay, egress_delay);
+  ppu::IntJob raw_job = job;
+  raw_job.csum_udp = false;
+  bool raw_zero = ppu::int_fields(raw_job, e, ingress, delay, egress_delay).csum == 0;
+  bool negative = r >> 63;
+  bool in_range = !negative && r < kTop;
+  uint32_t hit = 0;
+  auto set = [&](int corner, bool on) {
+    if (on) hit |= 1u << corner;
+  };
+  if (job.latency) {
+    set(kIntLowWord, in_range && (r & 0xFFFF) >= 0xFF00);
+    set(kIntLatCarry0, in_range && !carry_out(lat_base, ts_lag, 0));
+    set(kIntLatCarry1, in_range && carry_out(lat_base, ts_lag, 0));
+    set(kIntSaturated, !negative && r >= kTop);
+    set(kIntNegative, negative);
+    set(kIntTopMinusOne, r == kTop - 1);
+    set(kIntTop, r == kTop);
+    set(kIntLatSum, in_range && f.latency != 0 && ((f.latency >> 16) + (f.latency & 0xFFFF)) % 0xFFFF == 0);
+    set(kIntReview, job.csum && !job.csum_udp && delay - ingress == kIntReviewBase && r == kIntReviewR);
+  }
+  if (job.stamp) {
+    set(kIntStampCarry0, !carry_out(stamp_base, ts_lag, 0));
+    set(kIntStampCarry1, carry_out(stamp_base, ts_lag, 0));
+    set(kIntStampSum, f.stamp != 0 && field_word_sum(f.stamp) % 0xFFFF == 0);
+  }
+  set(kIntBeforeWrap, ts_lag >= 0ull - (1ull << 20));
+  set(kIntAfterWrap, ts_lag < (1ull << 20));
+  if (job.csum) {
+    set(kIntTcp, !job.csum_udp);
+    set(kIntUdp, job.csum_udp);
+    set(packet.int_arith_v6 ? kIntUdpZeroV6 : kIntUdpZeroV4, job.csum_udp && raw_zero && f.csum == 0xFFFF);
+  }
+  return hit;
+}
+
+// Low word of an add's other operand that puts the low column at or away
+// from its carry when ts has this low word, with 800 hex cycles to spare on
+// either side or, near the column's wrap, soon after it
+uint64_t carry_aim(uint64_t low, bool carry) {
+  if (carry) return low >= 0x4800 ? 0x14000 - low : std::min<uint64_t>(0xFFFF, 0x10800 - low);
+  if (low < 0xB800) return 0xC000 - low;
+  return low < 0xF000 ? 0xF800 - low : 0x4000;
+}
+
+int int_plan_corner(const Packet &packet) {
+  switch (packet.int_arith_plan) {
+    case kIntArithReview: return kIntReview;
+    case kIntArithLowWord: return kIntLowWord;
+    case kIntArithLatCarry0: return kIntLatCarry0;
+    case kIntArithLatCarry1: return kIntLatCarry1;
+    case kIntArithStampCarry0: return kIntStampCarry0;
+    case kIntArithStampCarry1: return kIntStampCarry1;
+    case kIntArithSaturated: return kIntSaturated;
+    case kIntArithNegative: return kIntNegative;
+    case kIntArithTopMinusOne: return kIntTopMinusOne;
+    case kIntArithTop: return kIntTop;
+    case kIntArithLatSum: return kIntLatSum;
+    case kIntArithStampSum: return kIntStampSum;
+    case kIntArithUdpZero: return packet.int_arith_v6 ? kIntUdpZeroV6 : kIntUdpZeroV4;
+    case kIntArithBeforeWrap: return kIntBeforeWrap;
+    case kIntArithAfterWrap: return kIntAfterWrap;
+    default: return -1;
+  }
+}
+
+// INT job of a frame before it is sent: the parse, the match-action edit and
+// the deparse of the active bank, which do not depend on the receive time
+// when the bitmap asks for no ingress timestamp.
+ppu::IntJob int_dry_job(const Packet &packet) {
+  int bank = bench.banks.active();
+  Packet copy = packet;
+  copy.graph = bench.content[bank].graph;
+  Phv phv;
+  model_parse(bench.config, copy.graph, copy, phv);
+  Rng rng(1);
+  int_edit(bench.config, rng, copy, phv);
+  const Edit &edit = copy.edit;
+  for (const auto &write : edit.bytes) phv.data[write.first] = write.second;
+  phv.meta.hv &= ~edit.hv_clear;
+  phv.meta.hv |= edit.hv_set;
+  if (edit.int_md) phv.meta.int_md = 1;
+  phv.meta.bank = static_cast<uint32_t>(bank);
+  model_deparse(content_program(bank), bench.banks.loaded(bank), bank, copy, phv, copy);
+  return copy.int_job;
+}
+
+// Receive time that puts R of a planned frame on its corner at the planned
+// take, with nothing ahead of its SOP. The hold then finds the exact cycle.
+uint64_t int_arith_stamp(Packet &packet, uint64_t ts, int64_t cycle) {
+  uint64_t delay = ptp_current(bench.ptp_delay);
+  packet.int_arith_take = cycle + kIntArithAim;
+  uint64_t lag = ts + static_cast<uint64_t>(kIntArithAim - ppu::kPtpLag);
+  uint64_t low = lag & 0xFFFF;
+  uint64_t high = 1 + bench.rng.below(0x7FFFFFFE);
+  uint64_t r = high << 16 | bench.rng.below(0x10000);
+  switch (packet.int_arith_plan) {
+    case kIntArithReview: return delay - kIntReviewBase;
+    case kIntArithLowWord: r = high << 16 | 0xFF80; break;
+    case kIntArithLatCarry0: r = high << 16 | ((carry_aim(low, false) + low) & 0xFFFF); break;
+    case kIntArithLatCarry1: r = high << 16 | ((carry_aim(low, true) + low) & 0xFFFF); break;
+    case kIntArithSaturated: r = kTop + (bench.rng.next() >> 20); break;
+    case kIntArithNegative: r = 0 - (1ull << 20) - (bench.rng.next() >> 24); break;
+    case kIntArithTopMinusOne: r = kTop - 1; break;
+    case kIntArithTop: r = kTop; break;
+    case kIntArithLatSum: {
+      uint64_t word = 1 + bench.rng.below(0xFFFE);
+      r = (word << 16 | (0xFFFF - word)) << 16 | 0x8000;
+      break;
+    }
+    case kIntArithUdpZero: {
+      // latency field whose words cancel ~C and ~M, so the result is zero
+      ppu::IntJob job = int_dry_job(packet);
+      if (!job.latency || !job.csum || !job.csum_udp || job.stamp) {
+        fail("%s", "INT arithmetic frame " + packet.name + " has no UDP checksum over its latency field alone\n");
+        break;
+      }
+      uint64_t before = (job.latency_before >> 16) + (job.latency_before & 0xFFFF);
+      uint16_t rest = ppu::fold(static_cast<uint64_t>(ppu::inv16(job.csum_written)) + ppu::inv16(ppu::fold(before)));
+      uint64_t field = (0xFFFF - rest % 0xFFFF) % 0xFFFF;
+      if (field == 0) field = 0xFFFF;
+      r = field << 16 | 0x8000;
+      break;
+    }
+    default: break;
+  }
+  return lag + delay - r;
+}
+
 }  // namespace
 
 }  // namespace tb
@@ -1226,6 +1397,8 @@ int tb_tx_present(int valid, int sop, int eop, const svBitVecVal *counts, const 
   int int_updates = 0;
   bench.arith_present.clear();
   bench.arith_present_cycle = cycle;
+  bench.int_arith_present.clear();
+  bench.int_arith_present_cycle = cycle;
   for (int s = 0; s < 4 && ((valid >> s) & 1); s++) {
     int length = ((eop >> s) & 1) ? count[s] : 64;
     if ((sop >> s) & 1) {
@@ -1244,6 +1417,8 @@ int tb_tx_present(int valid, int sop, int eop, const svBitVecVal *counts, const 
         if (is_int) {
           int_choices(packet, ts_lag, bytes_ahead(valid, eop, count, s), choices, values);
           bench.int_present_checks++;
+          if (packet.int_arith_plan != kIntArithNone)
+            bench.int_arith_present.push_back({current, ts_lag, bytes_ahead(valid, eop, count, s)});
         } else {
           ptp_choices(packet, ts_lag, bytes_ahead(valid, eop, count, s), choices, corrections);
           bench.arith_present.push_back({current, corrections[0]});
@@ -1371,6 +1546,24 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
       if (packet->ptp_later_beat) bench.int_later_beat++;
       if (packet->int_job.csum && packet->int_job.csum_udp && packet->int_choices[0].fields.csum == 0xFFFF)
         bench.int_csum_all_ones++;
+      if (bench.test == "int_arith") {
+        const Packet::IntChoice &used = packet->int_choices[0];
+        uint32_t hit = int_arith_corners(*packet, ts_lag, static_cast<uint32_t>(ahead), used.delay, used.byte_time,
+                                         used.egress_delay);
+        for (int k = 0; k < kIntArithCorners; k++)
+          if ((hit >> k) & 1) bench.int_arith_hits[k]++;
+        int corner = int_plan_corner(*packet);
+        if (corner >= 0 && !((hit >> corner) & 1))
+          printf("INT: frame %s taken at cycle %lld off its corner %s\n", packet->name.c_str(), cycle,
+                 kIntArithNames[corner]);
+        if ((hit >> kIntReview) & 1)
+          printf("INT: review case at cycle %lld: D - I %016llx, lagged ts %016llx, offset %llx, R %llx, latency %08x,"
+                 " checksum %04x\n",
+                 cycle, static_cast<unsigned long long>(used.delay - packet->phv.meta.ts),
+                 static_cast<unsigned long long>(ts_lag),
+                 static_cast<unsigned long long>(ppu::ptp_egress_time(ts_lag, static_cast<uint32_t>(ahead), used.byte_time) - ts_lag),
+                 static_cast<unsigned long long>(used.fields.residence), used.fields.latency, used.fields.csum);
+      }
     }
     if (packet && packet->ptp_job.update) {
       std::vector<std::vector<uint8_t>> choices;
@@ -1572,6 +1765,7 @@ void tb_ptp_reset(long long cycle) { ptp_regs_reset(cycle); }
 unsigned long long tb_rx_stamp(int index, int seg, unsigned long long ts, long long cycle) {
   Packet &packet = bench.packets[index];
   if (packet.arith_plan != kArithNone) return arith_stamp(packet, ts, cycle);
+  if (packet.int_arith_plan != kIntArithNone) return int_arith_stamp(packet, ts, cycle);
   if (packet.hold == kHoldZero) {
     // c' must be a word whose sum cancels ~C and ~M, with nothing ahead of
     // the SOP and the take 600 cycles after the receive beat.
@@ -1682,6 +1876,66 @@ long long tb_ptp_arith_take(long long now) {
     }
   }
   return earliest;
+}
+
+// Bit n is set when the count of INT arithmetic corner n moved since the
+// previous call.
+long long tb_int_arith_events() {
+  static int last[kIntArithCorners] = {};
+  long long events = 0;
+  for (int k = 0; k < kIntArithCorners; k++) {
+    if (bench.int_arith_hits[k] != last[k]) events |= 1ll << k;
+    last[k] = bench.int_arith_hits[k];
+  }
+  return events;
+}
+
+// Take cycle for the SOP beat on the egress: the first cycle after now that
+// puts its planned frame on its corner, or the next cycle.
+long long tb_int_arith_take(long long now) {
+  int64_t earliest = now + 1;
+  if (bench.int_arith_present_cycle < now - 1) return earliest;
+  uint64_t delay = ptp_current(bench.ptp_delay);
+  uint32_t byte_time = static_cast<uint32_t>(ptp_current(bench.ptp_byte_time));
+  uint32_t egress_delay = static_cast<uint32_t>(ptp_current(bench.ts_egress_delay));
+  for (const Bench::IntPresent &sop : bench.int_arith_present) {
+    const Packet &packet = bench.packets[sop.index];
+    int corner = int_plan_corner(packet);
+    if (corner < 0) continue;
+    for (int64_t take = earliest; take <= now + kIntArithWaitMax; take++) {
+      uint64_t lag = sop.ts_lag + static_cast<uint64_t>(take - bench.int_arith_present_cycle);
+      if ((int_arith_corners(packet, lag, sop.ahead, delay, byte_time, egress_delay) >> corner) & 1) return take;
+    }
+    printf("INT: frame %s can't reach its corner %s within %lld cycles of cycle %lld\n", packet.name.c_str(),
+           kIntArithNames[corner], static_cast<long long>(kIntArithWaitMax), now);
+  }
+  return earliest;
+}
+
+// TS_EGRESS_DELAY for the frame of this sequence, sent next with this ts:
+// the timestamp add's low column aimed at or away from its carry, or the
+// egress time put on the last ns before the wrap of 2^64.
+int tb_int_arith_egress_delay(int seq, unsigned long long ts) {
+  uint32_t delay = bench.config.ts_egress_delay;
+  if (seq < 0 || static_cast<size_t>(seq) >= bench.packets.size()) return static_cast<int>(delay);
+  const Packet &packet = bench.packets[static_cast<size_t>(seq)];
+  uint64_t lag = ts + static_cast<uint64_t>(kIntArithAim + 100 - ppu::kPtpLag);
+  uint32_t low = static_cast<uint32_t>(lag & 0xFFFF);
+  uint32_t high = static_cast<uint32_t>(bench.rng.next()) & 0x7FFF0000u;
+  switch (packet.int_arith_plan) {
+    case kIntArithStampCarry0: delay = high | static_cast<uint32_t>(carry_aim(low, false)); break;
+    case kIntArithStampCarry1: delay = 0x80000000u | high | static_cast<uint32_t>(carry_aim(low, true)); break;
+    case kIntArithStampSum: {
+      uint64_t g = (0ull - 0x8000) - lag;
+      int64_t signed_g = static_cast<int64_t>(g);
+      if (signed_g < INT32_MIN || signed_g > INT32_MAX)
+        fail("%s", "INT arithmetic frame " + packet.name + " sent too far from the wrap of ts for its egress delay\n");
+      delay = static_cast<uint32_t>(g);
+      break;
+    }
+    default: break;
+  }
+  return static_cast<int>(delay);
 }
 
 // PTP_DELAY or PTP_BYTE_TIME of a phase of the arithmetic test
@@ -1955,7 +2209,8 @@ void int_final() {
   if (test != "int_edit") need(bench.int_updated > 0, "no packet had its INT fields written");
   if (bench.config.int_check) {
     need(bench.int_roles[kIntTransit] > 0 &&
-             (test == "int_i2" || (bench.int_roles[kIntSource] > 0 && bench.int_roles[kIntRhcZero] > 0)),
+             (test == "int_i2" || test == "int_arith" ||
+              (bench.int_roles[kIntSource] > 0 && bench.int_roles[kIntRhcZero] > 0)),
          "not every role reached the egress");
     need(int_stack_check() == 0, "the INT stack check of the capture failed or could not run");
   }
@@ -1975,6 +2230,15 @@ void int_final() {
   }
   if (test == "int_beat") need(bench.int_four_beat > 0, "no egress beat held four INT SOPs");
   if (test == "int_edit") need(bench.int_missed > 0, "nothing counted in INT_MISSED");
+  if (test == "int_arith") {
+    for (int k = 0; k < kIntArithCorners; k++) {
+      printf("INT corner %2d, %s: %d\n", k, kIntArithNames[k], bench.int_arith_hits[k]);
+      if (bench.int_arith_hits[k] == 0) {
+        printf("INT: corner not reached: %s\n", kIntArithNames[k]);
+        bench.failures++;
+      }
+    }
+  }
 }
 
 }  // namespace

@@ -79,6 +79,30 @@ enum ArithPlan {
   kArithCsumZero = 10,  // adjusted UDP checksum 0 at the take, sent as ffff
 };
 
+// INT ARITHMETIC PLANS
+// Each aims the residence time R or the egress time of one frame, sent
+// alone, at a corner of the INT time fields. The receive time and, for some,
+// TS_EGRESS_DELAY are set ahead, and the SOP beat is then held until the
+// first cycle that reaches the corner.
+enum IntArithPlan {
+  kIntArithNone = 0,
+  kIntArithReview = 1,       // PTP_DELAY - I = fffff00000100000, R = 0c358000
+  kIntArithLowWord = 2,      // R[15:0] at ff00 or above
+  kIntArithLatCarry0 = 3,    // no carry out of the low column of the latency add
+  kIntArithLatCarry1 = 4,
+  kIntArithStampCarry0 = 5,  // and of the timestamp add
+  kIntArithStampCarry1 = 6,
+  kIntArithSaturated = 7,    // R at or above 2^48
+  kIntArithNegative = 8,
+  kIntArithTopMinusOne = 9,  // R = 2^48 - 1
+  kIntArithTop = 10,         // R = 2^48
+  kIntArithLatSum = 11,      // latency field words sum to a multiple of ffff
+  kIntArithStampSum = 12,    // and the timestamp field words
+  kIntArithUdpZero = 13,     // adjusted UDP checksum 0, sent as ffff
+  kIntArithBeforeWrap = 14,  // lagged ts within 2^20 before its wrap
+  kIntArithAfterWrap = 15,   // and after it
+};
+
 // INT ROLES
 // What match-action does to a packet of an INT test, and what it did
 enum IntRole {
@@ -197,6 +221,9 @@ struct Packet {
   std::vector<IntChoice> int_choices;   // register values of egress, then of each choice
   size_t int_choice_used = 0;
   bool int_taken = false;
+  int int_arith_plan = kIntArithNone;
+  bool int_arith_v6 = false;    // IP version of the level whose checksum is adjusted
+  int64_t int_arith_take = -1;  // planned take cycle
 };
 
 // EXTRA EDITS OF THE INT TESTS

@@ -10,6 +10,7 @@ module tb_cover_int
 );
 
   import "DPI-C" function int tb_int_events();
+  import "DPI-C" function longint tb_int_arith_events();
 
   localparam int META_DROP   = 355;
   localparam int META_PTP    = 357;
@@ -33,6 +34,30 @@ module tb_cover_int
   c_int_missed:        cover property (@(posedge clk) events[10]);
   c_int_review_outer:  cover property (@(posedge clk) events[11]);
   c_int_source:        cover property (@(posedge clk) events[12]);
+
+  // ARITHMETIC CORNERS
+  logic [17:0] corners;
+
+  always_ff @(posedge clk) corners <= 18'(tb_int_arith_events());
+
+  c_int_low_word_high:    cover property (@(posedge clk) corners[0]);
+  c_int_lat_carry0:       cover property (@(posedge clk) corners[1]);
+  c_int_lat_carry1:       cover property (@(posedge clk) corners[2]);
+  c_int_stamp_carry0:     cover property (@(posedge clk) corners[3]);
+  c_int_stamp_carry1:     cover property (@(posedge clk) corners[4]);
+  c_int_lat_saturated:    cover property (@(posedge clk) corners[5]);
+  c_int_lat_negative:     cover property (@(posedge clk) corners[6]);
+  c_int_r_top_minus_one:  cover property (@(posedge clk) corners[7]);
+  c_int_r_top:            cover property (@(posedge clk) corners[8]);
+  c_int_lat_sum_ones:     cover property (@(posedge clk) corners[9]);
+  c_int_stamp_sum_ones:   cover property (@(posedge clk) corners[10]);
+  c_int_ts_before_wrap:   cover property (@(posedge clk) corners[11]);
+  c_int_ts_after_wrap:    cover property (@(posedge clk) corners[12]);
+  c_int_udp_zero_v4:      cover property (@(posedge clk) corners[13]);
+  c_int_udp_zero_v6:      cover property (@(posedge clk) corners[14]);
+  c_int_tcp_carrier:      cover property (@(posedge clk) corners[15]);
+  c_int_udp_carrier:      cover property (@(posedge clk) corners[16]);
+  c_int_review_i1:        cover property (@(posedge clk) corners[17]);
 
   // RETURNS
   logic taken;

@@ -92,6 +92,8 @@ package tb_dpi_pkg;
   import "DPI-C" function int  tb_ptp_events();
   import "DPI-C" function longint tb_ptp_arith_take(input longint now);
   import "DPI-C" function longint tb_ptp_phase_reg(input int phase, input int addr);
+  import "DPI-C" function longint tb_int_arith_take(input longint now);
+  import "DPI-C" function int  tb_int_arith_egress_delay(input int seq, input longint unsigned ts);
 
   // SOAK
   import "DPI-C" function void     tb_soak_graph(input int graph);

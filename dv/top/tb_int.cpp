@@ -635,6 +635,56 @@ bool int_scenario(const std::string &test, int count, Config &config, std::vecto
     config.phase_end.push_back(packets.size());
     return true;
   }
+  if (test == "int_arith") {
+    // Transit hops sent one at a time, each aimed at one corner of the time
+    // field arithmetic. The second phase runs across the wrap of ts.
+    struct Aim {
+      int plan;
+      bool ipv6;
+      bool tcp;
+      uint32_t bitmap;
+    };
+    const uint32_t latency = 0x2000;
+    const uint32_t stamp = 0x0400;
+    const uint32_t both = latency | stamp;
+    const Aim first[] = {
+        {kIntArithReview, false, true, latency},       {kIntArithLowWord, false, false, latency},
+        {kIntArithLowWord, true, true, both},          {kIntArithLatCarry0, false, true, latency},
+        {kIntArithLatCarry1, true, false, latency},    {kIntArithLatCarry0, true, true, both},
+        {kIntArithLatCarry1, false, false, both},      {kIntArithStampCarry0, false, false, stamp},
+        {kIntArithStampCarry1, true, true, stamp},     {kIntArithStampCarry0, true, false, both},
+        {kIntArithStampCarry1, false, true, both},     {kIntArithSaturated, false, false, both},
+        {kIntArithNegative, true, false, latency},     {kIntArithTopMinusOne, false, true, latency},
+        {kIntArithTop, true, false, latency},          {kIntArithLatSum, false, false, latency},
+        {kIntArithLatSum, true, true, both},           {kIntArithUdpZero, false, false, latency},
+        {kIntArithUdpZero, true, false, latency},      {kIntArithSaturated, true, true, latency},
+    };
+    const Aim second[] = {
+        {kIntArithStampSum, false, false, stamp},  {kIntArithStampSum, true, true, both},
+        {kIntArithBeforeWrap, false, true, both},  {kIntArithAfterWrap, true, false, both},
+        {kIntArithAfterWrap, false, false, latency},
+    };
+    auto add = [&](const Aim &aim) {
+      IntShape shape;
+      shape.ipv6 = aim.ipv6;
+      shape.tcp = aim.tcp;
+      shape.by_port = !aim.tcp && rng.chance(50);
+      shape.bitmap = aim.bitmap;
+      shape.hops = static_cast<int>(rng.below(3));
+      shape.rhc = 2;
+      shape.payload = 16 + static_cast<int>(rng.below(120));
+      Packet packet = build_int(shape, static_cast<uint32_t>(packets.size()), rng);
+      packet.int_arith_plan = aim.plan;
+      packet.int_arith_v6 = aim.ipv6;
+      packets.push_back(packet);
+    };
+    for (const Aim &aim : first) add(aim);
+    config.phase_end.push_back(packets.size());
+    for (const Aim &aim : second) add(aim);
+    config.phase_end.push_back(packets.size());
+    config.int_check = true;
+    return true;
+  }
   reason = "no INT scenario named " + test;
   return false;
 }

@@ -20,13 +20,15 @@ module tb_top
   logic      rst_n;
   longint    cycle;
   logic [TS_W-1:0] ts;
+  logic            ts_load = 1'b0;  // ts steps to ts_load_value at the next edge
+  logic [TS_W-1:0] ts_load_value;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    ts    <= ts + 1;
+    ts    <= ts_load ? ts_load_value : ts + 1;
   end
 
   // DUT PORTS
@@ -1275,7 +1277,7 @@ module tb_top
       "ptp_mix", "ptp_hold", "ptp_beat", "ptp_regs", "ptp_edit", "ptp_reset", "ptp_latency",
           "ptp_rate", "ptp_arith": test_ptp();
       "int_mix", "int_i2", "int_bitmap", "int_edit", "int_hold", "int_beat", "int_rate", "int_latency",
-          "int_regs": test_int();
+          "int_regs", "int_arith": test_int();
       default:  $fatal(1, "no test named %s", test_name);
     endcase
   end

@@ -186,6 +186,60 @@
     finish_test(1'b0);
   endtask
 
+  // Steps ts while nothing is in flight
+  task automatic ts_step(input bit [63:0] value);
+    @(negedge clk);
+    ts_load_value = value;
+    ts_load       = 1'b1;
+    @(negedge clk);
+    ts_load = 1'b0;
+  endtask
+
+  // Transit hops one at a time, each SOP beat held until the cycle that puts
+  // its frame on its corner of the time field arithmetic. The review case
+  // goes first, with ts stepped ahead of its take, and the second phase
+  // starts 3000 hex cycles before the wrap of ts.
+  task automatic int_arith();
+    bit [31:0] egress_delay;
+    int        waited;
+    longint    take;
+    u_rx.pace_mode     = 2;
+    u_rx.idle_percent  = 0;
+    u_rx.start_percent = 100;
+    u_mau.delay_min    = 4;
+    u_mau.delay_max    = 16;
+    u_mau.pair_percent = 0;
+    int_setup();
+    for (int i = 0; i < tb_phase_end(1); i++) begin
+      if (i == 0) ts_step(64'h0000_1000_0C25_8000 - 64'd1000);
+      if (i == tb_phase_end(0)) ts_step(64'hFFFF_FFFF_FFFF_D000);
+      egress_delay = 32'(tb_int_arith_egress_delay(i, ts));
+      reg_write(TS_EGRESS_DELAY, egress_delay);
+      u_tx.ready_at   = -1;
+      u_tx.ready_mode = 3;
+      tb_send_limit(i + 1);
+      u_rx.enable = 1'b1;
+
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+      end while (!(|(tx_valid & tx_sop)) && waited < STALL_LIMIT);
+      if (!(|(tx_valid & tx_sop))) fail($sformatf("no egress SOP beat for INT frame %0d", i));
+      @(negedge clk);
+      take = tb_int_arith_take(cycle);
+      u_tx.ready_at = take;
+      while (cycle <= take) @(posedge clk);
+      u_tx.ready_at   = -1;
+      u_tx.ready_mode = 0;
+      ptp_send_one(i + 1);
+      $display("INT frame %0d taken at cycle %0d, ts %h, egress delay %h", i, take, ts, egress_delay);
+    end
+    int_expect_regs();
+    wait_done();
+    finish_test(1'b0);
+  endtask
+
   task automatic test_int();
     case (test_name)
       "int_mix", "int_i2", "int_bitmap": int_mix();
@@ -195,6 +249,7 @@
       "int_latency": int_latency();
       "int_edit":    int_edit();
       "int_regs":    int_regs();
+      "int_arith":   int_arith();
       default:       $fatal(1, "no INT test named %s", test_name);
     endcase
   endtask
