@@ -637,7 +637,9 @@ bool int_scenario(const std::string &test, int count, Config &config, std::vecto
   }
   if (test == "int_arith") {
     // Transit hops sent one at a time, each aimed at one corner of the time
-    // field arithmetic. The second phase runs across the wrap of ts.
+    // field arithmetic. The review case leaves behind a 64-byte frame in its
+    // egress beat, and PTP_BYTE_TIME makes the 88 bytes ahead of it a wire
+    // offset of 8000 hex. The second phase runs across the wrap of ts.
     struct Aim {
       int plan;
       bool ipv6;
@@ -678,10 +680,12 @@ bool int_scenario(const std::string &test, int count, Config &config, std::vecto
       packet.int_arith_v6 = aim.ipv6;
       packets.push_back(packet);
     };
+    packets.push_back(build_udp(64, 9000, 0, false));
     for (const Aim &aim : first) add(aim);
     config.phase_end.push_back(packets.size());
     for (const Aim &aim : second) add(aim);
     config.phase_end.push_back(packets.size());
+    config.ptp_byte_time = 0x01745D18;
     config.int_check = true;
     return true;
   }

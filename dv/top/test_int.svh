@@ -195,14 +195,33 @@
     ts_load = 1'b0;
   endtask
 
+  // Holds the next SOP beat on the egress until the cycle the bench names
+  // for its planned frame
+  task automatic int_arith_take(input int seq);
+    int     waited;
+    longint take;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!(|(tx_valid & tx_sop)) && waited < STALL_LIMIT);
+    if (!(|(tx_valid & tx_sop))) fail($sformatf("no egress SOP beat for INT frame %0d", seq));
+    @(negedge clk);
+    take = tb_int_arith_take(cycle);
+    u_tx.ready_at = take;
+    while (cycle <= take) @(posedge clk);
+    u_tx.ready_at   = -1;
+    u_tx.ready_mode = 0;
+    ptp_send_one(seq + 1);
+    $display("INT frame %0d taken at cycle %0d, ts %h", seq, take, ts);
+  endtask
+
   // Transit hops one at a time, each SOP beat held until the cycle that puts
   // its frame on its corner of the time field arithmetic. The review case
-  // goes first, with ts stepped ahead of its take, and the second phase
-  // starts 3000 hex cycles before the wrap of ts.
+  // goes first, read from the packet buffer only with its filler whole so
+  // both share one egress beat, and ts is stepped ahead of its take. The
+  // second phase starts 3000 hex cycles before the wrap of ts.
   task automatic int_arith();
-    bit [31:0] egress_delay;
-    int        waited;
-    longint    take;
     u_rx.pace_mode     = 2;
     u_rx.idle_percent  = 0;
     u_rx.start_percent = 100;
@@ -210,30 +229,29 @@
     u_mau.delay_max    = 16;
     u_mau.pair_percent = 0;
     int_setup();
-    for (int i = 0; i < tb_phase_end(1); i++) begin
-      if (i == 0) ts_step(64'h0000_1000_0C25_8000 - 64'd1000);
+
+    ts_step(64'h0000_1000_0C25_0000 - 64'd1500);
+    reg_write(TS_EGRESS_DELAY, 32'(tb_int_arith_egress_delay(1, ts)));
+    u_pbuf.full_beats    = 1'b1;
+    u_pbuf.stall_percent = 100;
+    u_tx.ready_at        = -1;
+    u_tx.ready_mode      = 3;
+    tb_send_limit(2);
+    u_rx.enable = 1'b1;
+    while (tb_sent_count() < 2 || u_rx.open_index >= 0 || u_rx.have_next) @(posedge clk);
+    repeat (300) @(posedge clk);
+    u_pbuf.stall_percent = 0;
+    int_arith_take(1);
+    u_pbuf.full_beats = 1'b0;
+
+    for (int i = 2; i < tb_phase_end(1); i++) begin
       if (i == tb_phase_end(0)) ts_step(64'hFFFF_FFFF_FFFF_D000);
-      egress_delay = 32'(tb_int_arith_egress_delay(i, ts));
-      reg_write(TS_EGRESS_DELAY, egress_delay);
+      reg_write(TS_EGRESS_DELAY, 32'(tb_int_arith_egress_delay(i, ts)));
       u_tx.ready_at   = -1;
       u_tx.ready_mode = 3;
       tb_send_limit(i + 1);
       u_rx.enable = 1'b1;
-
-      waited = 0;
-      do begin
-        @(negedge clk);
-        waited++;
-      end while (!(|(tx_valid & tx_sop)) && waited < STALL_LIMIT);
-      if (!(|(tx_valid & tx_sop))) fail($sformatf("no egress SOP beat for INT frame %0d", i));
-      @(negedge clk);
-      take = tb_int_arith_take(cycle);
-      u_tx.ready_at = take;
-      while (cycle <= take) @(posedge clk);
-      u_tx.ready_at   = -1;
-      u_tx.ready_mode = 0;
-      ptp_send_one(i + 1);
-      $display("INT frame %0d taken at cycle %0d, ts %h, egress delay %h", i, take, ts, egress_delay);
+      int_arith_take(i);
     end
     int_expect_regs();
     wait_done();
