@@ -84,10 +84,19 @@ size_t add_ip(std::vector<uint8_t> &b, bool v6, int dscp, uint32_t serial, Rng &
   return at;
 }
 
+// tshark takes either UDP port for a tunnel, so no source port may be a
+// VXLAN, GENEVE or INT port.
+uint32_t source_port(Rng &rng) {
+  for (;;) {
+    uint32_t port = 1024 + rng.below(30000);
+    if (port != ppu::kIntUdpPort && port != 4789 && port != 6081) return port;
+  }
+}
+
 size_t add_l4(std::vector<uint8_t> &b, bool tcp, uint32_t port, Rng &rng) {
   size_t at = b.size();
   b.resize(at + (tcp ? 20 : 8), 0);
-  put16(b, at, 1024 + rng.below(30000));
+  put16(b, at, source_port(rng));
   put16(b, at + 2, port);
   if (tcp) {
     put_value(b, at + 4, 4, rng.next());
