@@ -1243,6 +1243,10 @@ int tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
   // A PTP slot of 12 bytes leaves the rest of the PTP header out, so
   // tshark need only judge those frames as it judges the model's.
   if (bench.content[return_bank].variant == 3) packet->checksums_good = false;
+  // An IPv4 header given IHL 6 with no option bytes behind it leaves
+  // malformed when its slot has room for 24 bytes, so tshark need only judge
+  // it as it judges the model's.
+  if (packet->int_extra == kIntExtraCapacity && kept) packet->checksums_good = false;
   int fault = kFaultNone;
   if (requested == kFaultWithhold) {
     fault = kFaultWithhold;
