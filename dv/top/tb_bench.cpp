@@ -44,6 +44,7 @@ constexpr Field kEgrPort{347, 8};
 constexpr Field kDrop{355, 1};
 constexpr Field kBank{356, 1};
 constexpr Field kPtp{357, 1};
+constexpr Field kIntMd{358, 1};
 
 uint64_t get(const uint32_t *words, Field field, int offset = 0) {
   uint64_t value = 0;
@@ -86,6 +87,7 @@ Meta meta_unpack(const uint32_t *w) {
   m.drop = get(w, kDrop);
   m.bank = get(w, kBank);
   m.ptp = get(w, kPtp);
+  m.int_md = get(w, kIntMd);
   return m;
 }
 
@@ -110,6 +112,7 @@ void meta_pack(const Meta &m, uint32_t *w) {
   put(w, kDrop, m.drop);
   put(w, kBank, m.bank);
   put(w, kPtp, m.ptp);
+  put(w, kIntMd, m.int_md);
 }
 
 namespace {
@@ -214,6 +217,7 @@ struct Bench {
   };
   std::vector<Change> ptp_delay;
   std::vector<Change> ptp_byte_time;
+  std::vector<Change> ts_egress_delay;
   uint32_t ptp_staged_low = 0;
   int ptp_missed = 0;                  // sent with ptp and no usable slot, counter 16
   int ptp_review[2] = {0, 0};          // review packets with the inner word adjusted, or the outer without it
@@ -247,6 +251,33 @@ struct Bench {
   std::map<int, int> learnt_beat;
   int64_t burst_take = -1;             // take cycle of the latest beat of the burst
   int burst_beats = 0;
+  int int_arith_hits[32] = {};         // frames that reached each INT arithmetic corner
+  struct IntPresent {
+    int index;
+    uint64_t ts_lag;                   // lagged ts in the cycle of the beat's check
+    uint32_t ahead;
+  };
+  std::vector<IntPresent> int_arith_present;
+  int64_t int_arith_present_cycle = -1;
+  // INT
+  int int_missed = 0;                  // sent with int_md not served whole, counter 17
+  int int_updated = 0;                 // packets whose INT fields were written
+  int int_both = 0;                    // of them, with both fields
+  int int_latency_only = 0;
+  int int_stamp_only = 0;
+  int int_adjusted[2] = {0, 0};        // checksum words adjusted, outer and inner
+  int int_csum_all_ones = 0;
+  int int_held = 0;
+  int int_held_long = 0;
+  int int_later_beat = 0;
+  int int_four_beat = 0;
+  int int_present_checks = 0;
+  int int_i2 = 0;                      // review packets with the outer checksum adjusted
+  int int_roles[4] = {0, 0, 0, 0};     // egress frames by role
+  std::set<int> int_holds_seen;
+  std::vector<IntExpect> int_expect;
+  std::vector<int> int_inputs;         // packet index of each line of the INT input file
+
   std::vector<uint8_t> tx_prev;        // beat data of the previous cycle
   bool tx_prev_valid = false;
   int64_t tx_prev_cycle = -1;
@@ -350,6 +381,7 @@ int compare_phv(const Phv &seen, const Phv &expected, bool report, const char *l
   field("drop", s.drop, e.drop);
   field("bank", s.bank, e.bank);
   field("ptp", s.ptp, e.ptp);
+  field("int_md", s.int_md, e.int_md);
   return differences;
 }
 
@@ -484,6 +516,12 @@ void close_run() {
 constexpr uint32_t kRegPtpDelayLo = 0x0030;
 constexpr uint32_t kRegPtpDelayHi = 0x0034;
 constexpr uint32_t kRegPtpByteTime = 0x0038;
+#ifdef PPU_REG_TS_EGRESS_DELAY
+constexpr uint32_t kRegTsEgressDelay = PPU_REG_TS_EGRESS_DELAY;
+#else
+constexpr uint32_t kRegTsEgressDelay = 0x003C;
+#endif
+constexpr int kIntCounter = 17;
 constexpr uint32_t kPtpByteTimeReset = 0x051EB852;
 constexpr int64_t kPtpWindow = 2;      // cycles after a write in which either value is allowed
 constexpr int kPtpCounter = 16;
@@ -491,6 +529,7 @@ constexpr int kPtpCounter = 16;
 void ptp_regs_reset(int64_t cycle) {
   bench.ptp_delay.assign(1, {cycle, 0});
   bench.ptp_byte_time.assign(1, {cycle, kPtpByteTimeReset});
+  bench.ts_egress_delay.assign(1, {cycle, 0});
   bench.ptp_staged_low = 0;
 }
 
@@ -533,6 +572,43 @@ void ptp_choices(const Packet &packet, uint64_t ts_lag, uint32_t ahead, std::vec
       bytes.push_back(egress);
     }
   }
+}
+
+// The same for the INT fields, over PTP_DELAY, PTP_BYTE_TIME and
+// TS_EGRESS_DELAY
+void int_choices(const Packet &packet, uint64_t ts_lag, uint32_t ahead, std::vector<std::vector<uint8_t>> &bytes,
+                 std::vector<Packet::IntChoice> &values) {
+  bytes.clear();
+  values.clear();
+  std::vector<uint64_t> delays = ptp_values(bench.ptp_delay, packet.rtn_cycle);
+  std::vector<uint64_t> times = ptp_values(bench.ptp_byte_time, packet.rtn_cycle);
+  std::vector<uint64_t> egress_delays = ptp_values(bench.ts_egress_delay, packet.rtn_cycle);
+  for (size_t d = delays.size(); d-- > 0;) {
+    for (size_t t = times.size(); t-- > 0;) {
+      for (size_t g = egress_delays.size(); g-- > 0;) {
+        std::vector<uint8_t> egress = packet.egress;
+        uint64_t e = ppu::ptp_egress_time(ts_lag, ahead, static_cast<uint32_t>(times[t]));
+        uint32_t delay_g = static_cast<uint32_t>(egress_delays[g]);
+        ppu::IntFields f = ppu::int_apply(packet.int_job, e, packet.phv.meta.ts, delays[d], delay_g, egress);
+        values.push_back({delays[d], static_cast<uint32_t>(times[t]), delay_g, f});
+        bytes.push_back(egress);
+      }
+    }
+  }
+}
+
+// Byte positions of the written INT fields and the adjusted word
+std::vector<int> int_positions(const ppu::IntJob &job) {
+  std::vector<int> positions;
+  if (job.latency)
+    for (int i = 0; i < 4; i++) positions.push_back(job.latency_pos + i);
+  if (job.stamp)
+    for (int i = 0; i < 8; i++) positions.push_back(job.stamp_pos + i);
+  if (job.csum) {
+    positions.push_back(job.csum_pos);
+    positions.push_back(job.csum_pos + 1);
+  }
+  return positions;
 }
 
 // PTP ARITHMETIC CORNERS
@@ -704,6 +780,169 @@ void arith_cover(const Packet &packet, size_t choice) {
     if (hit[k]) bench.arith_hits[k]++;
 }
 
+// INT ARITHMETIC CORNERS
+constexpr int64_t kIntArithAim = 800;        // planned take, cycles after the receive
+constexpr int64_t kIntArithWaitMax = 16000;  // longest hold of a SOP beat, below the stall limit
+constexpr uint64_t kIntReviewBase = 0xFFFFF00000100000ull;
+constexpr uint64_t kIntReviewR = 0x0C358000ull;
+constexpr uint64_t kTop = 1ull << 48;
+
+enum IntArithCorner {
+  kIntLowWord, kIntLatCarry0, kIntLatCarry1, kIntStampCarry0, kIntStampCarry1, kIntSaturated, kIntNegative,
+  kIntTopMinusOne, kIntTop, kIntLatSum, kIntStampSum, kIntBeforeWrap, kIntAfterWrap, kIntUdpZeroV4,
+  kIntUdpZeroV6, kIntTcp, kIntUdp, kIntReview,
+  kIntArithCorners
+};
+
+const char *const kIntArithNames[kIntArithCorners] = {
+    "R[15:0] at ff00 or above", "latency add low column carry 0", "latency add low column carry 1",
+    "timestamp add low column carry 0", "timestamp add low column carry 1", "latency saturated, R at 2^48 or above",
+    "negative R", "R = 2^48 - 1", "R = 2^48", "latency word sum a multiple of ffff",
+    "timestamp word sum a multiple of ffff", "lagged ts within 2^20 before its wrap",
+    "lagged ts within 2^20 after its wrap", "IPv4 UDP checksum 0 sent as ffff", "IPv6 UDP checksum 0 sent as ffff",
+    "TCP checksum adjusted", "UDP checksum adjusted", "review case I1"};
+
+// Corners a take with this lagged ts reaches, as the model splits the adds:
+// the latency add is (D - I + offset) + ts, the timestamp add (G + offset) + ts.
+uint32_t int_arith_corners(const Packet &packet, uint64_t ts_lag, uint32_t ahead, uint64_t delay, uint32_t byte_time,
+                           uint32_t egress_delay) {
+  const ppu::IntJob &job = packet.int_job;
+  if (!job.update) return 0;
+  uint64_t e = ppu::ptp_egress_time(ts_lag, ahead, byte_time);
+  uint64_t offset = e - ts_lag;
+  uint64_t ingress = packet.phv.meta.ts;
+  uint64_t r = e - ingress + delay;
+  uint64_t lat_base = delay - ingress + offset;
+  uint64_t stamp_base = static_cast<uint64_t>(static_cast<int64_t>(static_cast<int32_t>(egress_delay))) + offset;
+  ppu::IntFields f = ppu::int_fields(job, e, ingress, delay, egress_delay);
+  ppu::IntJob raw_job = job;
+  raw_job.csum_udp = false;
+  bool raw_zero = ppu::int_fields(raw_job, e, ingress, delay, egress_delay).csum == 0;
+  bool negative = r >> 63;
+  bool in_range = !negative && r < kTop;
+  uint32_t hit = 0;
+  auto set = [&](int corner, bool on) {
+    if (on) hit |= 1u << corner;
+  };
+  if (job.latency) {
+    set(kIntLowWord, in_range && (r & 0xFFFF) >= 0xFF00);
+    set(kIntLatCarry0, in_range && !carry_out(lat_base, ts_lag, 0));
+    set(kIntLatCarry1, in_range && carry_out(lat_base, ts_lag, 0));
+    set(kIntSaturated, !negative && r >= kTop);
+    set(kIntNegative, negative);
+    set(kIntTopMinusOne, r == kTop - 1);
+    set(kIntTop, r == kTop);
+    set(kIntLatSum, in_range && f.latency != 0 && ((f.latency >> 16) + (f.latency & 0xFFFF)) % 0xFFFF == 0);
+    set(kIntReview, job.csum && !job.csum_udp && delay - ingress == kIntReviewBase && r == kIntReviewR);
+  }
+  if (job.stamp) {
+    set(kIntStampCarry0, !carry_out(stamp_base, ts_lag, 0));
+    set(kIntStampCarry1, carry_out(stamp_base, ts_lag, 0));
+    set(kIntStampSum, f.stamp != 0 && field_word_sum(f.stamp) % 0xFFFF == 0);
+  }
+  set(kIntBeforeWrap, ts_lag >= 0ull - (1ull << 20));
+  set(kIntAfterWrap, ts_lag < (1ull << 20));
+  if (job.csum) {
+    set(kIntTcp, !job.csum_udp);
+    set(kIntUdp, job.csum_udp);
+    set(packet.int_arith_v6 ? kIntUdpZeroV6 : kIntUdpZeroV4, job.csum_udp && raw_zero && f.csum == 0xFFFF);
+  }
+  return hit;
+}
+
+// Low word of an add's other operand that puts the low column at or away
+// from its carry when ts has this low word, with 800 hex cycles to spare on
+// either side or, near the column's wrap, soon after it
+uint64_t carry_aim(uint64_t low, bool carry) {
+  if (carry) return low >= 0x4800 ? 0x14000 - low : std::min<uint64_t>(0xFFFF, 0x10800 - low);
+  if (low < 0xB800) return 0xC000 - low;
+  return low < 0xF000 ? 0xF800 - low : 0x4000;
+}
+
+int int_plan_corner(const Packet &packet) {
+  switch (packet.int_arith_plan) {
+    case kIntArithReview: return kIntReview;
+    case kIntArithLowWord: return kIntLowWord;
+    case kIntArithLatCarry0: return kIntLatCarry0;
+    case kIntArithLatCarry1: return kIntLatCarry1;
+    case kIntArithStampCarry0: return kIntStampCarry0;
+    case kIntArithStampCarry1: return kIntStampCarry1;
+    case kIntArithSaturated: return kIntSaturated;
+    case kIntArithNegative: return kIntNegative;
+    case kIntArithTopMinusOne: return kIntTopMinusOne;
+    case kIntArithTop: return kIntTop;
+    case kIntArithLatSum: return kIntLatSum;
+    case kIntArithStampSum: return kIntStampSum;
+    case kIntArithUdpZero: return packet.int_arith_v6 ? kIntUdpZeroV6 : kIntUdpZeroV4;
+    case kIntArithBeforeWrap: return kIntBeforeWrap;
+    case kIntArithAfterWrap: return kIntAfterWrap;
+    default: return -1;
+  }
+}
+
+// INT job of a frame before it is sent: the parse, the match-action edit and
+// the deparse of the active bank, which do not depend on the receive time
+// when the bitmap asks for no ingress timestamp.
+ppu::IntJob int_dry_job(const Packet &packet) {
+  int bank = bench.banks.active();
+  Packet copy = packet;
+  copy.graph = bench.content[bank].graph;
+  Phv phv;
+  model_parse(bench.config, copy.graph, copy, phv);
+  Rng rng(1);
+  int_edit(bench.config, rng, copy, phv);
+  const Edit &edit = copy.edit;
+  for (const auto &write : edit.bytes) phv.data[write.first] = write.second;
+  phv.meta.hv &= ~edit.hv_clear;
+  phv.meta.hv |= edit.hv_set;
+  if (edit.int_md) phv.meta.int_md = 1;
+  phv.meta.bank = static_cast<uint32_t>(bank);
+  model_deparse(content_program(bank), bench.banks.loaded(bank), bank, copy, phv, copy);
+  return copy.int_job;
+}
+
+// Receive time that puts R of a planned frame on its corner at the planned
+// take, with nothing ahead of its SOP. The hold then finds the exact cycle.
+uint64_t int_arith_stamp(Packet &packet, uint64_t ts, int64_t cycle) {
+  uint64_t delay = ptp_current(bench.ptp_delay);
+  packet.int_arith_take = cycle + kIntArithAim;
+  uint64_t lag = ts + static_cast<uint64_t>(kIntArithAim - ppu::kPtpLag);
+  uint64_t low = lag & 0xFFFF;
+  uint64_t high = 1 + bench.rng.below(0x7FFFFFFE);
+  uint64_t r = high << 16 | bench.rng.below(0x10000);
+  switch (packet.int_arith_plan) {
+    case kIntArithReview: return delay - kIntReviewBase;
+    case kIntArithLowWord: r = high << 16 | 0xFF80; break;
+    case kIntArithLatCarry0: r = high << 16 | ((carry_aim(low, false) + low) & 0xFFFF); break;
+    case kIntArithLatCarry1: r = high << 16 | ((carry_aim(low, true) + low) & 0xFFFF); break;
+    case kIntArithSaturated: r = kTop + (bench.rng.next() >> 20); break;
+    case kIntArithNegative: r = 0 - (1ull << 20) - (bench.rng.next() >> 24); break;
+    case kIntArithTopMinusOne: r = kTop - 1; break;
+    case kIntArithTop: r = kTop; break;
+    case kIntArithLatSum: {
+      uint64_t word = 1 + bench.rng.below(0xFFFE);
+      r = (word << 16 | (0xFFFF - word)) << 16 | 0x8000;
+      break;
+    }
+    case kIntArithUdpZero: {
+      // latency field whose words cancel ~C and ~M, so the result is zero
+      ppu::IntJob job = int_dry_job(packet);
+      if (!job.latency || !job.csum || !job.csum_udp || job.stamp) {
+        fail("%s", "INT arithmetic frame " + packet.name + " has no UDP checksum over its latency field alone\n");
+        break;
+      }
+      uint64_t before = (job.latency_before >> 16) + (job.latency_before & 0xFFFF);
+      uint16_t rest = ppu::fold(static_cast<uint64_t>(ppu::inv16(job.csum_written)) + ppu::inv16(ppu::fold(before)));
+      uint64_t field = (0xFFFF - rest % 0xFFFF) % 0xFFFF;
+      if (field == 0) field = 0xFFFF;
+      r = field << 16 | 0x8000;
+      break;
+    }
+    default: break;
+  }
+  return lag + delay - r;
+}
+
 }  // namespace
 
 }  // namespace tb
@@ -733,6 +972,7 @@ int tb_setup(const char *test, int seed, int count) {
     printf("setup of %s failed: %s\n", test, reason.c_str());
     return 1;
   }
+  for (size_t i = 0; i < bench.packets.size(); i++) bench.packets[i].int_input = static_cast<int>(i);
   printf("test %s seed %d: %zu packets, graph %s\n", test, seed, bench.packets.size(),
          bench.config.graph_name.c_str());
   fflush(stdout);
@@ -972,6 +1212,7 @@ int tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
   if (edit.egr_port >= 0) phv.meta.egr_port = static_cast<uint32_t>(edit.egr_port);
   if (edit.drop) phv.meta.drop = 1;
   if (edit.ptp) phv.meta.ptp = 1;
+  if (edit.int_md) phv.meta.int_md = 1;
 
   // faults a test asks for
   int requested = kFaultNone;
@@ -1002,6 +1243,10 @@ int tb_mau_edit(svBitVecVal *data, svBitVecVal *meta) {
   // A PTP slot of 12 bytes leaves the rest of the PTP header out, so
   // tshark need only judge those frames as it judges the model's.
   if (bench.content[return_bank].variant == 3) packet->checksums_good = false;
+  // An IPv4 header given IHL 6 with no option bytes behind it leaves
+  // malformed when its slot has room for 24 bytes, so tshark need only judge
+  // it as it judges the model's.
+  if (packet->int_extra == kIntExtraCapacity && kept) packet->checksums_good = false;
   int fault = kFaultNone;
   if (requested == kFaultWithhold) {
     fault = kFaultWithhold;
@@ -1153,21 +1398,35 @@ int tb_tx_present(int valid, int sop, int eop, const svBitVecVal *counts, const 
   size_t offset = bench.tx_bytes.size();
   size_t queued = 0;
   int updates = 0;
+  int int_updates = 0;
   bench.arith_present.clear();
   bench.arith_present_cycle = cycle;
+  bench.int_arith_present.clear();
+  bench.int_arith_present_cycle = cycle;
   for (int s = 0; s < 4 && ((valid >> s) & 1); s++) {
     int length = ((eop >> s) & 1) ? count[s] : 64;
     if ((sop >> s) & 1) {
       current = queued < bench.egress_queue.size() ? bench.egress_queue[queued++] : -2;
       offset = 0;
-      if (current >= 0 && bench.packets[current].ptp_job.update) {
+      bool timed = current >= 0 && (bench.packets[current].ptp_job.update || bench.packets[current].int_job.update);
+      if (timed) {
         Packet &packet = bench.packets[current];
+        bool is_int = packet.int_job.update;
         updates++;
+        if (is_int) int_updates++;
         if (held) packet.ptp_held_cycles++;
         std::vector<std::vector<uint8_t>> choices;
         std::vector<uint64_t> corrections;
-        ptp_choices(packet, ts_lag, bytes_ahead(valid, eop, count, s), choices, corrections);
-        bench.arith_present.push_back({current, corrections[0]});
+        std::vector<Packet::IntChoice> values;
+        if (is_int) {
+          int_choices(packet, ts_lag, bytes_ahead(valid, eop, count, s), choices, values);
+          bench.int_present_checks++;
+          if (packet.int_arith_plan != kIntArithNone)
+            bench.int_arith_present.push_back({current, ts_lag, bytes_ahead(valid, eop, count, s)});
+        } else {
+          ptp_choices(packet, ts_lag, bytes_ahead(valid, eop, count, s), choices, corrections);
+          bench.arith_present.push_back({current, corrections[0]});
+        }
 
         // the packet's bytes that lie in this beat, from segment s on
         size_t in_beat = 0;
@@ -1176,10 +1435,14 @@ int tb_tx_present(int valid, int sop, int eop, const svBitVecVal *counts, const 
           if (((eop >> t) & 1)) break;
         }
         std::vector<int> positions;
-        for (int i = 0; i < 8; i++) positions.push_back(packet.ptp_job.field_pos + i);
-        if (packet.ptp_job.csum) {
-          positions.push_back(packet.ptp_job.csum_pos);
-          positions.push_back(packet.ptp_job.csum_pos + 1);
+        if (is_int) {
+          positions = int_positions(packet.int_job);
+        } else {
+          for (int i = 0; i < 8; i++) positions.push_back(packet.ptp_job.field_pos + i);
+          if (packet.ptp_job.csum) {
+            positions.push_back(packet.ptp_job.csum_pos);
+            positions.push_back(packet.ptp_job.csum_pos + 1);
+          }
         }
         bool any = false;
         for (const std::vector<uint8_t> &choice : choices) {
@@ -1214,7 +1477,8 @@ int tb_tx_present(int valid, int sop, int eop, const svBitVecVal *counts, const 
     offset += static_cast<size_t>(length);
     if ((eop >> s) & 1) current = -1;
   }
-  if (updates == 4) bench.ptp_four_beat++;
+  if (updates == 4 && int_updates == 0) bench.ptp_four_beat++;
+  if (int_updates == 4) bench.int_four_beat++;
 
   // every other byte holds while the beat waits
   if (held && bench.tx_prev_valid && bench.tx_prev_cycle == cycle - 1) {
@@ -1257,6 +1521,54 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
     bench.tx_sop_cycles.push_back(cycle);
     Packet *packet = bench.tx_current >= 0 ? &bench.packets[bench.tx_current] : nullptr;
     if (packet && packet->ptp_job.miss) bench.ptp_missed++;
+    if (packet && packet->int_job.miss) bench.int_missed++;
+    if (packet && packet->int_job.update) {
+      std::vector<std::vector<uint8_t>> choices;
+      int_choices(*packet, ts_lag, static_cast<uint32_t>(ahead), choices, packet->int_choices);
+      packet->egress = choices[0];
+      packet->egress_choices.assign(choices.begin() + 1, choices.end());
+      packet->int_taken = true;
+      packet->ptp_take_cycle = cycle;
+      packet->ptp_sop_segment = seg;
+      packet->ptp_ts_lag = ts_lag;
+      packet->ptp_ahead = static_cast<uint32_t>(ahead);
+      packet->ptp_full_ahead = full_ahead;
+      size_t in_beat = static_cast<size_t>(64 * (4 - seg));
+      int last = 0;
+      for (int at : int_positions(packet->int_job)) last = std::max(last, at + 1);
+      packet->ptp_later_beat = static_cast<size_t>(last) > in_beat;
+      bench.int_updated++;
+      if (packet->int_job.latency && packet->int_job.stamp) bench.int_both++;
+      else if (packet->int_job.latency) bench.int_latency_only++;
+      else bench.int_stamp_only++;
+      if (packet->int_job.csum) bench.int_adjusted[packet->int_job.csum_level]++;
+      if (packet->int_job.csum && packet->int_job.csum_level == 0 && packet->name.find("i2") != std::string::npos)
+        bench.int_i2++;
+      if (packet->ptp_held_cycles > 0) bench.int_held++;
+      bench.int_holds_seen.insert(std::min(packet->ptp_held_cycles, 1000));
+      if (packet->ptp_held_cycles >= 1000) bench.int_held_long++;
+      if (packet->ptp_later_beat) bench.int_later_beat++;
+      if (packet->int_job.csum && packet->int_job.csum_udp && packet->int_choices[0].fields.csum == 0xFFFF)
+        bench.int_csum_all_ones++;
+      if (bench.test == "int_arith") {
+        const Packet::IntChoice &used = packet->int_choices[0];
+        uint32_t hit = int_arith_corners(*packet, ts_lag, static_cast<uint32_t>(ahead), used.delay, used.byte_time,
+                                         used.egress_delay);
+        for (int k = 0; k < kIntArithCorners; k++)
+          if ((hit >> k) & 1) bench.int_arith_hits[k]++;
+        int corner = int_plan_corner(*packet);
+        if (corner >= 0 && !((hit >> corner) & 1))
+          printf("INT: frame %s taken at cycle %lld off its corner %s\n", packet->name.c_str(), cycle,
+                 kIntArithNames[corner]);
+        if ((hit >> kIntReview) & 1)
+          printf("INT: review case at cycle %lld: D - I %016llx, lagged ts %016llx, offset %llx, R %llx, latency %08x,"
+                 " checksum %04x\n",
+                 cycle, static_cast<unsigned long long>(used.delay - packet->phv.meta.ts),
+                 static_cast<unsigned long long>(ts_lag),
+                 static_cast<unsigned long long>(ppu::ptp_egress_time(ts_lag, static_cast<uint32_t>(ahead), used.byte_time) - ts_lag),
+                 static_cast<unsigned long long>(used.fields.residence), used.fields.latency, used.fields.csum);
+      }
+    }
     if (packet && packet->ptp_job.update) {
       std::vector<std::vector<uint8_t>> choices;
       ptp_choices(*packet, ts_lag, static_cast<uint32_t>(ahead), choices, packet->correction_choices);
@@ -1336,6 +1648,25 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
     bench.ptp_choices_used++;
   }
   if (choice > 0) packet.egress = packet.egress_choices[choice - 1];
+  if (packet.int_taken) packet.int_choice_used = choice;
+  if (bench.config.int_check) {
+    IntExpect row;
+    row.frame = static_cast<int>(bench.capture.size());
+    row.input = packet.int_input;
+    row.role = packet.int_role;
+    row.bitmap = packet.int_bitmap;
+    row.hop_ml = packet.int_hop_ml;
+    row.rhc_out = packet.int_rhc_out;
+    row.e_bit = packet.int_e;
+    if (packet.int_role == kIntTransit || packet.int_role == kIntSource) {
+      for (const ppu::SlotSpan &span : packet.spans) {
+        if (span.hv_idx < ppu::kHvIntField || span.hv_idx >= ppu::kHvIntField + ppu::kIntFields) continue;
+        row.hop_hex += hex_bytes(packet.egress.data() + span.start, span.length);
+      }
+    }
+    bench.int_expect.push_back(row);
+    bench.int_roles[packet.int_role & 3]++;
+  }
   if (packet.ptp_job.update && choice < packet.correction_choices.size())
     packet.correction_sent = packet.correction_choices[choice];
   if (packet.ptp_job.update && same) arith_cover(packet, choice);
@@ -1438,6 +1769,7 @@ void tb_ptp_reset(long long cycle) { ptp_regs_reset(cycle); }
 unsigned long long tb_rx_stamp(int index, int seg, unsigned long long ts, long long cycle) {
   Packet &packet = bench.packets[index];
   if (packet.arith_plan != kArithNone) return arith_stamp(packet, ts, cycle);
+  if (packet.int_arith_plan != kIntArithNone) return int_arith_stamp(packet, ts, cycle);
   if (packet.hold == kHoldZero) {
     // c' must be a word whose sum cancels ~C and ~M, with nothing ahead of
     // the SOP and the take 600 cycles after the receive beat.
@@ -1500,6 +1832,23 @@ int tb_ptp_events() {
   return events;
 }
 
+// INT COVER POINTS
+// Bit n is set when figure n below moved since the previous call.
+int tb_int_events() {
+  static int last[13] = {};
+  const int now[13] = {bench.int_both,         bench.int_latency_only, bench.int_stamp_only,
+                       bench.int_held,         bench.int_held_long,    bench.int_later_beat,
+                       bench.int_four_beat,    bench.int_adjusted[0],  bench.int_adjusted[1],
+                       bench.int_csum_all_ones, bench.int_missed,      bench.int_i2,
+                       bench.int_roles[kIntSource]};
+  int events = 0;
+  for (int i = 0; i < 13; i++) {
+    if (now[i] != last[i]) events |= 1 << i;
+    last[i] = now[i];
+  }
+  return events;
+}
+
 // Bit n is set when the count of arithmetic corner n moved since the
 // previous call.
 long long tb_ptp_arith_events() {
@@ -1533,6 +1882,66 @@ long long tb_ptp_arith_take(long long now) {
   return earliest;
 }
 
+// Bit n is set when the count of INT arithmetic corner n moved since the
+// previous call.
+long long tb_int_arith_events() {
+  static int last[kIntArithCorners] = {};
+  long long events = 0;
+  for (int k = 0; k < kIntArithCorners; k++) {
+    if (bench.int_arith_hits[k] != last[k]) events |= 1ll << k;
+    last[k] = bench.int_arith_hits[k];
+  }
+  return events;
+}
+
+// Take cycle for the SOP beat on the egress: the first cycle after now that
+// puts its planned frame on its corner, or the next cycle.
+long long tb_int_arith_take(long long now) {
+  int64_t earliest = now + 1;
+  if (bench.int_arith_present_cycle < now - 1) return earliest;
+  uint64_t delay = ptp_current(bench.ptp_delay);
+  uint32_t byte_time = static_cast<uint32_t>(ptp_current(bench.ptp_byte_time));
+  uint32_t egress_delay = static_cast<uint32_t>(ptp_current(bench.ts_egress_delay));
+  for (const Bench::IntPresent &sop : bench.int_arith_present) {
+    const Packet &packet = bench.packets[sop.index];
+    int corner = int_plan_corner(packet);
+    if (corner < 0) continue;
+    for (int64_t take = earliest; take <= now + kIntArithWaitMax; take++) {
+      uint64_t lag = sop.ts_lag + static_cast<uint64_t>(take - bench.int_arith_present_cycle);
+      if ((int_arith_corners(packet, lag, sop.ahead, delay, byte_time, egress_delay) >> corner) & 1) return take;
+    }
+    printf("INT: frame %s can't reach its corner %s within %lld cycles of cycle %lld\n", packet.name.c_str(),
+           kIntArithNames[corner], static_cast<long long>(kIntArithWaitMax), now);
+  }
+  return earliest;
+}
+
+// TS_EGRESS_DELAY for the frame of this sequence, sent next with this ts:
+// the timestamp add's low column aimed at or away from its carry, or the
+// egress time put on the last ns before the wrap of 2^64.
+int tb_int_arith_egress_delay(int seq, unsigned long long ts) {
+  uint32_t delay = bench.config.ts_egress_delay;
+  if (seq < 0 || static_cast<size_t>(seq) >= bench.packets.size()) return static_cast<int>(delay);
+  const Packet &packet = bench.packets[static_cast<size_t>(seq)];
+  uint64_t lag = ts + static_cast<uint64_t>(kIntArithAim + 100 - ppu::kPtpLag);
+  uint32_t low = static_cast<uint32_t>(lag & 0xFFFF);
+  uint32_t high = static_cast<uint32_t>(bench.rng.next()) & 0x7FFF0000u;
+  switch (packet.int_arith_plan) {
+    case kIntArithStampCarry0: delay = high | static_cast<uint32_t>(carry_aim(low, false)); break;
+    case kIntArithStampCarry1: delay = 0x80000000u | high | static_cast<uint32_t>(carry_aim(low, true)); break;
+    case kIntArithStampSum: {
+      uint64_t g = (0ull - 0x8000) - lag;
+      int64_t signed_g = static_cast<int64_t>(g);
+      if (signed_g < INT32_MIN || signed_g > INT32_MAX)
+        fail("%s", "INT arithmetic frame " + packet.name + " sent too far from the wrap of ts for its egress delay\n");
+      delay = static_cast<uint32_t>(g);
+      break;
+    }
+    default: break;
+  }
+  return static_cast<int>(delay);
+}
+
 // PTP_DELAY or PTP_BYTE_TIME of a phase of the arithmetic test
 long long tb_ptp_phase_reg(int phase, int addr) {
   size_t at = static_cast<size_t>(phase);
@@ -1551,6 +1960,10 @@ int tb_ptp_count(const char *what) {
   if (name == "delay_lo") return static_cast<int>(static_cast<uint32_t>(bench.config.ptp_delay));
   if (name == "delay_hi") return static_cast<int>(static_cast<uint32_t>(bench.config.ptp_delay >> 32));
   if (name == "byte_time") return static_cast<int>(bench.config.ptp_byte_time);
+  if (name == "egress_delay") return static_cast<int>(bench.config.ts_egress_delay);
+  if (name == "int_updated") return bench.int_updated;
+  if (name == "int_missed") return bench.int_missed;
+  if (name == "int_four_beat") return bench.int_four_beat;
   if (name == "updated") return bench.ptp_updated;
   if (name == "missed") return bench.ptp_missed;
   if (name == "later_beat") return bench.ptp_later_beat;
@@ -1566,6 +1979,7 @@ int tb_ptp_reg(int addr) {
   uint64_t delay = ptp_current(bench.ptp_delay);
   if (word == kRegPtpDelayLo) return static_cast<int>(static_cast<uint32_t>(delay));
   if (word == kRegPtpDelayHi) return static_cast<int>(static_cast<uint32_t>(delay >> 32));
+  if (word == kRegTsEgressDelay) return static_cast<int>(static_cast<uint32_t>(ptp_current(bench.ts_egress_delay)));
   return static_cast<int>(static_cast<uint32_t>(ptp_current(bench.ptp_byte_time)));
 }
 
@@ -1610,6 +2024,7 @@ void tb_reset_epoch() {
   bench.tx_sop_cycles.clear();
   bench.cleared.clear();
   bench.ptp_missed = 0;
+  bench.int_missed = 0;
   bench.tx_prev_valid = false;
   for (int &count : bench.bus_faults) count = 0;
 }
@@ -1630,6 +2045,7 @@ long long tb_expect_counter(int index) {
     case 13: return bench.mismatches;
     case 14: return bench.drops;
     case kPtpCounter: return bench.ptp_missed;
+    case kIntCounter: return bench.int_missed;
     default: return bench.config.table_parity_expected;
   }
 }
@@ -1729,6 +2145,110 @@ void tb_cfg_get(int which, int index, int *addr, int *data) {
   *addr = static_cast<int>(writes[index].first);
   *data = static_cast<int>(writes[index].second);
 }
+
+}  // extern "C"
+
+namespace tb {
+namespace {
+
+// The source tree, from where this file was compiled
+std::string source_root() {
+  std::string path = __FILE__;
+  size_t at = path.rfind("/dv/top/");
+  return at == std::string::npos ? std::string() : path.substr(0, at);
+}
+
+const char *const kIntRoleNames[4] = {"plain", "transit", "source", "rhc0"};
+
+// The input file, the expectations and the INT stack check of the capture
+int int_stack_check() {
+  FILE *inputs = fopen("int_inputs.txt", "w");
+  if (!inputs) return -1;
+  for (const Packet &packet : bench.packets)
+    fprintf(inputs, "%s %s\n", packet.name.c_str(),
+            hex_bytes(packet.bytes.data(), static_cast<int>(packet.bytes.size())).c_str());
+  fclose(inputs);
+  FILE *expect = fopen("int_expect.tsv", "w");
+  if (!expect) return -1;
+  fprintf(expect, "frame\tinput\trole\tbitmap\thop_ml\trhc_out\te_bit\thop_hex\n");
+  for (const IntExpect &row : bench.int_expect)
+    fprintf(expect, "%d\t%d\t%s\t%04x\t%d\t%d\t%d\t%s\n", row.frame, row.input, kIntRoleNames[row.role & 3],
+            row.bitmap, row.hop_ml, row.rhc_out, row.e_bit, row.hop_hex.empty() ? "-" : row.hop_hex.c_str());
+  fclose(expect);
+  std::string root = source_root();
+  if (root.empty()) {
+    printf("INT stack check: the source tree is not known\n");
+    return -1;
+  }
+  std::string command = "python3 " + root +
+                        "/dv/gen/check_int.py --egress egress.pcap --expect int_expect.tsv --inputs int_inputs.txt"
+                        " > check_int.log 2>&1";
+  int code = system(command.c_str());
+  FILE *log = fopen("check_int.log", "r");
+  if (log) {
+    char line[512];
+    int lines = 0;
+    while (fgets(line, sizeof line, log) && lines++ < 40) printf("check_int: %s", line);
+    fclose(log);
+  }
+  printf("INT stack check of %zu frames: exit %d\n", bench.int_expect.size(), code);
+  return code == 0 ? 0 : 1;
+}
+
+void int_final() {
+  auto need = [&](bool ok, const char *what) {
+    if (ok) return;
+    printf("INT: %s\n", what);
+    bench.failures++;
+  };
+  printf("INT: %d packets with fields written (both %d, latency alone %d, timestamp alone %d), checksums adjusted"
+         " outer %d inner %d, %d sent as ffff from zero, %d missed; %d SOP beats held, %d for 1,000 cycles or more,"
+         " %d fields partly in a later beat, %d egress beats with four INT SOPs, %d beat checks\n",
+         bench.int_updated, bench.int_both, bench.int_latency_only, bench.int_stamp_only, bench.int_adjusted[0],
+         bench.int_adjusted[1], bench.int_csum_all_ones, bench.int_missed, bench.int_held, bench.int_held_long,
+         bench.int_later_beat, bench.int_four_beat, bench.int_present_checks);
+  printf("INT: egress frames plain %d, transit %d, source %d, no hop left %d\n", bench.int_roles[kIntPlain],
+         bench.int_roles[kIntTransit], bench.int_roles[kIntSource], bench.int_roles[kIntRhcZero]);
+  const std::string &test = bench.test;
+  if (test != "int_edit") need(bench.int_updated > 0, "no packet had its INT fields written");
+  if (bench.config.int_check) {
+    need(bench.int_roles[kIntTransit] > 0 &&
+             (test == "int_i2" || test == "int_arith" ||
+              (bench.int_roles[kIntSource] > 0 && bench.int_roles[kIntRhcZero] > 0)),
+         "not every role reached the egress");
+    need(int_stack_check() == 0, "the INT stack check of the capture failed or could not run");
+  }
+  if (test == "int_mix" || test == "int_bitmap") {
+    need(bench.int_both > 0 && bench.int_latency_only > 0 && bench.int_stamp_only > 0,
+         "not every combination of the two fields was written");
+    need(bench.int_adjusted[0] > 0 && bench.int_adjusted[1] > 0, "no outer or no inner checksum was adjusted");
+  }
+  if (test == "int_i2") need(bench.int_i2 > 0, "no review packet had its outer checksum adjusted");
+  if (test == "int_hold") {
+    for (int hold : {0, 1, 2, 3, 1000}) {
+      char what[64];
+      snprintf(what, sizeof what, "no INT SOP beat held %d cycles", hold);
+      need(bench.int_holds_seen.count(hold) > 0, what);
+    }
+    need(bench.int_later_beat > 0, "no INT field reached past its SOP beat");
+  }
+  if (test == "int_beat") need(bench.int_four_beat > 0, "no egress beat held four INT SOPs");
+  if (test == "int_edit") need(bench.int_missed > 0, "nothing counted in INT_MISSED");
+  if (test == "int_arith") {
+    for (int k = 0; k < kIntArithCorners; k++) {
+      printf("INT corner %2d, %s: %d\n", k, kIntArithNames[k], bench.int_arith_hits[k]);
+      if (bench.int_arith_hits[k] == 0) {
+        printf("INT: corner not reached: %s\n", kIntArithNames[k]);
+        bench.failures++;
+      }
+    }
+  }
+}
+
+}  // namespace
+}  // namespace tb
+
+extern "C" {
 
 // Statistics, the capture file and tshark. Returns the failures of the run.
 int tb_final(int line_rate) {
@@ -1884,6 +2404,9 @@ int tb_final(int line_rate) {
         tshark_ptp_check("egress.pcap", bench.capture_ptp, bench.capture_correction) != 0)
       bench.failures++;
   }
+
+  // INT
+  if (bench.test.rfind("int_", 0) == 0) int_final();
 
   // PTP
   if (bench.test.rfind("ptp_", 0) == 0) {
@@ -2114,6 +2637,11 @@ void tb_axi_write(int addr, int data, int strobe, long long cycle) {
   if (word == kRegPtpByteTime) {
     uint32_t old_time = static_cast<uint32_t>(ptp_current(bench.ptp_byte_time));
     bench.ptp_byte_time.push_back({cycle, (old_time & keep) | value});
+    return;
+  }
+  if (word == kRegTsEgressDelay) {
+    uint32_t old_delay = static_cast<uint32_t>(ptp_current(bench.ts_egress_delay));
+    bench.ts_egress_delay.push_back({cycle, (old_delay & keep) | value});
     return;
   }
   if (word != PPU_REG_DP_CTRL) return;

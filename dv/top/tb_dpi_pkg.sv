@@ -29,8 +29,8 @@ package tb_dpi_pkg;
   import "DPI-C" function void tb_pbw_discard(input int unsigned id);
   import "DPI-C" function void tb_pbw_kept(input int unsigned id, input longint cycle);
   import "DPI-C" function void tb_lane_entry(input int unsigned id, input longint cycle);
-  import "DPI-C" function int  tb_phv_check(input bit [4095:0] data, input bit [357:0] meta, input longint cycle);
-  import "DPI-C" function int  tb_mau_edit(inout bit [4095:0] data, inout bit [357:0] meta);
+  import "DPI-C" function int  tb_phv_check(input bit [4095:0] data, input bit [358:0] meta, input longint cycle);
+  import "DPI-C" function int  tb_mau_edit(inout bit [4095:0] data, inout bit [358:0] meta);
   import "DPI-C" function void tb_rtn_accept(input int unsigned id, input longint cycle, input bit isolated);
   import "DPI-C" function void tb_rtn_offer(input int unsigned id, input longint cycle);
   import "DPI-C" function void tb_pbr_offer(input int unsigned id, input longint cycle);
@@ -92,6 +92,8 @@ package tb_dpi_pkg;
   import "DPI-C" function int  tb_ptp_events();
   import "DPI-C" function longint tb_ptp_arith_take(input longint now);
   import "DPI-C" function longint tb_ptp_phase_reg(input int phase, input int addr);
+  import "DPI-C" function longint tb_int_arith_take(input longint now);
+  import "DPI-C" function int  tb_int_arith_egress_delay(input int seq, input longint unsigned ts);
 
   // SOAK
   import "DPI-C" function void     tb_soak_graph(input int graph);

@@ -20,13 +20,15 @@ module tb_top
   logic      rst_n;
   longint    cycle;
   logic [TS_W-1:0] ts;
+  logic            ts_load = 1'b0;  // ts steps to ts_load_value at the next edge
+  logic [TS_W-1:0] ts_load_value;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    ts    <= ts + 1;
+    ts    <= ts_load ? ts_load_value : ts + 1;
   end
 
   // DUT PORTS
@@ -490,7 +492,7 @@ module tb_top
   task automatic check_counters();
     bit [31:0] value;
     longint    expected;
-    for (int i = 0; i < 17; i++) begin
+    for (int i = 0; i < COUNTERS; i++) begin
       reg_read(regs.reg_count_base + 16'(4 * i), value);
       if (tb_counter_cleared(i) != 0) begin
         if (tb_cleared_check(i, value) != 0) fail($sformatf("counter %0d after its clear under traffic", i));
@@ -783,10 +785,11 @@ module tb_top
     reg_expect(regs.reg_dp_ctrl, 32'h0);
     reg_expect(regs.reg_cnt_clear, 32'h0);
     reg_expect(regs.reg_cmd, 32'h0);
-    for (int i = 0; i < 17; i++) reg_expect(regs.reg_count_base + 16'(4 * i), 32'h0);
+    for (int i = 0; i < COUNTERS; i++) reg_expect(regs.reg_count_base + 16'(4 * i), 32'h0);
     reg_expect(16'h0030, 32'h0);
     reg_expect(16'h0034, 32'h0);
     reg_expect(16'h0038, 32'h051E_B852);
+    reg_expect(16'h003C, 32'h0);
     for (int w = 0; w < 64; w++) reg_expect(regs.reg_stage_base + 16'(4 * w), 32'h0);
     if (irq !== 1'b0) fail("irq set after reset");
 
@@ -1226,6 +1229,7 @@ module tb_top
   `include "test_soak.svh"
   `include "test_bank.svh"
   `include "test_ptp.svh"
+  `include "test_int.svh"
 
   initial begin
     rst_n          = 1'b0;
@@ -1272,6 +1276,8 @@ module tb_top
       "bank_switch_end": test_bank();
       "ptp_mix", "ptp_hold", "ptp_beat", "ptp_regs", "ptp_edit", "ptp_reset", "ptp_latency",
           "ptp_rate", "ptp_arith": test_ptp();
+      "int_mix", "int_i2", "int_bitmap", "int_edit", "int_hold", "int_beat", "int_rate", "int_latency",
+          "int_regs", "int_arith": test_int();
       default:  $fatal(1, "no test named %s", test_name);
     endcase
   end
