@@ -807,7 +807,7 @@ module tb_top
 
     // UNMAPPED ADDRESSES
     begin
-      bit [15:0] unmapped[12] = '{16'h001C, 16'h0024, 16'h003C, 16'h00FC, 16'h0300, 16'h0444, 16'h0800, 16'h1320,
+      bit [15:0] unmapped[12] = '{16'h001C, 16'h0024, 16'h0028, 16'h00FC, 16'h0300, 16'h0448, 16'h0800, 16'h1320,
                                   16'h17FC, 16'h1B20, 16'h2000, 16'hFFFC};
       foreach (unmapped[i]) begin
         reg_read(unmapped[i], data, SLVERR);
