@@ -2232,7 +2232,11 @@ void int_final() {
     }
     need(bench.int_later_beat > 0, "no INT field reached past its SOP beat");
   }
-  if (test == "int_beat") need(bench.int_four_beat > 0, "no egress beat held four INT SOPs");
+  if (test == "int_beat") {
+    printf("INT: %zu of 24 orders of receive times seen in beats of four starts\n", bench.orders_seen.size());
+    need(bench.orders_seen.size() == 24, "not every order of receive times was sent in a beat of four starts");
+    need(bench.int_four_beat > 0, "no egress beat held four INT SOPs");
+  }
   if (test == "int_edit") need(bench.int_missed > 0, "nothing counted in INT_MISSED");
   if (test == "int_arith") {
     for (int k = 0; k < kIntArithCorners; k++) {
