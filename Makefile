@@ -70,9 +70,11 @@ include tools/gates.mk
 # make test runs the seeds that CI runs under the simulator, make regress the
 # rest of dv/tests.list on every seed, through the same runner. Tests marked
 # ci=coverage run in CI under Verilator in make coverage, where each run is
-# judged as a test too (dv/coverage.mk).
+# judged as a test too (dv/coverage.mk). A full make test also runs the
+# self-test of the INT egress stack check.
 test:
 	@$(call require_tools,$(TEST_TOOLS) python3)
+	$(if $(TESTS),,python3 dv/gen/check_int.py --selftest)
 	python3 dv/run_tests.py -j $(JOBS) --set ci $(TESTS)
 
 regress:
