@@ -7,22 +7,19 @@ packet header vector (PHV), and rebuilds each packet from the PHV returned
 by the match-action pipeline and the packet held in an external buffer. One
 333 MHz clock drives the whole block, with ASAP7 as the reference PDK.
 
-This is release 1.4. It closes the deparser's timing and layout gaps of
-release 1.3. The realigner core and the header engine are split along their
-pipelines into units of their own, joined by interfaces with modports. The
-realigner forms the PTP wire time and its word sum in two cycles, with a
-beat register ahead of the skid buffer, which adds one cycle to the
-deparser latency (25 to 27 cycles against the limit of 32). The egress
-register samples `ts` at its port, which makes the PTP lag three cycles
-where release 1.3 had two. Synthesis aims at 0.90 of the period, because
-it otherwise leaves no path any margin for the layout. The header engine
-now routes at a lower placement density, and the realigner's store, plan
-and output units have layouts of their own. Every feature of the
-requirements is built and runs at the top level, and no data corruption or
-hang is known. The known issues list what is still open: a fifth of the
-registers (mostly the parser's result delay lines) lie in no layout, most
-layouts were run on netlists built before the new synthesis aim, and `make
-gates` was not run on this release.
+This is release 1.5. It adds in-band telemetry. The block can be the data
+plane of an INT-MD source or transit hop, and the deparser writes each INT
+packet's hop latency and egress timestamp at the take of its SOP beat on
+the egress bus, with the one covering L4 checksum adjusted, at line rate,
+without a stall and without a cycle of deparser latency. The metadata grows
+by one bit (`int_md`, 359 bits a slot), and the register port gains
+`TS_EGRESS_DELAY` and counter 17, `INT_MISSED`. The parser's result delay
+lines, its lane entry and its lane end are now units of their own, and they
+and the deparse programs have layouts, so nearly every register of the
+block lies in a laid-out unit. Every feature of the requirements is built
+and runs at the top level, and no data corruption or hang is known. The
+known issues list what is still open, among them the realigner's
+cross-unit paths, which have no layout of their own.
 
 ```
  rx bus, rx_ts ──► ppu_seg ──► ppu_hq ──► lane 0: stage 0 … stage 11 ──► ppu_phv ──► PHV out (2 slots)
@@ -31,7 +28,7 @@ gates` was not run on this release.
    │
  PHV return (2 slots) ──► ppu_dprs ◄── packet buffer read (6 segments)
                   ts ──►    └──► ppu_dprs_ptp ──► egress bus (4 segments)
- AXI4-Lite ──► ppu_cfg ──► maintenance slots, bank switch, PTP registers, counters, irq
+ AXI4-Lite ──► ppu_cfg ──► maintenance slots, bank switch, PTP and INT registers, counters, irq
 ```
 
 ## Features
@@ -50,7 +47,7 @@ gates` was not run on this release.
 - PHV of 64 8-bit, 96 16-bit and 64 32-bit containers with metadata
   (ID, port, receive time, window length, error code, flags and stop stage,
   header-valid bits, payload offset, checksum state, egress port, drop,
-  configuration bank, PTP update request).
+  configuration bank, PTP update and INT requests).
 - Deparser with two header engines (512-port Benes into a template image,
   emit mask, compaction, checksum rewrite), a realigner that builds four
   egress segments a beat from six buffer segments a beat, padding to 60
@@ -70,9 +67,18 @@ gates` was not run on this release.
   of its SOP beat on the egress bus, with the wire time of the bytes ahead
   of it in that beat, so four frames in one beat get four times. A beat
   that waits for `tx_ready` keeps its field current.
+- In-band telemetry (INT-MD, version 2.1, embedded data) as a source or a
+  transit hop, over UDP or TCP on IPv4 and IPv6, also inside VXLAN or
+  GENEVE. Match-action places the hop's metadata with the deparser's
+  insertion and compaction, and marks the hop latency and egress timestamp
+  slots with deparse checksum kinds of their own. At the take of the SOP
+  beat the deparser writes the hop latency (residence time in nanoseconds,
+  clamped to 32 bits) and the egress timestamp (the take time plus
+  `TS_EGRESS_DELAY`), and adjusts the one L4 checksum that covers them. A
+  beat that waits for `tx_ready` keeps both fields current.
 - AXI4-Lite register port with staged, atomic commits and readback through
-  maintenance slots, 17 counters, parity status, the PTP delay and byte
-  time, and a level interrupt. The C register header is `sw/ppu_regs.h`.
+  maintenance slots, 18 counters, parity status, the PTP delay and byte
+  time, the INT egress delay, and a level interrupt. The C register header is `sw/ppu_regs.h`.
 
 ## Layout
 
@@ -92,12 +98,12 @@ Test command: `make lint test elab coverage formal mutants`
 | Target | What it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on `rtl/ppu.f`, then on the simulation build with every checker list, waivers with reasons in `rtl/lint.vlt` |
-| `make test` | The CI seeds of `dv/tests.list` under the simulator (`ci=` of each line: the unit tests, the 11-stage pair, `top_smoke`, `bank_switch_mix` and `top_ptp_hold`), closing with `N passed, M failed`. A test can set a top parameter (`param=STAGES=11`), and each parameter set gets a model build of its own |
+| `make test` | The CI seeds of `dv/tests.list` under the simulator (`ci=` of each line: the unit tests, the 11-stage pair, `top_smoke`, `bank_switch_mix`, `top_ptp_hold` and `top_int_hold`), closing with `N passed, M failed`, after the self-test of the INT egress stack check (`dv/gen/check_int.py`). A test can set a top parameter (`param=STAGES=11`), and each parameter set gets a model build of its own |
 | `make regress` | Every test that CI runs on fewer seeds than listed, or not at all, on all its seeds under the simulator, through the same runner (not part of CI, run before a release) |
 | `make elab` | Synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover points, from one seed of 43 top-level tests under Verilator (`dv/coverage.mk`, exclusions in `dv/coverage_exclude.txt`). Each run is judged as a test too, and these are the CI runs of the tests marked `ci=coverage` |
-| `make formal` | SymbiYosys proofs of the header queue, the register port's AXI4-Lite side, the realigner core at two sizes, the deparser pairing with the bank of each buffer packet and across the ID wrap at small sizes, and the PTP checksum shortcut over all inputs, and a structural check of the register port (`dv/formal`) |
-| `make mutants` | The 48 RTL mutants of `dv/mutants/mutants.tsv`, each in a copy of the tree against its named test |
+| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover points, from one seed of 53 top-level tests under Verilator (`dv/coverage.mk`, exclusions in `dv/coverage_exclude.txt`). Each run is judged as a test too, and these are the CI runs of the tests marked `ci=coverage` |
+| `make formal` | SymbiYosys proofs of the header queue, the register port's AXI4-Lite side, the realigner core at two sizes, the deparser pairing with the bank of each buffer packet and across the ID wrap at small sizes, and the PTP and INT checksum shortcuts over all inputs, and a structural check of the register port (`dv/formal`) |
+| `make mutants` | The 58 RTL mutants of `dv/mutants/mutants.tsv`, each in a copy of the tree against its named test |
 | `make load` | The 20,000-packet throughput runs and the long bank runs of `dv/top/load.list` (not part of CI) |
 | `make synth` | Synthesis of the whole block at the slow corner (not part of CI) |
 | `make synth-unit UNIT=name` | Synthesis of one unit at the slow corner (not part of CI) |
@@ -182,6 +188,16 @@ the remaining seeds and the two 20,000-packet line-rate runs, and
 | `top_ptp_reset` | `make coverage` (Verilator), seed 1 | 1 |
 | `top_ptp_edit` | `make coverage` (Verilator), seed 1 | 1 |
 | `top_ptp_arith` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_int_mix` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_int_i2` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_int_bitmap` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_int_edit` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_int_hold` | `make test` and `make coverage`, seed 1 | 1, 2 |
+| `top_int_beat` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_int_rate` | `make coverage` (Verilator), seed 1 | 1 |
+| `top_int_latency` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_int_regs` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `top_int_arith` | `make coverage` (Verilator), seed 1 | 1, 2 |
 
 
 ## Measured results
