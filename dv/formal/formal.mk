@@ -6,11 +6,14 @@ FORMAL_DIR   := dv/formal
 # late and end the run alone (seconds on one core, 2026-12-21: rlgn:bytes
 # 236, pair:order 205, pair:sops 172, hq:order 157, rlgn:packets 87, the
 # rest 3 to 52; the PTP sum tasks 180 for ptp_sum:equal under load, the rest
-# under 90; in the whole set on 2 cores shared with other work, 2026-12-21:
+# under 90; the INT sum tasks 65 for int_sum:csum_direct, the rest under 40;
+# in the whole set on 2 cores shared with other work, 2026-12-21:
 # rlgn:bytes 226, pair:order_wrap 153, pair:sops_wrap 107, rlgn:deep_bytes
 # 96, rlgn:reach 40, rlgn:deep_reach 19, rlgn:deep_packets 16,
 # pair:events_wrap 14, pair:reach_wrap 7). The PTP sum tasks chain: equal assumes what direct
-# proves, and direct what the four lemma tasks prove. rlgn:wrap_reach is
+# proves, and direct what the four lemma tasks prove. The INT sum tasks chain
+# likewise, with ts_direct and lat_direct proved from the lemmas and assumed
+# by csum_direct, and all three assumed by equal. rlgn:wrap_reach is
 # left out. It only shows the depth that the store and job wrap need (step
 # 17 at seven packets a run), which the deep realigner tasks do not reach.
 FORMAL_TASKS := $(FORMAL_DIR)/rlgn.sby:bytes $(FORMAL_DIR)/rlgn.sby:packets \
@@ -18,6 +21,8 @@ FORMAL_TASKS := $(FORMAL_DIR)/rlgn.sby:bytes $(FORMAL_DIR)/rlgn.sby:packets \
     $(FORMAL_DIR)/ptp_sum.sby:equal $(FORMAL_DIR)/pair.sby:order_wrap $(FORMAL_DIR)/hq.sby:order \
     $(FORMAL_DIR)/pair.sby:sops_wrap \
     $(FORMAL_DIR)/ptp_sum.sby:step $(FORMAL_DIR)/ptp_sum.sby:link \
+    $(FORMAL_DIR)/int_sum.sby:csum_direct $(FORMAL_DIR)/int_sum.sby:step \
+    $(FORMAL_DIR)/int_sum.sby:link $(FORMAL_DIR)/int_sum.sby:equal \
     $(FORMAL_DIR)/rlgn.sby:reach \
     $(FORMAL_DIR)/hq.sby:reach $(FORMAL_DIR)/pair.sby:events \
     $(FORMAL_DIR)/rlgn.sby:deep_packets $(FORMAL_DIR)/rlgn.sby:deep_reach \
@@ -28,6 +33,9 @@ FORMAL_TASKS := $(FORMAL_DIR)/rlgn.sby:bytes $(FORMAL_DIR)/rlgn.sby:packets \
     $(FORMAL_DIR)/ptp_sum.sby:direct $(FORMAL_DIR)/ptp_sum.sby:fold \
     $(FORMAL_DIR)/ptp_sum.sby:residue $(FORMAL_DIR)/ptp_sum.sby:reach \
     $(FORMAL_DIR)/pair.sby:reach_wrap \
+    $(FORMAL_DIR)/int_sum.sby:ts_direct $(FORMAL_DIR)/int_sum.sby:lat_direct \
+    $(FORMAL_DIR)/int_sum.sby:residue $(FORMAL_DIR)/int_sum.sby:reach \
+    $(FORMAL_DIR)/int_sum.sby:fold \
     $(FORMAL_DIR)/cfg_paths.ys
 # One task a core: each engine is one process
 FORMAL_JOBS  ?= $(JOBS)

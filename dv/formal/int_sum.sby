@@ -32,7 +32,7 @@ residue: smtbmc bitwuzla
 ts_direct: smtbmc yices
 lat_direct: smtbmc yices
 csum_direct: smtbmc yices
-equal: smtbmc yices
+equal: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
