@@ -2,7 +2,6 @@ package int_sum_formal_pkg;
 
   localparam logic [18:0] TOTAL_MAX = 19'd458745;  // seven words of 0xFFFF
   localparam logic [18:0] PAIR_MAX = 19'd131070;  // two words of 0xFFFF
-  localparam logic [18:0] SAT_TOTAL = 19'd131070;  // latency words of 0xFFFFFFFF
 
   // The fold follows the definition of a sum, (T - 1) mod 65535 taken by
   // subtraction, and not the end-around carry that hardware uses.
@@ -35,9 +34,9 @@ package int_sum_formal_pkg;
   // carries out of those words, the carry pending into the next word and
   // the carry into the first word
   function automatic logic column_ok(logic [18:0] base_total, logic [18:0] now_total, logic [18:0] field_total,
-                                  logic [2:0] carries, logic pending, logic carry_in);
+                                     logic [2:0] carries, logic pending, logic carry_in);
     column_ok = 22'(field_total) + 22'(carries) * 22'd65535 + 22'(pending)
-          == 22'(base_total) + 22'(now_total) + 22'(carry_in);
+             == 22'(base_total) + 22'(now_total) + 22'(carry_in);
   endfunction
 
   function automatic logic signed [4:0] residue_step(logic [2:0] base_quot, logic [2:0] now_quot,
@@ -260,12 +259,12 @@ module int_sum_formal
     ts_field_run[0] = '0;
     ts_carries[0]   = '0;
     for (int w = 0; w < 3; w++) begin
-      ts_add[w]          = 17'(ts_base[16*w+16+:16]) + 17'(now[16*w+16+:16]) + 17'(ts_carry[w]);
-      ts_carry[w+1]      = ts_add[w][16];
-      ts_base_run[w+1]   = next_total(ts_base_run[w], ts_base[16*w+16+:16]);
-      ts_now_run[w+1]    = next_total(ts_now_run[w], now[16*w+16+:16]);
-      ts_field_run[w+1]  = next_total(ts_field_run[w], ts_add[w][15:0]);
-      ts_carries[w+1]    = ts_carries[w] + 3'(ts_add[w][16]);
+      ts_add[w]              = 17'(ts_base[16*w+16+:16]) + 17'(now[16*w+16+:16]) + 17'(ts_carry[w]);
+      ts_carry[w+1]          = ts_add[w][16];
+      ts_base_run[w+1]       = next_total(ts_base_run[w], ts_base[16*w+16+:16]);
+      ts_now_run[w+1]        = next_total(ts_now_run[w], now[16*w+16+:16]);
+      ts_field_run[w+1]      = next_total(ts_field_run[w], ts_add[w][15:0]);
+      ts_carries[w+1]        = ts_carries[w] + 3'(ts_add[w][16]);
       ts_field_exp[16*w+:16] = ts_add[w][15:0];
     end
     ts_field_exp[63:48] = '0;
@@ -277,16 +276,16 @@ module int_sum_formal
     lat_mid_run[0]   = '0;
     lat_carries[0]   = '0;
     for (int w = 0; w < 2; w++) begin
-      lat_add[w]         = 17'(lat_base[16*w+16+:16]) + 17'(now[16*w+16+:16]) + 17'(lat_carry[w]);
-      lat_carry[w+1]     = lat_add[w][16];
-      lat_base_run[w+1]  = next_total(lat_base_run[w], lat_base[16*w+16+:16]);
-      lat_now_run[w+1]   = next_total(lat_now_run[w], now[16*w+16+:16]);
-      lat_mid_run[w+1]   = next_total(lat_mid_run[w], lat_add[w][15:0]);
-      lat_carries[w+1]   = lat_carries[w] + 3'(lat_add[w][16]);
-      lat_mid[16*w+:16]  = lat_add[w][15:0];
+      lat_add[w]        = 17'(lat_base[16*w+16+:16]) + 17'(now[16*w+16+:16]) + 17'(lat_carry[w]);
+      lat_carry[w+1]    = lat_add[w][16];
+      lat_base_run[w+1] = next_total(lat_base_run[w], lat_base[16*w+16+:16]);
+      lat_now_run[w+1]  = next_total(lat_now_run[w], now[16*w+16+:16]);
+      lat_mid_run[w+1]  = next_total(lat_mid_run[w], lat_add[w][15:0]);
+      lat_carries[w+1]  = lat_carries[w] + 3'(lat_add[w][16]);
+      lat_mid[16*w+:16] = lat_add[w][15:0];
     end
-    lat_neg    = lat_sum_exp[63];
-    lat_sat    = !lat_neg && lat_sum_exp[62:48] != '0;
+    lat_neg       = lat_sum_exp[63];
+    lat_sat       = !lat_neg && lat_sum_exp[62:48] != '0;
     lat_field_exp = lat_neg ? 32'h0000_0000 : lat_sat ? 32'hFFFF_FFFF : lat_mid;
 
     // Direct sums of the output words
