@@ -13,7 +13,7 @@ FORMAL_DIR   := dv/formal
 # pair:events_wrap 14, pair:reach_wrap 7). The PTP sum tasks chain: equal assumes what direct
 # proves, and direct what the four lemma tasks prove. The INT sum tasks chain
 # likewise, with ts_direct and lat_direct proved from the lemmas and assumed
-# by csum_direct, and all three assumed by equal. rlgn:wrap_reach is
+# by csum_direct, and all three assumed by fields and the four csum_ tasks. rlgn:wrap_reach is
 # left out. It only shows the depth that the store and job wrap need (step
 # 17 at seven packets a run), which the deep realigner tasks do not reach.
 FORMAL_TASKS := $(FORMAL_DIR)/rlgn.sby:bytes $(FORMAL_DIR)/rlgn.sby:packets \
@@ -22,7 +22,8 @@ FORMAL_TASKS := $(FORMAL_DIR)/rlgn.sby:bytes $(FORMAL_DIR)/rlgn.sby:packets \
     $(FORMAL_DIR)/pair.sby:sops_wrap \
     $(FORMAL_DIR)/ptp_sum.sby:step $(FORMAL_DIR)/ptp_sum.sby:link \
     $(FORMAL_DIR)/int_sum.sby:csum_direct $(FORMAL_DIR)/int_sum.sby:step \
-    $(FORMAL_DIR)/int_sum.sby:link $(FORMAL_DIR)/int_sum.sby:equal \
+    $(FORMAL_DIR)/int_sum.sby:csum_both $(FORMAL_DIR)/int_sum.sby:csum_lat \
+    $(FORMAL_DIR)/int_sum.sby:csum_ts $(FORMAL_DIR)/int_sum.sby:link \
     $(FORMAL_DIR)/rlgn.sby:reach \
     $(FORMAL_DIR)/hq.sby:reach $(FORMAL_DIR)/pair.sby:events \
     $(FORMAL_DIR)/rlgn.sby:deep_packets $(FORMAL_DIR)/rlgn.sby:deep_reach \
@@ -35,7 +36,8 @@ FORMAL_TASKS := $(FORMAL_DIR)/rlgn.sby:bytes $(FORMAL_DIR)/rlgn.sby:packets \
     $(FORMAL_DIR)/pair.sby:reach_wrap \
     $(FORMAL_DIR)/int_sum.sby:ts_direct $(FORMAL_DIR)/int_sum.sby:lat_direct \
     $(FORMAL_DIR)/int_sum.sby:residue $(FORMAL_DIR)/int_sum.sby:reach \
-    $(FORMAL_DIR)/int_sum.sby:fold \
+    $(FORMAL_DIR)/int_sum.sby:fold $(FORMAL_DIR)/int_sum.sby:fields \
+    $(FORMAL_DIR)/int_sum.sby:csum_none \
     $(FORMAL_DIR)/cfg_paths.ys
 # One task a core: each engine is one process
 FORMAL_JOBS  ?= $(JOBS)

@@ -6,7 +6,11 @@ residue
 ts_direct
 lat_direct
 csum_direct
-equal
+fields
+csum_none
+csum_lat
+csum_ts
+csum_both
 reach
 
 # No harness holds state, so one step covers every input and each proof is
@@ -19,7 +23,11 @@ residue: mode prove
 ts_direct: mode prove
 lat_direct: mode prove
 csum_direct: mode prove
-equal: mode prove
+fields: mode prove
+csum_none: mode prove
+csum_lat: mode prove
+csum_ts: mode prove
+csum_both: mode prove
 reach: mode cover
 depth 1
 timeout 480
@@ -32,7 +40,11 @@ residue: smtbmc bitwuzla
 ts_direct: smtbmc yices
 lat_direct: smtbmc yices
 csum_direct: smtbmc yices
-equal: smtbmc bitwuzla
+fields: smtbmc bitwuzla
+csum_none: smtbmc bitwuzla
+csum_lat: smtbmc bitwuzla
+csum_ts: smtbmc bitwuzla
+csum_both: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
@@ -43,7 +55,11 @@ residue: read_slang --top int_sum_residue_law int_sum_formal.sv
 ts_direct: read_slang --top int_sum_formal -DINT_SUM_TS ppu_dprs_int_sum.sv int_sum_formal.sv
 lat_direct: read_slang --top int_sum_formal -DINT_SUM_LAT ppu_dprs_int_sum.sv int_sum_formal.sv
 csum_direct: read_slang --top int_sum_formal -DINT_SUM_CSUM ppu_dprs_int_sum.sv int_sum_formal.sv
-equal: read_slang --top int_sum_formal ppu_dprs_int_sum.sv int_sum_formal.sv
+fields: read_slang --top int_sum_formal ppu_dprs_int_sum.sv int_sum_formal.sv
+csum_none: read_slang --top int_sum_formal -DINT_SUM_EN=0 ppu_dprs_int_sum.sv int_sum_formal.sv
+csum_lat: read_slang --top int_sum_formal -DINT_SUM_EN=1 ppu_dprs_int_sum.sv int_sum_formal.sv
+csum_ts: read_slang --top int_sum_formal -DINT_SUM_EN=2 ppu_dprs_int_sum.sv int_sum_formal.sv
+csum_both: read_slang --top int_sum_formal -DINT_SUM_EN=3 ppu_dprs_int_sum.sv int_sum_formal.sv
 reach: read_slang --top int_sum_formal -DINT_SUM_COVER ppu_dprs_int_sum.sv int_sum_formal.sv
 fold: prep -top int_sum_fold_law
 step: prep -top int_sum_step_law
@@ -52,7 +68,11 @@ residue: prep -top int_sum_residue_law
 ts_direct: prep -top int_sum_formal
 lat_direct: prep -top int_sum_formal
 csum_direct: prep -top int_sum_formal
-equal: prep -top int_sum_formal
+fields: prep -top int_sum_formal
+csum_none: prep -top int_sum_formal
+csum_lat: prep -top int_sum_formal
+csum_ts: prep -top int_sum_formal
+csum_both: prep -top int_sum_formal
 reach: prep -top int_sum_formal
 
 [files]

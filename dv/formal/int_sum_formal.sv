@@ -414,7 +414,9 @@ module int_sum_formal
   // The word sums of a field are given only while it is written, so the
   // unit must not use them otherwise. The column adds and the shortcut forms
   // of the sums are proved from the laws in the three direct tasks, and the
-  // checksum task and the equality task assume what the others prove.
+  // checksum task and the equality tasks assume what the others prove. The
+  // checksum is proved equal in four tasks, one for each pair of the field
+  // enables (INT_SUM_EN), because the solvers do not finish it in one.
   always_comb begin
     m_ts_sums : assume (!ts_en || ts_base_sum == fold(ts_base_run[3]) && now_ts_sum == fold(ts_now_run[3]));
     m_lat_sums : assume (!lat_en || lat_base_sum == fold(lat_base_run[2]) && now_lat_sum == fold(lat_now_run[2]));
@@ -446,9 +448,13 @@ module int_sum_formal
     m_ts_add : assume (ts_add_ok);
     m_lat_add : assume (lat_add_ok);
     m_direct : assume (direct_ok);
+`ifdef INT_SUM_EN
+    m_en : assume ({ts_en, lat_en} == 2'(`INT_SUM_EN));
+    a_csum : assert (csum == csum_exp);
+`else
     a_ts_field : assert (ts_field == {16'h0000, ts_sum_exp[63:16]});
     a_lat_field : assert (lat_field == (lat_neg ? 32'h0000_0000 : lat_sat ? 32'hFFFF_FFFF : lat_sum_exp[47:16]));
-    a_csum : assert (csum == csum_exp);
+`endif
 `endif
   end
 
