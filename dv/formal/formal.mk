@@ -6,7 +6,8 @@ FORMAL_DIR   := dv/formal
 # late and end the run alone (seconds on one core, 2026-12-21: rlgn:bytes
 # 236, pair:order 205, pair:sops 172, hq:order 157, rlgn:packets 87, the
 # rest 3 to 52; the PTP sum tasks 180 for ptp_sum:equal under load, the rest
-# under 90; the INT sum tasks 106 for int_sum:csum_direct, the rest under 45;
+# under 90; the INT sum tasks 251 for int_sum:csum_direct and 160 for
+# int_sum:csum_lat under load, the rest under 65;
 # in the whole set on 2 cores shared with other work, 2026-12-21:
 # rlgn:bytes 226, pair:order_wrap 153, pair:sops_wrap 107, rlgn:deep_bytes
 # 96, rlgn:reach 40, rlgn:deep_reach 19, rlgn:deep_packets 16,
