@@ -14,7 +14,9 @@ FORMAL_DIR   := dv/formal
 # pair:events_wrap 14, pair:reach_wrap 7). The PTP sum tasks chain: equal assumes what direct
 # proves, and direct what the four lemma tasks prove. The INT sum tasks chain
 # likewise, with ts_direct and lat_direct proved from the lemmas and assumed
-# by csum_direct, and all three assumed by fields and the four csum_ tasks. rlgn:wrap_reach is
+# by csum_direct, and all three assumed by fields and the csum_ tasks. The
+# checksum with both fields written runs as the 18 csum_both_ cases, which
+# split proves to cover every input. rlgn:wrap_reach is
 # left out. It only shows the depth that the store and job wrap need (step
 # 17 at seven packets a run), which the deep realigner tasks do not reach.
 FORMAL_TASKS := $(FORMAL_DIR)/rlgn.sby:bytes $(FORMAL_DIR)/rlgn.sby:packets \
@@ -22,8 +24,14 @@ FORMAL_TASKS := $(FORMAL_DIR)/rlgn.sby:bytes $(FORMAL_DIR)/rlgn.sby:packets \
     $(FORMAL_DIR)/ptp_sum.sby:equal $(FORMAL_DIR)/pair.sby:order_wrap $(FORMAL_DIR)/hq.sby:order \
     $(FORMAL_DIR)/pair.sby:sops_wrap \
     $(FORMAL_DIR)/ptp_sum.sby:step $(FORMAL_DIR)/ptp_sum.sby:link \
+    $(FORMAL_DIR)/int_sum.sby:csum_both_00 $(FORMAL_DIR)/int_sum.sby:csum_both_01 $(FORMAL_DIR)/int_sum.sby:csum_both_02 \
+    $(FORMAL_DIR)/int_sum.sby:csum_both_03 $(FORMAL_DIR)/int_sum.sby:csum_both_04 $(FORMAL_DIR)/int_sum.sby:csum_both_05 \
+    $(FORMAL_DIR)/int_sum.sby:csum_both_06 $(FORMAL_DIR)/int_sum.sby:csum_both_07 $(FORMAL_DIR)/int_sum.sby:csum_both_08 \
+    $(FORMAL_DIR)/int_sum.sby:csum_both_09 $(FORMAL_DIR)/int_sum.sby:csum_both_10 $(FORMAL_DIR)/int_sum.sby:csum_both_11 \
+    $(FORMAL_DIR)/int_sum.sby:csum_both_12 $(FORMAL_DIR)/int_sum.sby:csum_both_13 $(FORMAL_DIR)/int_sum.sby:csum_both_14 \
+    $(FORMAL_DIR)/int_sum.sby:csum_both_15 $(FORMAL_DIR)/int_sum.sby:csum_both_neg $(FORMAL_DIR)/int_sum.sby:csum_both_sat \
     $(FORMAL_DIR)/int_sum.sby:csum_direct $(FORMAL_DIR)/int_sum.sby:step \
-    $(FORMAL_DIR)/int_sum.sby:csum_both $(FORMAL_DIR)/int_sum.sby:csum_lat \
+    $(FORMAL_DIR)/int_sum.sby:csum_lat \
     $(FORMAL_DIR)/int_sum.sby:csum_ts $(FORMAL_DIR)/int_sum.sby:link \
     $(FORMAL_DIR)/rlgn.sby:reach \
     $(FORMAL_DIR)/hq.sby:reach $(FORMAL_DIR)/pair.sby:events \
@@ -38,7 +46,7 @@ FORMAL_TASKS := $(FORMAL_DIR)/rlgn.sby:bytes $(FORMAL_DIR)/rlgn.sby:packets \
     $(FORMAL_DIR)/int_sum.sby:ts_direct $(FORMAL_DIR)/int_sum.sby:lat_direct \
     $(FORMAL_DIR)/int_sum.sby:residue $(FORMAL_DIR)/int_sum.sby:reach \
     $(FORMAL_DIR)/int_sum.sby:fold $(FORMAL_DIR)/int_sum.sby:fields \
-    $(FORMAL_DIR)/int_sum.sby:csum_none \
+    $(FORMAL_DIR)/int_sum.sby:csum_none $(FORMAL_DIR)/int_sum.sby:split \
     $(FORMAL_DIR)/cfg_paths.ys
 # One task a core: each engine is one process
 FORMAL_JOBS  ?= $(JOBS)

@@ -248,6 +248,9 @@ module int_sum_formal
   logic              lat_add_ok;
   logic              direct_ok;
 
+  // Checksum cases with both fields written
+  logic [17:0]       both_cases;
+
   always_comb begin
     ts_sum_exp  = ts_base + now;
     lat_sum_exp = lat_base + now;
@@ -313,6 +316,13 @@ module int_sum_formal
     direct_ok   = (!ts_en || ts_ok) && (!lat_en || lat_ok) && csum_ok;
     ts_add_ok   = ts_field_exp == {16'h0000, ts_sum_exp[63:16]} && ts_carry[3] == (ts_sum_exp < ts_base);
     lat_add_ok  = lat_mid == lat_sum_exp[47:16] && lat_carry[2] == (lat_sum_exp[47:0] < lat_base[47:0]);
+
+    // Low and top carries of both adds when R is in range
+    for (int k = 0; k < 16; k++) begin
+      both_cases[k] = !lat_neg && !lat_sat && {ts_carry[0], lat_carry[0], ts_carry[3], lat_carry[2]} == 4'(k);
+    end
+    both_cases[16] = lat_neg;
+    both_cases[17] = lat_sat;
   end
 
   // LAWS AT THE REFERENCE
@@ -416,7 +426,9 @@ module int_sum_formal
   // of the sums are proved from the laws in the three direct tasks, and the
   // checksum task and the equality tasks assume what the others prove. The
   // checksum is proved equal in four tasks, one for each pair of the field
-  // enables (INT_SUM_EN), because the solvers do not finish it in one.
+  // enables (INT_SUM_EN), because the solvers do not finish it in one. With
+  // both fields written it is split further on R and the four carries
+  // (INT_SUM_CASE), and the split task proves that the cases cover every input.
   always_comb begin
     m_ts_sums : assume (!ts_en || ts_base_sum == fold(ts_base_run[3]) && now_ts_sum == fold(ts_now_run[3]));
     m_lat_sums : assume (!lat_en || lat_base_sum == fold(lat_base_run[2]) && now_lat_sum == fold(lat_now_run[2]));
@@ -438,6 +450,8 @@ module int_sum_formal
 `elsif INT_SUM_LAT
     a_lat_add : assert (lat_add_ok);
     a_lat_direct : assert (!lat_en || lat_ok);
+`elsif INT_SUM_SPLIT
+    a_split : assert (|both_cases);
 `elsif INT_SUM_CSUM
     m_ts_add : assume (ts_add_ok);
     m_lat_add : assume (lat_add_ok);
@@ -450,6 +464,9 @@ module int_sum_formal
     m_direct : assume (direct_ok);
 `ifdef INT_SUM_EN
     m_en : assume ({ts_en, lat_en} == 2'(`INT_SUM_EN));
+`ifdef INT_SUM_CASE
+    m_case : assume (both_cases[`INT_SUM_CASE]);
+`endif
     a_csum : assert (csum == csum_exp);
 `else
     a_ts_field : assert (ts_field == {16'h0000, ts_sum_exp[63:16]});
