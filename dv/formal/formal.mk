@@ -16,7 +16,9 @@ FORMAL_DIR   := dv/formal
 # likewise, with ts_direct and lat_direct proved from the lemmas and assumed
 # by csum_direct, and all three assumed by fields and the csum_ tasks. The
 # checksum with both fields written runs as the 18 csum_both_ cases, which
-# split proves to cover every input. rlgn:wrap_reach is
+# split proves to cover every input (2026-12-21 on 2 cores under load:
+# cases 00, 01, 04 and 05 in 117 to 202 s, 02 and 03 undecided at 480 s, the
+# rest not yet run in the whole set). rlgn:wrap_reach is
 # left out. It only shows the depth that the store and job wrap need (step
 # 17 at seven packets a run), which the deep realigner tasks do not reach.
 FORMAL_TASKS := $(FORMAL_DIR)/rlgn.sby:bytes $(FORMAL_DIR)/rlgn.sby:packets \
