@@ -2,6 +2,7 @@
 module ppu_dprs_int_sum_chk (
     input logic        clk,
     input logic        rst_n,
+    input logic        active,  // an INT job whose fields the unit writes
     input logic [63:0] ts_base,
     input logic [15:0] ts_base_sum,
     input logic [63:0] lat_base,
@@ -58,18 +59,19 @@ module ppu_dprs_int_sum_chk (
 
   // WORD SUMS
   // The sums of a field are checked only while it is written, because the
-  // unit ignores them otherwise.
+  // unit ignores them otherwise. A PTP job feeds the unit too, and its
+  // results are then not used.
   a_sums :
-  assert property (@(posedge clk) disable iff (!rst_n) sums_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) active |-> sums_ok);
 
   // FIELDS AND CHECKSUM
   a_ts_field :
-  assert property (@(posedge clk) disable iff (!rst_n) ts_field == ts_field_exp);
+  assert property (@(posedge clk) disable iff (!rst_n) active && ts_en |-> ts_field == ts_field_exp);
 
   a_lat_field :
-  assert property (@(posedge clk) disable iff (!rst_n) lat_field == lat_field_exp);
+  assert property (@(posedge clk) disable iff (!rst_n) active && lat_en |-> lat_field == lat_field_exp);
 
   a_csum :
-  assert property (@(posedge clk) disable iff (!rst_n) sums_ok |-> csum == csum_exp);
+  assert property (@(posedge clk) disable iff (!rst_n) active && sums_ok |-> csum == csum_exp);
 
 endmodule

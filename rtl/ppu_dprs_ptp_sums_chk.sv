@@ -1,4 +1,4 @@
-// Sum checkers for both sum units of every segment, bound once into ppu_dprs_ptp.
+// Sum checkers for the PTP and INT sum units of every segment, bound once into ppu_dprs_ptp.
 module ppu_dprs_ptp_sums_chk #(
     parameter int SEGMENTS = 4
 ) (
@@ -33,6 +33,46 @@ module ppu_dprs_ptp_sums_chk #(
         .udp     (g_unit[u].u_sum_now.udp),
         .field   (g_unit[u].u_sum_now.field),
         .csum    (g_unit[u].u_sum_now.csum)
+    );
+
+    ppu_dprs_int_sum_chk u_int_in_chk (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .active      (ppu_dprs_ptp.unit_in[u].en && ppu_dprs_ptp.unit_in[u].int_job),
+        .ts_base     (g_unit[u].u_int_in.ts_base),
+        .ts_base_sum (g_unit[u].u_int_in.ts_base_sum),
+        .lat_base    (g_unit[u].u_int_in.lat_base),
+        .lat_base_sum(g_unit[u].u_int_in.lat_base_sum),
+        .now         (g_unit[u].u_int_in.now),
+        .now_ts_sum  (g_unit[u].u_int_in.now_ts_sum),
+        .now_lat_sum (g_unit[u].u_int_in.now_lat_sum),
+        .ts_en       (g_unit[u].u_int_in.ts_en),
+        .lat_en      (g_unit[u].u_int_in.lat_en),
+        .part        (g_unit[u].u_int_in.part),
+        .udp         (g_unit[u].u_int_in.udp),
+        .ts_field    (g_unit[u].u_int_in.ts_field),
+        .lat_field   (g_unit[u].u_int_in.lat_field),
+        .csum        (g_unit[u].u_int_in.csum)
+    );
+
+    ppu_dprs_int_sum_chk u_int_now_chk (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .active      (ppu_dprs_ptp.unit_q[u].en && ppu_dprs_ptp.unit_q[u].int_job),
+        .ts_base     (g_unit[u].u_int_now.ts_base),
+        .ts_base_sum (g_unit[u].u_int_now.ts_base_sum),
+        .lat_base    (g_unit[u].u_int_now.lat_base),
+        .lat_base_sum(g_unit[u].u_int_now.lat_base_sum),
+        .now         (g_unit[u].u_int_now.now),
+        .now_ts_sum  (g_unit[u].u_int_now.now_ts_sum),
+        .now_lat_sum (g_unit[u].u_int_now.now_lat_sum),
+        .ts_en       (g_unit[u].u_int_now.ts_en),
+        .lat_en      (g_unit[u].u_int_now.lat_en),
+        .part        (g_unit[u].u_int_now.part),
+        .udp         (g_unit[u].u_int_now.udp),
+        .ts_field    (g_unit[u].u_int_now.ts_field),
+        .lat_field   (g_unit[u].u_int_now.lat_field),
+        .csum        (g_unit[u].u_int_now.csum)
     );
   end
 
