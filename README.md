@@ -205,15 +205,15 @@ the remaining seeds and the two 20,000-packet line-rate runs, and
 The simulation figures are printed by the tests named. The synthesis
 figures are from the synthesis tool's own timing before placement, with the
 constraints in `syn/ppu.sdc`. `make regress`, `make load`, `make synth`,
-`make gates`, `make gates-units`, `make eq-unit` and `make pnr-unit` run by
-hand and are not part of CI. The CI figures (coverage, mutants) are from
-the `.ci/run` of this release's code on 2026-12-21, on two cores. `make
-regress` ran whole on this release's RTL on 2026-12-21. The bank figures
-other than `bank_c1` are release 1.1's, from tests that pass again on this
-release. `make load` ran
-whole on this release's RTL on 2026-12-21 (13 runs, all passed). `make
-gates` is from release 1.0's RTL of 2026-12-20 and was not run again. The
-layout runs are listed with their dates under Layout below.
+`make gates`, `make gates-units`, `make eq-unit`, `make pnr-unit` and
+`make formal-long` run by hand and are not part of CI. Figures of this
+release were taken on 2026-12-21. `make synth` and `make gates` ran on this
+release's RTL before the parser's delay lines, lane entry and lane end
+became units of their own, a change that `make eq-unit` proves equal in
+both directions. The CI figures are from the `.ci/run` of this release's
+code on two cores. Rows that name an earlier release are from tests that
+were not run again on this one. The layout runs are listed with their
+dates and RTL under Layout below.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
@@ -222,7 +222,7 @@ layout runs are listed with their dates under Layout below.
 | Header queue overflow, 20,000 64-byte frames at 595.2 Mpps | 0, every PHV delivered | 0, 20,000 PHVs, bus to PHV 60 to 61 cycles, lane latency 55 cycles | `make regress` (`top_line64`) |
 | Header queue overflow, 20,000-packet mix at 400 Gb/s, 90% 64-byte frames | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, bus to PHV 60 to 61 cycles | `make regress` (`top_mix`) |
 | Header queue overflow, 20,000 frames drawn uniformly from 64 to 9,216 bytes at 400 Gb/s | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, every packet out once, in order, bodies unchanged, bus to PHV 60 to 61 cycles, lane latency 55 cycles | `make load` (`top_uniform`) |
-| Return accepted to first egress segment | at most 32 cycles | 25 to 27 cycles over 300 isolated packets (no edit, 64 bytes inserted, 64 removed, largest header region), one more than release 1.3 for the beat register; 25 cycles with PTP updates | `make coverage` (`top_dp_latency`, `top_ptp_latency`) |
+| Return accepted to first egress segment | at most 32 cycles | 25 to 27 cycles over 300 isolated packets (no edit, 64 bytes inserted, 64 removed, largest header region), one more than release 1.3 for the beat register (release 1.4 figure); 25 cycles with PTP updates (release 1.4 figure); 25 cycles with INT fields over 60 isolated INT packets, so the feature adds none | `make coverage` (`top_dp_latency`, `top_ptp_latency`, `top_int_latency`) |
 | Deparser throughput, egress ready paced at 400 Gb/s, 1 to 64 bytes inserted in every packet | the throughput rule of the specification | no short run, 1.000 of 400 Gb/s over the owed cycles, small-frame and uniform mix | `make load` (`top_insert_small_load`, `top_insert_uniform_load`) |
 | Deparser throughput, 1 to 64 bytes removed from every packet | the throughput rule of the specification | no short run, 0.985 to 1.001 of 400 Gb/s over the owed cycles on seeds 1 and 2 | `make load` (`top_remove_small_load`, `top_remove_uniform_load`) |
 | tshark re-dissection of the egress with checksum validation | clean | clean on every top-level run that edits, and the correctionField of every updated PTP frame equal to the model's | `make test`, `make coverage`, `make load` |
@@ -235,6 +235,14 @@ layout runs are listed with their dates under Layout below.
 | Branch coverage of `rtl/` | 90% | 92.6% (1,373 of 1,482). The unit benches left the coverage set to save CI time, and release 1.1's 96.7% included them | `make coverage` |
 | Test plan cover points | every one hit | 115 of 115 hit, among them the bank and PTP cases, the 38 PTP arithmetic corners and the 8 parity meetings | `make coverage` |
 | PTP correction arithmetic corners: the carry of the wire-time add into the field's upper words, the field's word sum at multiples of 0xFFFF, the checksum word at 0x0000 and 0xFFFF on IPv4 and IPv6 UDP | equal to the model, every corner reached | equal on every updated frame, tshark clean, all 38 corners reached on seeds 1 and 2 under both simulators | `make coverage` (`top_ptp_arith`), `make regress` (seed 2) |
+| INT hop latency, egress timestamp and checksum against the model: transit and source hops over UDP and TCP, IPv4 and IPv6, plain and in VXLAN and GENEVE, with 0 to 4 earlier hops | equal, the stack as INT-MD gives it, tshark clean | equal on every written field, outer and inner checksums adjusted; the egress stacks dissected with the project's INT layers show this hop on top, earlier hops unchanged and lengths and hop counts right, on seeds 1 and 2 | `make coverage` (`top_int_mix`), `make regress` (seed 2) |
+| The I2 packet of the design review (VXLAN over IPv6 with a non-zero outer UDP checksum, inner IPv6 UDP checksum zero, transit hop asking for the hop latency) | the outer checksum adjusted, fields equal to the model, tshark clean | as stated, for the latency, the timestamp and both | `make coverage` (`top_int_i2`) |
+| Every instruction bitmap bit alone and all ten (52 bytes of hop metadata), remaining hop count 0 and 1, source and transit | the stack of INT-MD, fields equal to the model | as stated, E bit set and nothing inserted at a remaining hop count of 0 | `make coverage` (`top_int_bitmap`) |
+| INT arithmetic corners of design review I1: low word of R at 0xFF00 or more, low column carries 0 and 1 of both adds, saturation, negative R, R at 2^48 - 1 and 2^48, word sums at multiples of 0xFFFF, `ts` across its wrap, a UDP result of 0x0000 on IPv4 and IPv6, the review's own case (R = 0x0C358000 over TCP) | equal to the model, every corner reached | all 18 corners reached on seeds 1 and 2 under the simulator and seed 1 under Verilator, tshark clean. A copy of the RTL whose latency word sum keeps the dropped low word, the review's fault, fails this test and `top_int_mix` | `make coverage` (`top_int_arith`), `make regress` (seed 2) |
+| INT stamping at the take: `tx_ready` held 0, 1, 2, 3 and over 1,000 cycles on an INT SOP beat, fields partly in a later beat | both fields and the checksum as the rule gives for the take cycle, nothing else changes | as stated, checked in every held cycle, with the hold checker on | `make test` (`top_int_hold`) |
+| Four INT frames in one receive beat and one egress beat, every order of receive times | four times | all 24 orders seen, 15 egress beats with four INT SOPs | `make coverage` (`top_int_beat`) |
+| `TS_EGRESS_DELAY` and `PTP_DELAY` written under INT traffic, reset with INT frames waiting, an access in the first cycle after reset; `int_md` with no slot, with a short slot, with `ptp`, with drop and with a deparse error, and a bank switch between programs with and without INT slots | the outcomes of the specification, `INT_MISSED` as the model counts it | as specified | `make coverage` (`top_int_regs`, `top_int_edit`) |
+| 400 Gb/s on the egress with an INT insert of 4 to 64 bytes in every packet, 20,000 packets, egress paced at 400 Gb/s | the throughput rule of the specification | no short run, 1.0000 of 400 Gb/s over 14,803 owed cycles, 11,680 frames given INT fields, tshark clean (on the INT RTL before the parser split) | `make load` (`top_int_rate_load`), short form `make coverage` (`top_int_rate`) |
 | `PARITY_INFO` when detections meet in one cycle: wide-action reads of both lanes in one stage, of two and three stages, four reads in one cycle, and a commit that makes a TCAM word and a short action bad in either bank | the detection the specification keeps, every detection counted | as specified in nine phases and two commits, each meeting seen by a cover point | `make coverage` (`top_collide_parity_prio`) |
 | Bank switches back and forth under 64-byte line rate and under the uniform mix | header queue overflow 0, every PHV delivered, every packet once and in order, lane latency unchanged, tshark clean | as stated on seeds 1 and 2, every PHV and egress packet checked against the bank of its lane entry | `make coverage` (`bank_switch_line64`), `make test` (`bank_switch_mix`) |
 | Whole standby bank loaded under 64-byte line rate, then switched | as above | as above | `make coverage` (`bank_load_line64`) |
@@ -245,11 +253,11 @@ layout runs are listed with their dates under Layout below.
 | Bank edges (queue discards at the switch, returns naming the wrong bank, drops and deparse errors on both sides, live commit while pending, readback of both banks, refused requests, reset while pending) | the outcomes of the specification | as specified | `make coverage` (`bank_hq`, `bank_returns`, `bank_regs`, `bank_reset`), `make load` (`bank_wrap`) |
 | End of a switch with the last old-bank packet paired together with two new-bank packets and the egress held on them | within 64 cycles of the last old finish | 5 cycles after the last old packet's last segment (release 1.1's RTL: 413 cycles) | `make coverage` (`bank_switch_end`) |
 | RTL mutants, 30 drawn in release 1.0, 10 drawn from the lines the banks changed and 10 from the lines the PTP feature changed, half of each draw in control logic | every one killed, proved equivalent or waived (at most two) | 48 in the table (two 1.0 rows left it when the banks removed their lines): 44 killed, 2 proved equivalent, 2 waived. The splits moved rows m18, m19, m42, m49 and m50 to the units that now hold their lines, with the same text and fault, and each is killed there. No rows were drawn from this release's new lines, the beat register and the `ts` port register (see the known issues) | `make mutants` |
-| Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met with ideal clocks, and by the layout estimate with 150 ps to spare | this release's RTL (2026-12-21): met with ideal clocks before repair, worst slack +142.3 ps (TNS 0), on the realigner's PTP wire time into the beat register; met by the layout estimate with +313 ps, the worst path there in the header engine's checksum update. Release 1.2 RTL missed by 364.2 ps with ideal clocks and met the estimate by +56 ps. Synthesis aims at 0.90 of the period (see `tools/README.rst`) | `make synth` |
-| Stage loop paths (c0 shift, c2 match with the bank select, c3 next offset) | 3.0 ns met | +914.3, +834.6 and +726.4 ps (release 1.2: +559.3, +691.5 and +724.7 ps); the header engine's checksum terms +289.2 ps | `make synth` |
-| Size | none | 4,488,867 cells, 971,340 registers, 790,829 um2 including 211 RAM macros (72 fakeram7_64x256 and 139 fakeregfile_64x64), against release 1.2's 4,473,591 cells, 968,731 registers and 788,760 um2 (+0.3% cells, +2,609 registers, +0.3% area: the beat register and the `ts` port register, and the synthesis aim) | `make synth` |
-| Control outputs after reset from an unknown state | every one known | every valid, ready, AXI response and irq known from the first cycle after reset, on the RTL and on the 12-stage netlist | `make gates` |
-| Gate-level smoke test, 12 stages | passes | passes on seeds 1 and 2, 120 packets each, every PHV and egress packet equal to the model, lane latency 55 cycles, no unknown handshake or field of a valid segment | `make gates` |
+| Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met with ideal clocks, and by the layout estimate with 150 ps to spare | met with ideal clocks before repair, worst slack +42.9 ps (TNS 0), from the skid buffer's read pointer through an INT sum unit into the egress register's beat; met by the layout estimate with +356 ps, the worst path there in the header engine's checksum update. Release 1.4: +142.3 ps and +313 ps. Synthesis aims at 0.90 of the period (see `tools/README.rst`) | `make synth` |
+| Stage loop paths (c0 shift, c2 match with the bank select, c3 next offset) | 3.0 ns met | +887.9, +916.0 and +713.3 ps (release 1.4: +914.3, +834.6 and +726.4 ps); the header engine's checksum terms +192.1 ps (release 1.4: +289.2 ps) | `make synth` |
+| Size | none | 4,534,165 cells, 976,710 registers, 797,404 um2 including the RAM macros, against release 1.4's 4,488,867 cells, 971,340 registers and 790,829 um2 (+1.0% cells, +5,370 registers, +0.8% area: the INT sum units, the second template read and the wider time job) | `make synth` |
+| Control outputs after reset from an unknown state | every one known | every valid, ready, AXI response and irq known from the first cycle after reset, on the RTL and on the 12-stage netlist of this release | `make gates` |
+| Gate-level smoke test, 12 stages | passes | passes on seed 1 with this release's netlist, 120 packets, every PHV and egress packet equal to the model, lane latency 55 cycles, deparser latency 25 cycles, no unknown handshake or field of a valid segment (about 10 minutes for the smoke test and both reset runs). Seed 2 was not run on this release (release 1.0: seeds 1 and 2) | `make gates` |
 | Realigner core and header unit netlists from an unknown state | pass | pass in their unit testbenches on seeds 1 and 2 on this release's RTL (2026-12-21, netlists at a synthesis aim of 0.95), with no unknown value on a handshake or valid field. Release 1.3 showed that they fail when one output bit of a copy of each netlist is made unknown; that was not repeated | `make gates-units` |
 | Register commit or readback naming a stage that is not built, 4-stage build | SLVERR and no slot | SLVERR and no slot for stages 4 to 15 on every table but the start entry | `make test` (`cfg_stages`) |
 | Whole block at 11 stages, the fewest the fixed parse graph allows | passes | passes on seed 1 in CI (release 1.1: seeds 1 and 2 under both simulators), lane entry to PHV valid 51 cycles | `make test` (`top_smoke_s11`, `top_errors_s11`), `make regress` (seed 2) |
