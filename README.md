@@ -279,6 +279,7 @@ dates and RTL under Layout below.
 | Deparser pairing across the ID wrap: the one-bank properties with the ID narrowed to 5 bits (`PACKET_ID_W`) and each stream starting at any ID (`pair:order_wrap`, `sops_wrap`, `events_wrap`). The bound holds kept SOPs on both sides of the wrap (step 6) and discards at the half-range boundary of the ID rule and across the wrap (step 3) (`pair:reach_wrap`) | smtbmc bitwuzla | bounded, 8 cycles, 2 read segments of 8 bytes | holds |
 | Deparser pairing, banks: the n-th buffer packet taken has the bank of the n-th lane entry, the counts never underflow, a pair whose banks differ is never kept, a pairing cycle takes packets of one bank only, forced discards only of old-bank packets with no record queued (`pair:bank`) | smtbmc bitwuzla | bounded, 8 cycles, one bank turn a run | holds |
 | PTP field and checksum sum (`ppu_dprs_ptp_sum`): the field is `base + now` and the checksum word is the RFC 1624 value from the sum of the field's own words, the UDP zero case included, for every input with true word sums of `base` and `now` (`ptp_sum:equal`). The sum of the field words is shown equal to the shortcut form in `ptp_sum:direct` from four arithmetic laws, each proved over all its inputs (`ptp_sum:fold`, `step`, `link`, `residue`) | smtbmc yices and bitwuzla | unbounded, combinational, one step | proved |
+| INT fields and checksum sum (`ppu_dprs_int_sum`): the timestamp and latency fields by their rules, and the checksum word equal to the direct RFC 1624 value over the written bytes, the UDP zero case included, for every input with true word sums of the bases and the time. Proved with the timestamp alone, the latency alone and no field written (`int_sum:csum_ts`, `csum_lat`, `csum_none`) and for the fields (`fields`), from lemmas each proved over all its inputs (`fold`, `step`, `link`, `residue`, `ts_direct`, `lat_direct`, `csum_direct`). With both fields written the check is split into 18 cases that `split` proves to cover every input, run by `make formal-long` | smtbmc yices and bitwuzla | unbounded, combinational, one step | proved, except the case with both fields written (see the known issues) |
 
 The header queue, realigner and register port properties are also
 concurrent assertions in the units' bound checkers, which run in the
@@ -288,8 +289,9 @@ taken and waiting against a queue of lane entries, that a pair whose
 banks differ is never kept, and that a pairing cycle takes one bank. The
 bank checker asserts the end of a switch within its bound. The checksum
 shortcut is also a concurrent assertion next to every sum unit of the
-egress register. Pairing order is checked end to end by the realigner
-checker. `make formal` runs 29 tasks.
+egress register, and so is the INT one, on every unit whose INT job is
+live. Pairing order is checked end to end by the realigner
+checker. `make formal` runs 42 tasks, and `make formal-long` the 18 cases of the INT checksum with both fields written.
 
 The beat register of this release delays every packet by one cycle on its
 way out of the realigner core, so the realigner tasks run one cycle deeper
