@@ -373,14 +373,22 @@ placed at a density of 0.40 instead of 0.60.
 Every row below was run by `make pnr-unit UNIT=name` under the port clock
 budget, unit by unit with two cores each while other work shared the
 machine, and read by `syn/pnr/check_reports.py`. The dates and RTL are in
-the last column. There was no single `make pnr` sweep. The egress register
-and the realigner's output and plan units were laid out again on netlists
-built at the synthesis aim of 0.90. Every other row is of a netlist built
-at the whole period, so it keeps the margins of that build. Of the block's registers, 80.4% lie in units of this table (see the known issues).
+the last column. There was no single `make pnr` sweep. Release 1.5 laid
+out again the units that in-band telemetry changed (the egress register,
+the realigner's output unit, the register port and the header engine as
+its three units) and laid out the parser's delay line, lane entry and lane
+end units and the deparse programs for the first time, all on netlists
+built at the synthesis aim of 0.90. The realigner's store unit and pairing
+stage carry the wider time job of this release and were not laid out again
+(see the known issues). Of the block's 976,710 register bits, 976,560
+(99.98%) lie in units of this table, counted by instance path on the
+netlist of `make synth`. The 150 that do not are the bank state, the
+header unit's queue pointers, the realigner core's event counts and the
+parser's parity events.
 
 | Unit | Cells after layout | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Equivalent | Run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| `ppu_cfg` | 27,124 | +1542.17 ps | +32.12 ps | +1639.89 ps | +8.15 ps | 0 | 0 | yes | 2026-12-21, release 1.2 RTL, unchanged |
+| `ppu_cfg` | 27,556 | +1514.27 ps | +34.06 ps | +1626.83 ps | +8.60 ps | 0 | 0 | yes | 2026-12-21, this release |
 | `ppu_seg` (second run) | 131,448 | +1468.05 ps | +84.07 ps | +1580.23 ps | +18.23 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
 | `ppu_stage` (both lanes) | 297,043 and 6 RAMs | +803.20 ps | +26.56 ps | +1569.06 ps | +5.15 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
 | `ppu_hq` | 315,526 | +821.66 ps | +18.17 ps | +1285.71 ps | +8.98 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
@@ -391,10 +399,16 @@ at the whole period, so it keeps the margins of that build. Of the block's regis
 | `ppu_dprs_pair_pnr` (pairing stage) | 411,853 | +472.89 ps | +48.47 ps | +1092.66 ps | +24.88 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL before the ID width parameter of the proofs, which leaves its logic unchanged, and before its sizes moved to the package |
 | `ppu_dprs_fnl_pnr` (funnel and its register) | 8,685 | +1723.80 ps | +59.46 ps | +2045.46 ps | +8.32 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
 | `ppu_dprs_rlgn_skid_pnr` (skid buffer) | 37,644 | +1872.45 ps | +44.06 ps | +2100.49 ps | +9.83 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
-| `ppu_dprs_rlgn_store` (store unit, 720 by 400 um) | 861,065 | +199.03 ps | +14.76 ps | +870.11 ps | +1.99 ps | 0 | 0 | yes | 2026-12-21, this release |
-| `ppu_dprs_rlgn_output` (output unit) | 105,622 | +535.57 ps | +23.02 ps | +1525.68 ps | +5.82 ps | 0 | 0 | yes | 2026-12-21, this release, synthesis aim 0.90 (at the whole period: 104,629 cells, WC +413.64/+22.44 ps, BC +1594.02/+4.76 ps) |
-| `ppu_dprs_rlgn_plan` (plan unit) | 2,865 | +1205.23 ps | +32.10 ps | +1797.07 ps | +9.27 ps | 0 | 0 | yes | 2026-12-21, this release, synthesis aim 0.90 |
-| `ppu_dprs_ptp` | 61,911 | +626.26 ps | +21.84 ps | +1432.55 ps | +6.76 ps | 0 | 0 | yes | 2026-12-21, this release, synthesis aim 0.90 (at the whole period: 59,779 cells, WC +568.67/+20.66 ps, BC +1312.57/+7.10 ps) |
+| `ppu_dprs_rlgn_store` (store unit, 720 by 400 um) | 861,065 | +199.03 ps | +14.76 ps | +870.11 ps | +1.99 ps | 0 | 0 | yes | 2026-12-21, release 1.4 RTL at the whole-period aim, before the wider time job |
+| `ppu_dprs_rlgn_output` (output unit) | 113,110 | +501.51 ps | +20.05 ps | +1560.76 ps | +6.64 ps | 0 | 0 | yes | 2026-12-21, this release (release 1.4: 105,622 cells, WC +535.57/+23.02 ps, BC +1525.68/+5.82 ps) |
+| `ppu_dprs_rlgn_plan` (plan unit) | 2,865 | +1205.23 ps | +32.10 ps | +1797.07 ps | +9.27 ps | 0 | 0 | yes | 2026-12-21, release 1.4 RTL, unchanged |
+| `ppu_dprs_ptp` (egress register with the INT sum units) | 100,491 | +319.21 ps | +29.57 ps | +1324.18 ps | +4.78 ps | 0 | 0 | yes | 2026-12-21, this release (release 1.4: 61,911 cells, WC +626.26/+21.84 ps, BC +1432.55/+6.76 ps) |
+| `ppu_dprs_eng_csum` (header engine's checksum unit) | 125,087 | +451.10 ps | +48.99 ps | +1432.56 ps | +5.03 ps | 0 | 0 | yes | 2026-12-21, this release |
+| `ppu_dprs_eng_region` (header engine's region unit) | 225,169 | +847.21 ps | +48.73 ps | +1588.98 ps | +4.19 ps | 0 | 0 | yes | 2026-12-21, this release |
+| `ppu_parser_dly` (one stage's result delay line, 44 cycles) | 116,133 | +2159.09 ps | +69.82 ps | +2249.72 ps | +6.57 ps | 0 | 0 | yes | 2026-12-21, this release. The shorter lines of the later stages are the same RTL |
+| `ppu_parser_entry` (lane entry and start entries) | 44,017 | +1885.40 ps | +31.09 ps | +2107.81 ps | +4.00 ps | 0 | 0 | yes | 2026-12-21, this release |
+| `ppu_parser_end` (lane end) | 71,367 | +1936.37 ps | +6.61 ps | +2122.46 ps | +4.19 ps | 0 | 0 | yes | 2026-12-21, this release |
+| `ppu_dprs_prog_pnr` (deparse programs, through a wrapper with plain ports) | 81,466 | +944.03 ps | +31.91 ps | +1625.75 ps | +6.88 ps | 0 | 0 | yes | 2026-12-21, release 1.4 RTL of the unit, unchanged |
 
 The pairing stage grew from 194,539 cells after synthesis to 411,853, of
 which 173,551 are hold buffers, and its BC hold margin is +24.88 ps. The
