@@ -434,66 +434,64 @@ engine's is +6.45 ps and the output unit's +4.76 ps.
 
 Layout and timing:
 
-- The whole block meets 333 MHz because synthesis now aims at 0.90 of the
-  period (`make synth`, +142.3 ps with ideal clocks, +313 ps by the layout
-  estimate). Two forms of the PTP wire time were tried first at the whole
-  period. The plain multiply and add behind the new beat register met the
-  estimate by +17 ps but missed the ideal-clock report by 314.7 ps on the
-  whole block, and a carry-save tree with a prefix add, which synthesis
-  again mapped to ripples, missed it by 174.0 ps in the output unit alone.
-  At an aim of 0.95 the realigner core met the estimate by +158 ps and
-  still missed the ideal clock by 124.6 ps, because the ideal-clock report
-  loads the multiply's high fan-out nets with unbuffered wire. The aim of
-  0.90 costs 3.4% of the core's area. The carry-save form was removed. Its
-  equality with the plain expression had not been proved (the solvers did
-  not finish in 15 minutes), and the plain form keeps the release 1.3
-  expressions, retimed by one register. The synthesis, layout, equivalence
-  and gate-level figures of this release were taken before the PTP word
-  sum became one package function. That change moves no logic, but it was
-  not synthesized again.
-- Only the egress register and the realigner's output and plan units were
-  laid out on netlists built at the new synthesis aim. The other rows of
-  the layout table, the store unit and the header engine among them, are
-  of netlists built at the whole period, so their margins are those of
-  that build, and at the new aim they would place and route somewhat more
-  area. A rerun of the store unit at the new aim was stopped unfinished,
-  for machine time.
-- The header engine's layout (`ppu_dprs_eng`, density 0.40, 715,067 cells,
-  every check met) is of its RTL before the split into three units, and
-  its netlist was built at the synthesis aim of the whole period. The split
-  engine behaves the same cycle for cycle (its units were compared with the
-  unsplit engine in simulation over three seeds, and each unit's netlist is
-  proved equal to its RTL), but the split engine was not laid out. The
-  congestion after global routing did not move with the density (45,958
-  tracks of overflow, 9.4% of the die above 100%, mostly at x below 200
-  um), and detailed routing converged anyway. A unit that grows there may
-  need the three units laid out apart. Its BC hold margin (+6.45 ps) is
-  thin.
-- Of the block's 971,340 register bits, 781,270 (80.4%) lie in units that
-  have a layout (counted on the netlist of `make synth` by instance path).
-  The rest are the stage result delay lines of `ppu_parser` (158,400 bits),
-  the parser's lane entry and start entries (19,218), the deparse programs
-  of `ppu_dprs_prog` (12,320), the bank state (88), the header unit's
-  queue pointers (29) and the realigner core's two event counts (15).
-  `ppu_parser` holds the twelve stages and was not laid out whole. Its
-  delay lines are plain shift registers between stages, and a unit of
-  their own is the next step. The realigner core's units have layouts of
-  their own, but the core was not laid out whole.
+- The whole block meets 333 MHz with ideal clocks by only +42.9 ps
+  (`make synth`), on the path from the skid buffer's read pointer through
+  an INT sum unit into the egress register's beat. Release 1.4 met by
+  +142.3 ps on the PTP wire time. The egress register's own layout meets
+  WC setup by +319.21 ps, and the whole block meets the layout estimate
+  by +356 ps, so the ideal-clock figure is the one near its limit.
+  Synthesis aims at 0.90 of the period, as in release 1.4, because at the
+  whole period it leaves no path any margin for the layout.
+- The realigner's output unit met the layout estimate of its own synthesis
+  by only +6.7 ps (`make synth-unit`, from `wire_ahead` into the beat
+  register, with its ports at the 600 ps budget) after the wire offset was
+  added to the latency base too. Its layout met WC setup by +501.51 ps.
+- The realigner's store unit and pairing stage hold the time job, which
+  grew by about 80 bits in this release, and their layouts (861,065 and
+  411,853 cells) are of release 1.4 and 1.3 RTL. They were not laid out
+  again for machine time. The whole header engine's row is of release 1.3
+  RTL. Its checksum and region units were laid out on this RTL, and the
+  template unit's run did not finish before the release.
 - The split of the realigner core puts the window read (plan to store to
   plan) and the plan read (plan to store to output) through the store unit
   within one cycle. The unit layouts time each port against the same
   600 ps budget, which does not add up across the units, so the routed
   timing of those two paths through the three units has not been checked.
+  A layout of the three units together (about 980,000 cells) was not
+  attempted in this release.
+- Of the block's register bits, 150 lie in no layout (the bank state, the
+  header unit's queue pointers, the realigner core's event counts and the
+  parser's parity events). Only the 44-cycle delay line of stage 0 was laid
+  out. The shorter lines of the later stages are the same RTL with a
+  smaller `DELAY`. The deparse programs were laid out through a wrapper
+  with plain ports, because the check of the unit's routed netlist against
+  its own ports, which leave the bank status of its register interface
+  undriven, gave no answer after 1,954 s.
+- The BC hold margins of the new parser units (+4.00 to +6.88 ps) and the
+  lane end's WC hold margin (+6.61 ps) are thin.
 - There was no `make pnr` sweep from scratch on the final RTL. The table
   is assembled from single-unit runs of 2026-12-20 and 21, each on RTL that
   has not changed since for that unit, except where its row says so.
 
 Equivalence and gate level:
 
+- `make synth` and `make gates` ran on this release's RTL before the
+  parser's delay lines, lane entry and lane end became units of their own.
+  The split parser was proved equal to the parser before it in both
+  directions (`make eq-unit UNIT=ppu_parser EQ_BOXES=ppu_stage`, 11 minutes,
+  and a check of the old netlist against the new RTL), but the whole block
+  was not synthesized again after it.
+- The 12-stage top netlist that `make gates` runs is not proved equal to
+  the RTL. `make gates` was not run on releases 1.1 to 1.4, and its
+  wrapper had fallen behind the top's ports (the per-frame receive time of
+  release 1.2). It was brought up to date and passes on this release, on
+  seed 1 only.
 - The realigner core is proved in parts: its store, output and plan units
-  alone, and the core with those three as black boxes (`make eq-unit`).
-  The whole core was not checked in one piece, and the split header engine
-  is proved unit by unit, not whole.
+  alone, and the core with those three as black boxes (`make eq-unit`,
+  release 1.4 RTL). The whole core was not checked in one piece, and the
+  split header engine is proved unit by unit, not whole. The units that
+  in-band telemetry changed were proved equal only through their routed
+  netlists (`make pnr-unit`).
 - The header unit passes only with the checker's output pulse guard off.
   With it on, the check gives no answer, because the record bit 8,421
   (the last header bit of the second record, from the checksum patch
@@ -501,16 +499,11 @@ Equivalence and gate level:
 - `make eq-unit` names no black boxes for a unit, so the boxes above are
   given on its command line. The unit gate-level runs need the unit's
   `make synth-unit` first.
-- The 12-stage top netlist that `make gates` runs is not proved equal to
-  the RTL, and `make gates` was not run on releases 1.1 to 1.4. Its
-  figures in the table are release 1.0's. On this release only
-  `make gates-units` ran.
-- Synthesis made 5,886 register bits constant by taking a power-up value
-  for registers that no reset sets (`make synth`, this release). Whether
-  the 594 of them in the header engine's own synthesis can show after
-  reset is not proved, because the check ran out of
-  memory. In a simulation from an unknown state they remove unknown
-  values rather than add them.
+- Synthesis made register bits constant by taking a power-up value for
+  registers that no reset sets (5,886 in release 1.4). Whether the 594 of
+  them in the header engine's own synthesis can show after reset is not
+  proved, because the check ran out of memory. In a simulation from an
+  unknown state they remove unknown values rather than add them.
 - The unit gate-level runs do not reach a single record in the pairing
   queue at the first allocation, the case behind the gate-level fault
   fixed in release 1.0, so only the top-level smoke test covers it.
