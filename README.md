@@ -500,9 +500,10 @@ Equivalence and gate level:
   given on its command line. The unit gate-level runs need the unit's
   `make synth-unit` first.
 - Synthesis made register bits constant by taking a power-up value for
-  registers that no reset sets (5,886 in release 1.4). Whether the 594 of
-  them in the header engine's own synthesis can show after reset is not
-  proved, because the check ran out of memory. In a simulation from an
+  registers that no reset sets (5,950 in `make synth` of this release).
+  Whether the 594 of them in the header engine's own synthesis (release
+  1.4) can show after reset is not proved, because the check ran out of
+  memory. In a simulation from an
   unknown state they remove unknown values rather than add them.
 - The unit gate-level runs do not reach a single record in the pairing
   queue at the first allocation, the case behind the gate-level fault
@@ -536,6 +537,39 @@ Configuration banks:
   caught only by the top-level switch-end test, which takes about three
   CPU minutes, so its mutant run keeps that test's own time limit instead
   of the 240 s of the other rows.
+
+In-band telemetry:
+
+- The INT checksum with both fields written has no complete proof. The
+  check as one task was not decided in 480 s, and its split into 18 cases
+  (`make formal-long`) proved cases 00, 01, 04, 05 and 15 in 117 to 243 s
+  each, while cases 02 and 03, where the timestamp add carries out of bit
+  63, were not decided in 480 s and the others were not run to the end.
+  The next step is a further split of those cases (the checksum part at
+  0x0000 or 0xFFFF, either field zero). The same equality runs as a
+  concurrent assertion on every INT sum unit in every simulation, and the
+  cases with one field or none are proved in `make formal`.
+- `top_int_arith` places every frame but the design review's own case at
+  segment 0 of its egress beat, so its carry corners are never combined
+  with a non-zero wire offset, and it uses no tunnel carriers. The other
+  INT tests reach those combinations at random.
+- The INT test graph ends the parse at GENEVE options longer than 8 bytes
+  and parses IPv4 and TCP options ahead of INT only outside a tunnel. The
+  specification's 192-byte limit for a transit hop is stated, not tested
+  at its edge.
+- The INT egress stack check (`dv/gen/check_int.py`) counts each length
+  from its header to the end of the frame, so an Ethernet pad or trailer
+  would be reported as a length error. The INT frames of the tests are
+  long enough to need no pad.
+- The shim's `info` field of the test packets carries the original DSCP in
+  its top 6 bits for INT marked by DSCP. That layout is the test's choice
+  and was not checked against the INT-MD text, which the block does not
+  read.
+- The INT sum checker compares a unit's fields and checksum only while the
+  unit serves a live INT job. A PTP job feeds the same inputs, and the
+  unit's results are then not used.
+- `top_int_rate_load` ran on the INT RTL before the parser split, and
+  `make load` did not run whole on this release.
 
 PTP transparent clock:
 
