@@ -1025,6 +1025,62 @@ module tb_rlgn;
     end
   end
 
+  // FIRST ALLOCATION AFTER RESET
+  // The first job of a reset is made with one record in the pairing queue,
+  // its buffer packet taken wholly before the record or starting after it.
+  // Only ports are watched, so that the netlist run counts the case as well.
+  // jobs_made moves a cycle after the allocation, and no other record is
+  // offered in the phase, so the record count at that point is the queue's.
+  int     single_case;  // 0 off, 1 buffer packet first, 2 record first
+  int     single_reached[3];
+  bit     first_alloc_done;
+  int     first_recs;  // records taken since reset
+  longint first_cycle;
+  longint first_rec_cycle;
+  longint first_sop_taken;
+  longint first_eop_taken;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_alloc_done = 1'b0;
+      first_recs       = 0;
+      first_cycle      = 0;
+      first_rec_cycle  = -1;
+      first_sop_taken  = -1;
+      first_eop_taken  = -1;
+    end else begin
+      first_cycle++;
+      if (hdr.valid[0] === 1'b1 && hdr.ready === 1'b1) begin
+        if (first_rec_cycle < 0) first_rec_cycle = first_cycle;
+        first_recs += hdr.valid[1] ? 2 : 1;
+      end
+      if (pbr.ready === 1'b1) begin
+        for (int s = 0; s < RD_SEGS; s++) begin
+          if (pbr.valid[s] && pbr.sop[s] && first_sop_taken < 0) first_sop_taken = first_cycle;
+          if (pbr.valid[s] && pbr.eop[s] && first_eop_taken < 0) first_eop_taken = first_cycle;
+        end
+      end
+
+      if (!first_alloc_done && jobs_made !== 8'd0) begin
+        first_alloc_done = 1'b1;
+        if (single_case != 0) begin
+          automatic bit order_ok = (single_case == 1) ?
+              (first_eop_taken >= 0 && first_eop_taken < first_rec_cycle) :
+              (first_rec_cycle >= 0 && first_sop_taken > first_rec_cycle);
+          if (jobs_made === 8'd1 && first_recs == 1 && order_ok) begin
+            single_reached[single_case]++;
+            $display("single record at the first allocation, buffer packet %s the record: record taken in cycle %0d, buffer packet in cycles %0d to %0d",
+                     (single_case == 1) ? "before" : "after", first_rec_cycle, first_sop_taken, first_eop_taken);
+          end else begin
+            $error("first allocation with jobs_made %0d after %0d records, record taken in cycle %0d, buffer packet in cycles %0d to %0d",
+                   jobs_made, first_recs, first_rec_cycle, first_sop_taken, first_eop_taken);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
   // BANK MODEL
   // A window that enters the lanes in the second cycle after switch_req or
   // later takes the new bank. The switch holds until every packet that
@@ -1265,6 +1321,43 @@ module tb_rlgn;
     clear_totals();
   endtask
 
+  // One kept packet straight after a reset, its buffer packet in one beat
+  // given wholly before the record or only once the record is queued
+  task automatic single_run(bit buffer_first, int len, int hold, int hnew);
+    longint start;
+    clear_lists();
+    add_pair(len, hold, hnew);
+    rec_list[0].drop = 1'b0;
+    rec_list[0].err  = 0;
+    paced      = 1'b0;
+    full_beats = 1'b1;
+    stall_pct  = 0;
+    ready_pct  = 100;
+    rec_en     = 1'b0;
+    buf_en     = 1'b0;
+    start_phase();
+    single_case = buffer_first ? 1 : 2;
+
+    if (buffer_first) buf_en = 1'b1;
+    else rec_en = 1'b1;
+    start = cycle;
+    while ((buffer_first ? first_eop_taken : first_rec_cycle) < 0 && cycle - start < 100) @(posedge clk);
+    repeat (8) @(posedge clk);
+    if (jobs_made !== 8'd0) begin
+      $error("a job was made before the %s arrived", buffer_first ? "record" : "buffer packet");
+      errors++;
+    end
+    if (buffer_first) rec_en = 1'b1;
+    else buf_en = 1'b1;
+
+    wait_drained();
+    single_case = 0;
+    full_beats  = 1'b0;
+    check_totals();
+    check_bank_state("single record");
+    clear_lists();
+  endtask
+
   task automatic reset_run(int count);
     clear_lists();
     for (int i = 0; i < count; i++) add_random();
@@ -1465,6 +1558,18 @@ module tb_rlgn;
     repeat (3) @(posedge clk);
     check_bank_state("after reset");
 
+    // One record queued at the first allocation, once for each arrival order
+    single_run(1'b1, 100, 20, 30);
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    clear_lists();
+    clear_totals();
+    reset_bank_model();
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    check_bank_state("after the second reset");
+    single_run(1'b0, 200, 40, 14);
+
     // A switch with nothing in flight
     idle_switch();
 
@@ -1563,6 +1668,12 @@ module tb_rlgn;
         errors++;
         break;
       end
+    end
+    $display("coverage: single record at the first allocation with the buffer packet before it %0d, after it %0d",
+             single_reached[1], single_reached[2]);
+    if (single_reached[1] == 0 || single_reached[2] == 0) begin
+      $error("a single record at the first allocation was not reached");
+      errors++;
     end
     $display("latency: worst %0d cycles", max_latency);
     if (max_latency > MAX_LATENCY) begin
