@@ -744,6 +744,8 @@ module tb_rlgn;
   int          hold_pick;
   int          hold_target;
   int          hold_waited;
+  bit          long_due;  // the next long hold waits for a PTP SOP beat
+  int          beat_stamped;  // PTP SOPs in the presented beat
 
   // One byte of an updated packet for a take now. A byte in this beat must
   // already show it, and at the take the byte joins the expected packet. The
@@ -904,6 +906,9 @@ module tb_rlgn;
           if (int_stamped > 0) seen_int_held++;
           ptp_wait++;
         end
+        beat_stamped = stamped;
+      end else begin
+        beat_stamped = 0;
       end
       if (!tx.ready && int_missed != 0) begin
         $error("int_missed %0d without a transfer", int_missed);
@@ -1001,10 +1006,18 @@ module tb_rlgn;
         hold_left--;
         tx.ready <= 1'b0;
       end else if (hold_mode) begin
+        // A long hold is kept for the next beat with a PTP SOP, and until then
+        // every beat waits a cycle so that it can be seen before its take.
         if (|tx.valid && !tx.ready) begin
+          if (long_due && beat_stamped > 0) begin
+            hold_target = 3000;
+            long_due    = 1'b0;
+          end
           hold_waited++;
         end else if (|tx.valid) begin
-          hold_target = (hold_pick % 101 == 100) ? 3000 : hold_list[hold_pick % hold_list.size()];
+          if (hold_pick % 101 == 100) long_due = 1'b1;
+          hold_target = hold_list[hold_pick % hold_list.size()];
+          if (long_due && hold_target == 0) hold_target = 1;
           hold_pick++;
           hold_waited = 0;
         end
@@ -1497,6 +1510,7 @@ module tb_rlgn;
     hold_pick   = 0;
     hold_target = 0;
     hold_waited = 0;
+    long_due    = 1'b0;
     hold_mode   = 1'b1;
     start_phase();
     rec_en = 1'b1;
