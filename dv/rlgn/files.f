@@ -5,3 +5,4 @@ rtl/ppu_dprs_bank.sv
 rtl/ppu_dprs_bank_chk.sv
 rtl/ppu_dprs_bank_bind.sv
 dv/rlgn/tb_rlgn.sv
+dv/rlgn/tb_rlgn_first_alloc.sv
