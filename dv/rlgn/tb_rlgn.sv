@@ -1340,8 +1340,6 @@ module tb_rlgn;
     longint start;
     clear_lists();
     add_pair(len, hold, hnew);
-    rec_list[0].drop = 1'b0;
-    rec_list[0].err  = 0;
     paced      = 1'b0;
     full_beats = 1'b1;
     stall_pct  = 0;
