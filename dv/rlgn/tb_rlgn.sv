@@ -744,6 +744,8 @@ module tb_rlgn;
   int          hold_pick;
   int          hold_target;
   int          hold_waited;
+  bit          long_due;  // the next long hold waits for a PTP SOP beat
+  int          beat_stamped;  // PTP SOPs in the presented beat
 
   // One byte of an updated packet for a take now. A byte in this beat must
   // already show it, and at the take the byte joins the expected packet. The
@@ -904,6 +906,9 @@ module tb_rlgn;
           if (int_stamped > 0) seen_int_held++;
           ptp_wait++;
         end
+        beat_stamped = stamped;
+      end else begin
+        beat_stamped = 0;
       end
       if (!tx.ready && int_missed != 0) begin
         $error("int_missed %0d without a transfer", int_missed);
@@ -1001,10 +1006,18 @@ module tb_rlgn;
         hold_left--;
         tx.ready <= 1'b0;
       end else if (hold_mode) begin
+        // A long hold is kept for the next beat with a PTP SOP, and until then
+        // every beat waits a cycle so that it can be seen before its take.
         if (|tx.valid && !tx.ready) begin
+          if (long_due && beat_stamped > 0) begin
+            hold_target = 3000;
+            long_due    = 1'b0;
+          end
           hold_waited++;
         end else if (|tx.valid) begin
-          hold_target = (hold_pick % 101 == 100) ? 3000 : hold_list[hold_pick % hold_list.size()];
+          if (hold_pick % 101 == 100) long_due = 1'b1;
+          hold_target = hold_list[hold_pick % hold_list.size()];
+          if (long_due && hold_target == 0) hold_target = 1;
           hold_pick++;
           hold_waited = 0;
         end
@@ -1021,6 +1034,62 @@ module tb_rlgn;
       if (cycle - last_progress > WATCHDOG) begin
         $fatal(1, "no egress progress for %0d cycles (%0d of %0d packets out)",
                WATCHDOG, exp_pos, exp_list.size());
+      end
+    end
+  end
+
+  // FIRST ALLOCATION AFTER RESET
+  // The first job of a reset is made with one record in the pairing queue,
+  // its buffer packet taken wholly before the record or starting after it.
+  // Only ports are watched, so that the netlist run counts the case as well.
+  // jobs_made moves a cycle after the allocation, and no other record is
+  // offered in the phase, so the record count at that point is the queue's.
+  int     single_case;  // 0 off, 1 buffer packet first, 2 record first
+  int     single_reached[3];
+  bit     first_alloc_done;
+  int     first_recs;  // records taken since reset
+  longint first_cycle;
+  longint first_rec_cycle;
+  longint first_sop_taken;
+  longint first_eop_taken;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_alloc_done = 1'b0;
+      first_recs       = 0;
+      first_cycle      = 0;
+      first_rec_cycle  = -1;
+      first_sop_taken  = -1;
+      first_eop_taken  = -1;
+    end else begin
+      first_cycle++;
+      if (hdr.valid[0] === 1'b1 && hdr.ready === 1'b1) begin
+        if (first_rec_cycle < 0) first_rec_cycle = first_cycle;
+        first_recs += hdr.valid[1] ? 2 : 1;
+      end
+      if (pbr.ready === 1'b1) begin
+        for (int s = 0; s < RD_SEGS; s++) begin
+          if (pbr.valid[s] && pbr.sop[s] && first_sop_taken < 0) first_sop_taken = first_cycle;
+          if (pbr.valid[s] && pbr.eop[s] && first_eop_taken < 0) first_eop_taken = first_cycle;
+        end
+      end
+
+      if (!first_alloc_done && jobs_made !== 8'd0) begin
+        first_alloc_done = 1'b1;
+        if (single_case != 0) begin
+          automatic bit order_ok = (single_case == 1) ?
+              (first_eop_taken >= 0 && first_eop_taken < first_rec_cycle) :
+              (first_rec_cycle >= 0 && first_sop_taken > first_rec_cycle);
+          if (jobs_made === 8'd1 && first_recs == 1 && order_ok) begin
+            single_reached[single_case]++;
+            $display("single record at the first allocation, buffer packet %s the record: record taken in cycle %0d, buffer packet in cycles %0d to %0d",
+                     (single_case == 1) ? "before" : "after", first_rec_cycle, first_sop_taken, first_eop_taken);
+          end else begin
+            $error("first allocation with jobs_made %0d after %0d records, record taken in cycle %0d, buffer packet in cycles %0d to %0d",
+                   jobs_made, first_recs, first_rec_cycle, first_sop_taken, first_eop_taken);
+            errors++;
+          end
+        end
       end
     end
   end
@@ -1265,6 +1334,41 @@ module tb_rlgn;
     clear_totals();
   endtask
 
+  // One kept packet straight after a reset, its buffer packet in one beat
+  // given wholly before the record or only once the record is queued
+  task automatic single_run(bit buffer_first, int len, int hold, int hnew);
+    longint start;
+    clear_lists();
+    add_pair(len, hold, hnew);
+    paced      = 1'b0;
+    full_beats = 1'b1;
+    stall_pct  = 0;
+    ready_pct  = 100;
+    rec_en     = 1'b0;
+    buf_en     = 1'b0;
+    start_phase();
+    single_case = buffer_first ? 1 : 2;
+
+    if (buffer_first) buf_en = 1'b1;
+    else rec_en = 1'b1;
+    start = cycle;
+    while ((buffer_first ? first_eop_taken : first_rec_cycle) < 0 && cycle - start < 100) @(posedge clk);
+    repeat (8) @(posedge clk);
+    if (jobs_made !== 8'd0) begin
+      $error("a job was made before the %s arrived", buffer_first ? "record" : "buffer packet");
+      errors++;
+    end
+    if (buffer_first) rec_en = 1'b1;
+    else buf_en = 1'b1;
+
+    wait_drained();
+    single_case = 0;
+    full_beats  = 1'b0;
+    check_totals();
+    check_bank_state("single record");
+    clear_lists();
+  endtask
+
   task automatic reset_run(int count);
     clear_lists();
     for (int i = 0; i < count; i++) add_random();
@@ -1404,6 +1508,7 @@ module tb_rlgn;
     hold_pick   = 0;
     hold_target = 0;
     hold_waited = 0;
+    long_due    = 1'b0;
     hold_mode   = 1'b1;
     start_phase();
     rec_en = 1'b1;
@@ -1464,6 +1569,18 @@ module tb_rlgn;
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
     check_bank_state("after reset");
+
+    // One record queued at the first allocation, once for each arrival order
+    single_run(1'b1, 100, 20, 30);
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    clear_lists();
+    clear_totals();
+    reset_bank_model();
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    check_bank_state("after the second reset");
+    single_run(1'b0, 200, 40, 14);
 
     // A switch with nothing in flight
     idle_switch();
@@ -1563,6 +1680,12 @@ module tb_rlgn;
         errors++;
         break;
       end
+    end
+    $display("coverage: single record at the first allocation with the buffer packet before it %0d, after it %0d",
+             single_reached[1], single_reached[2]);
+    if (single_reached[1] == 0 || single_reached[2] == 0) begin
+      $error("a single record at the first allocation was not reached");
+      errors++;
     end
     $display("latency: worst %0d cycles", max_latency);
     if (max_latency > MAX_LATENCY) begin
