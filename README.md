@@ -258,7 +258,7 @@ dates and RTL under Layout below.
 | Size | none | 4,534,165 cells, 976,710 registers, 797,404 um2 including the RAM macros, against release 1.4's 4,488,867 cells, 971,340 registers and 790,829 um2 (+1.0% cells, +5,370 registers, +0.8% area: the INT sum units, the second template read and the wider time job) | `make synth` |
 | Control outputs after reset from an unknown state | every one known | every valid, ready, AXI response and irq known from the first cycle after reset, on the RTL and on the 12-stage netlist of this release | `make gates` |
 | Gate-level smoke test, 12 stages | passes | passes on seed 1 with this release's netlist, 120 packets, every PHV and egress packet equal to the model, lane latency 55 cycles, deparser latency 25 cycles, no unknown handshake or field of a valid segment (about 10 minutes for the smoke test and both reset runs). Seed 2 was not run on this release (release 1.0: seeds 1 and 2) | `make gates` |
-| Realigner core and header unit netlists from an unknown state | pass | pass in their unit testbenches on seeds 1 and 2 on this release's RTL (2026-12-21, netlists at a synthesis aim of 0.95), with no unknown value on a handshake or valid field. Release 1.3 showed that they fail when one output bit of a copy of each netlist is made unknown; that was not repeated | `make gates-units` |
+| Realigner core and header unit netlists from an unknown state | pass | pass in their unit testbenches on seeds 1 and 2 on this release's RTL (2026-12-21, netlists at the synthesis aim of 0.90: 884,099 and 1,003,856 cells), with no unknown value on a handshake or valid field, the realigner reaching a single record at the first allocation with the buffer packet before and after it | `make gates-units` |
 | Register commit or readback naming a stage that is not built, 4-stage build | SLVERR and no slot | SLVERR and no slot for stages 4 to 15 on every table but the start entry | `make test` (`cfg_stages`) |
 | Whole block at 11 stages, the fewest the fixed parse graph allows | passes | passes on seed 1 in CI (release 1.1: seeds 1 and 2 under both simulators), lane entry to PHV valid 51 cycles | `make test` (`top_smoke_s11`, `top_errors_s11`), `make regress` (seed 2) |
 | Soak with every stress at once (sizes 64 to 9,216 bytes, packet sets, receive errors, bus faults, egress ready dropped, match-action delays and edits, register reads, deparse bank switches, one or two resets) | no data corruption or hang | none on seeds 1 to 3 on this release. Release 1.1: none on seeds 1 to 8 (1,500 packets each), and before its last deparser changes none on seeds 9 to 16, on 20,000 packets (seed 1) and on 3 seeds under Verilator | `make coverage` (`top_soak`), `make regress` (seeds 1 to 3) |
@@ -505,9 +505,11 @@ Equivalence and gate level:
   1.4) can show after reset is not proved, because the check ran out of
   memory. In a simulation from an
   unknown state they remove unknown values rather than add them.
-- The unit gate-level runs do not reach a single record in the pairing
-  queue at the first allocation, the case behind the gate-level fault
-  fixed in release 1.0, so only the top-level smoke test covers it.
+- The realigner bench reaches a single record in the pairing queue at the
+  first allocation (the case behind the gate-level fault fixed in release
+  1.0), with the buffer packet before and after the record, and fails when
+  it does not. On the netlist the single record is inferred from the
+  ports, and only the RTL runs read the queue itself.
 
 Configuration banks:
 
