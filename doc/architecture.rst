@@ -66,8 +66,11 @@ ppu_ram    RAM wrappers and macro mapping
 
 Most units are split into modules of their own:
 
-- ppu_parser holds the two lanes of ppu_stage instances, with lane entry and
-  lane end. ppu_stage holds ppu_align, ppu_key, ppu_tcam, ppu_len, ppu_xtr
+- ppu_parser holds the two lanes of ppu_stage instances, its lane entry
+  (ppu_parser_entry, with both start entries), its lane end
+  (ppu_parser_end) and one result delay line for each stage
+  (ppu_parser_dly). The delay lines are plain shift registers, so each can
+  be laid out as a unit. ppu_stage holds ppu_align, ppu_key, ppu_tcam, ppu_len, ppu_xtr
   and ppu_csum_parse for both lanes, with the wide action RAMs. ppu_xtr
   uses the byte Benes network ppu_benes, built from ppu_benes_col columns.
 - ppu_phv assembles each lane in ppu_phv_lane, with the L4 body sums in
