@@ -117,6 +117,10 @@ PNR_HOLD_MARGIN_ppu_dprs_pair_pnr = 30
 # detailed routing.
 PNR_HOLD_MARGIN_ppu_seg = 30
 
+# The header engine's template unit ended its first run at -6.76 ps of BC
+# hold after detailed routing, with 10 ps of margin in the repair.
+PNR_HOLD_MARGIN_ppu_dprs_eng_tmpl = 30
+
 # HOOKS
 # The repair after the clock tree runs in the hook, behind the latency of the
 # port clock (cts_repair.tcl).
