@@ -404,6 +404,7 @@ parser's parity events.
 | `ppu_dprs_rlgn_plan` (plan unit) | 2,865 | +1205.23 ps | +32.10 ps | +1797.07 ps | +9.27 ps | 0 | 0 | yes | 2026-12-21, release 1.4 RTL, unchanged |
 | `ppu_dprs_ptp` (egress register with the INT sum units) | 100,491 | +319.21 ps | +29.57 ps | +1324.18 ps | +4.78 ps | 0 | 0 | yes | 2026-12-21, this release (release 1.4: 61,911 cells, WC +626.26/+21.84 ps, BC +1432.55/+6.76 ps) |
 | `ppu_dprs_eng_csum` (header engine's checksum unit) | 125,087 | +451.10 ps | +48.99 ps | +1432.56 ps | +5.03 ps | 0 | 0 | yes | 2026-12-21, this release |
+| `ppu_dprs_eng_tmpl` (header engine's template unit), first run | 336,336 | +345.91 ps | +7.89 ps | +1340.61 ps | **-6.76 ps** (TNS -12.26 ps) | 0 | 0 | yes | 2026-12-21, this release, 75.5 minutes. BC hold missed (see the known issues) |
 | `ppu_dprs_eng_region` (header engine's region unit) | 225,169 | +847.21 ps | +48.73 ps | +1588.98 ps | +4.19 ps | 0 | 0 | yes | 2026-12-21, this release |
 | `ppu_parser_dly` (one stage's result delay line, 44 cycles) | 116,133 | +2159.09 ps | +69.82 ps | +2249.72 ps | +6.57 ps | 0 | 0 | yes | 2026-12-21, this release. The shorter lines of the later stages are the same RTL |
 | `ppu_parser_entry` (lane entry and start entries) | 44,017 | +1885.40 ps | +31.09 ps | +2107.81 ps | +4.00 ps | 0 | 0 | yes | 2026-12-21, this release |
@@ -450,8 +451,11 @@ Layout and timing:
   grew by about 80 bits in this release, and their layouts (861,065 and
   411,853 cells) are of release 1.4 and 1.3 RTL. They were not laid out
   again for machine time. The whole header engine's row is of release 1.3
-  RTL. Its checksum and region units were laid out on this RTL, and the
-  template unit's run did not finish before the release.
+  RTL. Its checksum and region units were laid out on this RTL and meet
+  every check. The template unit's first run missed BC hold by 6.76 ps
+  (TNS -12.26 ps) after detailed routing, with every other check met, and
+  a second run with a 30 ps hold margin (`syn/pnr/config.mk`) did not
+  finish before the release.
 - The split of the realigner core puts the window read (plan to store to
   plan) and the plan read (plan to store to output) through the store unit
   within one cycle. The unit layouts time each port against the same
