@@ -252,7 +252,7 @@ dates and RTL under Layout below.
 | C3: bad TCAM word in bank 0 above the match, switch under 64-byte traffic | every bank-0 PHV with the parity code, no bank-1 PHV | 262 of 262 bank-0 PHVs with the code, none of bank 1, PARITY_INFO names bank 0 | `make coverage` (`bank_c3`) |
 | Bank edges (queue discards at the switch, returns naming the wrong bank, drops and deparse errors on both sides, live commit while pending, readback of both banks, refused requests, reset while pending) | the outcomes of the specification | as specified | `make coverage` (`bank_hq`, `bank_returns`, `bank_regs`, `bank_reset`), `make load` (`bank_wrap`) |
 | End of a switch with the last old-bank packet paired together with two new-bank packets and the egress held on them | within 64 cycles of the last old finish | 5 cycles after the last old packet's last segment (release 1.1's RTL: 413 cycles) | `make coverage` (`bank_switch_end`) |
-| RTL mutants, 30 drawn in release 1.0, 10 drawn from the lines the banks changed and 10 from the lines the PTP feature changed, half of each draw in control logic | every one killed, proved equivalent or waived (at most two) | 48 in the table (two 1.0 rows left it when the banks removed their lines): 44 killed, 2 proved equivalent, 2 waived. The splits moved rows m18, m19, m42, m49 and m50 to the units that now hold their lines, with the same text and fault, and each is killed there. No rows were drawn from this release's new lines, the beat register and the `ts` port register (see the known issues) | `make mutants` |
+| RTL mutants, 30 drawn in release 1.0, 10 drawn from the lines the banks changed, 10 from the lines the PTP feature changed and 10 from the lines in-band telemetry changed, half of each draw in control logic | every one killed, proved equivalent or waived (at most two) | 58 in the table: CI_MUTANTS. Of the INT draw (m51 to m60), nine are killed by the realigner and header unit benches and their checkers, and m55, which reads one bit past the end of a slice, is proved equivalent (`dv/mutants/equiv/m55.eqy`). The INT and parser changes moved rows m06, m09, m12, m15, m17, m19, m22, m25, m41, m42, m48, m49 and m50 to their shifted lines, with the same text and fault | `make mutants` |
 | Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met with ideal clocks, and by the layout estimate with 150 ps to spare | met with ideal clocks before repair, worst slack +42.9 ps (TNS 0), from the skid buffer's read pointer through an INT sum unit into the egress register's beat; met by the layout estimate with +356 ps, the worst path there in the header engine's checksum update. Release 1.4: +142.3 ps and +313 ps. Synthesis aims at 0.90 of the period (see `tools/README.rst`) | `make synth` |
 | Stage loop paths (c0 shift, c2 match with the bank select, c3 next offset) | 3.0 ns met | +887.9, +916.0 and +713.3 ps (release 1.4: +914.3, +834.6 and +726.4 ps); the header engine's checksum terms +192.1 ps (release 1.4: +289.2 ps) | `make synth` |
 | Size | none | 4,534,165 cells, 976,710 registers, 797,404 um2 including the RAM macros, against release 1.4's 4,488,867 cells, 971,340 registers and 790,829 um2 (+1.0% cells, +5,370 registers, +0.8% area: the INT sum units, the second template read and the wider time job) | `make synth` |
@@ -666,7 +666,7 @@ Verification:
   the start. The pairing checks are bounded at 8 cycles, and reach the ID
   wrap only at a 5-bit ID. The header queue is proved at a depth of 4, and
   its 16-window wait bound follows from the same rule without a proof.
-- No mutant rows were drawn from the lines this release adds (the beat
+- No mutant rows were drawn from the lines release 1.4 added (the beat
   register of the realigner's output unit and the `ts` port register of
   the egress register). A fault in the beat register's select is caught by
   the realigner proofs at their new depth (a planted copy, see Formal
