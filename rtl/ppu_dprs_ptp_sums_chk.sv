@@ -58,7 +58,7 @@ module ppu_dprs_ptp_sums_chk #(
     ppu_dprs_int_sum_chk u_int_now_chk (
         .clk         (clk),
         .rst_n       (rst_n),
-        .active      (ppu_dprs_ptp.unit_q[u].en && ppu_dprs_ptp.unit_q[u].int_job),
+        .active      (ppu_dprs_ptp.stamp[u] && ppu_dprs_ptp.unit_q[u].int_job),
         .ts_base     (g_unit[u].u_int_now.ts_base),
         .ts_base_sum (g_unit[u].u_int_now.ts_base_sum),
         .lat_base    (g_unit[u].u_int_now.lat_base),
