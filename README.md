@@ -607,24 +607,27 @@ PTP transparent clock:
 
 CI time:
 
-- `.ci/run` of this release's code took 2,660 s (44 minutes) under
+- `.ci/run` of this release's code was timed on two cores under
   `taskset -c 0,1` on 2026-12-21, in a fresh clone with an empty HOME and
-  `CI=true`, with every other process of the machine held on the other six
-  cores: lint 142 s, test 281 s, elab 4 s, coverage 1,236 s, formal 531 s,
-  mutants 466 s. It passed every goal. The tree differs from the release
-  in the synthesis aim and layout settings, which CI does not use, the
-  documents, and the PTP word sum, which the release takes from one
-  package function where that tree had three equal copies (two mutant rows
-  moved with it). After that change `make lint` and `make elab` are clean,
-  `rlgn`, `rlgn_randinit`, `dprs_hdr`, `top_ptp_hold`, `top_ptp_arith` and
-  `top_smoke` pass on seed 1, `rlgn:reach` and `rlgn:deep_packets` pass,
-  and both moved mutants are killed. It was not timed on 8 cores. Release 1.3's tree took 1,774 s on 8 cores.
-- `make regress` passed all its 119 runs on this release's RTL on
-  2026-12-21 (2,597 s wall with 3 jobs on six cores shared with layout and
-  synthesis runs, 9,348 s of processor time). The tree it ran on differs
-  from the release in the synthesis aim, the formal file lists, the mutant
-  table, the documents and the one PTP word sum function, whose logic is
-  that of the copies it replaced.
+  `CI=true`, with other work held on the other six cores (a load of about
+  16 there). That run stopped at `make coverage` on a fault of the new INT
+  sum checker in `top_reset` under Verilator's random start (it read the
+  presented beat's sum units while the beat was not valid), which was then
+  mended. Its goals took lint 144 s, test 585 s, elab 9 s and coverage
+  2,291 s (50 minutes in all). With `make formal` and `make mutants` at
+  release 1.4's two-core times plus the new tasks and rows, the whole run
+  is estimated at about 76 minutes, within the 90 we must meet but with
+  little margin, and the coverage goal is the one that grew. The mended
+  tree's CI_RUN_LINE
+- `make regress` ran 49 of its runs on this release's RTL (the tree before
+  the last checker mend and the realigner bench's single-record phase)
+  before it was stopped to free the machine, and all 49 passed, among them
+  `top_line64`, `top_mix` on both seeds, the long bank runs, the soak on
+  seeds 1 to 3, and `top_int_mix`, `top_int_edit`, `top_int_regs` and
+  `top_int_arith` on both seeds. The rest of the list (the unit benches'
+  later seeds, `top_ptp_*` second seeds and the other INT tests' second
+  seeds among them) was not run whole on this release. The INT tests'
+  second seeds passed when they were written.
 - Branch coverage fell from 96.7% to 92.6% because the unit benches left
   the coverage set (their Verilator coverage builds cost 5 to 17 CPU
   minutes each). Adding `lane` back would bring it to about 96%.
