@@ -231,9 +231,9 @@ dates and RTL under Layout below.
 | Four Syncs in one receive beat and in one egress beat, every order of receive times | four times | all 24 orders seen, beats with four updated SOPs | `make coverage` (`top_ptp_beat`) |
 | 400 Gb/s with a PTP update in every segment, 20,000 packets, egress paced at 400 Gb/s | the throughput rule of the specification | no short run, 1.001 of 400 Gb/s over 11,584 owed cycles, 20,000 updates equal to the model, SOPs in segments 0 to 3 about 5,000 each | `make load` (`top_ptp_rate_load`), short form `make coverage` (`top_ptp_rate`) |
 | PTP registers, `ts` wrap, negative delay, writes under traffic, reset with a PTP frame waiting, `ptp` with no or a short slot, with drop and with a deparse error, bank switch between programs with and without a PTP slot | the outcomes of the specification | as specified, `PTP_MISSED` counted | `make coverage` (`top_ptp_regs`, `top_ptp_reset`, `top_ptp_edit`) |
-| Line coverage of `rtl/` | 90% | 98.7% (1,253 of 1,269 Verilator line points over 43 runs; bound checkers, RAM models and 3 listed exclusions left out) | `make coverage` |
-| Branch coverage of `rtl/` | 90% | 92.6% (1,373 of 1,482). The unit benches left the coverage set to save CI time, and release 1.1's 96.7% included them | `make coverage` |
-| Test plan cover points | every one hit | 115 of 115 hit, among them the bank and PTP cases, the 38 PTP arithmetic corners and the 8 parity meetings | `make coverage` |
+| Line coverage of `rtl/` | 90% | 98.7% (1,320 of 1,338 Verilator line points over 53 runs; bound checkers, RAM models and 3 listed exclusions left out) | `make coverage` |
+| Branch coverage of `rtl/` | 90% | 93.2% (1,443 of 1,548). The unit benches left the coverage set to save CI time, and release 1.1's 96.7% included them | `make coverage` |
+| Test plan cover points | every one hit | 150 of 150 hit, among them the bank, PTP and INT cases, the 38 PTP and 18 INT arithmetic corners and the 8 parity meetings | `make coverage` |
 | PTP correction arithmetic corners: the carry of the wire-time add into the field's upper words, the field's word sum at multiples of 0xFFFF, the checksum word at 0x0000 and 0xFFFF on IPv4 and IPv6 UDP | equal to the model, every corner reached | equal on every updated frame, tshark clean, all 38 corners reached on seeds 1 and 2 under both simulators | `make coverage` (`top_ptp_arith`), `make regress` (seed 2) |
 | INT hop latency, egress timestamp and checksum against the model: transit and source hops over UDP and TCP, IPv4 and IPv6, plain and in VXLAN and GENEVE, with 0 to 4 earlier hops | equal, the stack as INT-MD gives it, tshark clean | equal on every written field, outer and inner checksums adjusted; the egress stacks dissected with the project's INT layers show this hop on top, earlier hops unchanged and lengths and hop counts right, on seeds 1 and 2 | `make coverage` (`top_int_mix`), `make regress` (seed 2) |
 | The I2 packet of the design review (VXLAN over IPv6 with a non-zero outer UDP checksum, inner IPv6 UDP checksum zero, transit hop asking for the hop latency) | the outer checksum adjusted, fields equal to the model, tshark clean | as stated, for the latency, the timestamp and both | `make coverage` (`top_int_i2`) |
@@ -404,7 +404,7 @@ parser's parity events.
 | `ppu_dprs_rlgn_plan` (plan unit) | 2,865 | +1205.23 ps | +32.10 ps | +1797.07 ps | +9.27 ps | 0 | 0 | yes | 2026-12-21, release 1.4 RTL, unchanged |
 | `ppu_dprs_ptp` (egress register with the INT sum units) | 100,491 | +319.21 ps | +29.57 ps | +1324.18 ps | +4.78 ps | 0 | 0 | yes | 2026-12-21, this release (release 1.4: 61,911 cells, WC +626.26/+21.84 ps, BC +1432.55/+6.76 ps) |
 | `ppu_dprs_eng_csum` (header engine's checksum unit) | 125,087 | +451.10 ps | +48.99 ps | +1432.56 ps | +5.03 ps | 0 | 0 | yes | 2026-12-21, this release |
-| `ppu_dprs_eng_tmpl` (header engine's template unit), first run | 336,336 | +345.91 ps | +7.89 ps | +1340.61 ps | **-6.76 ps** (TNS -12.26 ps) | 0 | 0 | yes | 2026-12-21, this release, 75.5 minutes. BC hold missed (see the known issues) |
+| `ppu_dprs_eng_tmpl` (header engine's template unit, 30 ps hold margin) | 347,192 | +293.45 ps | +55.34 ps | +1293.60 ps | +7.77 ps | 0 | 0 | yes | 2026-12-22, this release, second run (the first, with a 10 ps margin, missed BC hold by 6.76 ps) |
 | `ppu_dprs_eng_region` (header engine's region unit) | 225,169 | +847.21 ps | +48.73 ps | +1588.98 ps | +4.19 ps | 0 | 0 | yes | 2026-12-21, this release |
 | `ppu_parser_dly` (one stage's result delay line, 44 cycles) | 116,133 | +2159.09 ps | +69.82 ps | +2249.72 ps | +6.57 ps | 0 | 0 | yes | 2026-12-21, this release. The shorter lines of the later stages are the same RTL |
 | `ppu_parser_entry` (lane entry and start entries) | 44,017 | +1885.40 ps | +31.09 ps | +2107.81 ps | +4.00 ps | 0 | 0 | yes | 2026-12-21, this release |
@@ -451,11 +451,10 @@ Layout and timing:
   grew by about 80 bits in this release, and their layouts (861,065 and
   411,853 cells) are of release 1.4 and 1.3 RTL. They were not laid out
   again for machine time. The whole header engine's row is of release 1.3
-  RTL. Its checksum and region units were laid out on this RTL and meet
-  every check. The template unit's first run missed BC hold by 6.76 ps
-  (TNS -12.26 ps) after detailed routing, with every other check met, and
-  a second run with a 30 ps hold margin (`syn/pnr/config.mk`) did not
-  finish before the release.
+  RTL. Its three units were laid out on this RTL and meet every check. The
+  template unit's first run missed BC hold by 6.76 ps (TNS -12.26 ps)
+  after detailed routing, and its second run, with a 30 ps hold margin
+  (`syn/pnr/config.mk`), met it by +7.77 ps.
 - The split of the realigner core puts the window read (plan to store to
   plan) and the plan read (plan to store to output) through the store unit
   within one cycle. The unit layouts time each port against the same
@@ -628,7 +627,7 @@ CI time:
   later seeds, `top_ptp_*` second seeds and the other INT tests' second
   seeds among them) was not run whole on this release. The INT tests'
   second seeds passed when they were written.
-- Branch coverage fell from 96.7% to 92.6% because the unit benches left
+- Branch coverage (93.2%) is below release 1.1's 96.7% because the unit benches left
   the coverage set (their Verilator coverage builds cost 5 to 17 CPU
   minutes each). Adding `lane` back would bring it to about 96%.
 - `bank_switch_mix` drew its eight switch gaps so that they could outlast
