@@ -211,7 +211,7 @@ release were taken on 2026-12-21. `make synth` and `make gates` ran on this
 release's RTL before the parser's delay lines, lane entry and lane end
 became units of their own, a change that `make eq-unit` proves equal in
 both directions. The CI figures are from the `.ci/run` of this release's
-code on two cores. Rows that name an earlier release are from tests that
+code on six cores. Rows that name an earlier release are from tests that
 were not run again on this one. The layout runs are listed with their
 dates and RTL under Layout below.
 
@@ -252,7 +252,7 @@ dates and RTL under Layout below.
 | C3: bad TCAM word in bank 0 above the match, switch under 64-byte traffic | every bank-0 PHV with the parity code, no bank-1 PHV | 262 of 262 bank-0 PHVs with the code, none of bank 1, PARITY_INFO names bank 0 | `make coverage` (`bank_c3`) |
 | Bank edges (queue discards at the switch, returns naming the wrong bank, drops and deparse errors on both sides, live commit while pending, readback of both banks, refused requests, reset while pending) | the outcomes of the specification | as specified | `make coverage` (`bank_hq`, `bank_returns`, `bank_regs`, `bank_reset`), `make load` (`bank_wrap`) |
 | End of a switch with the last old-bank packet paired together with two new-bank packets and the egress held on them | within 64 cycles of the last old finish | 5 cycles after the last old packet's last segment (release 1.1's RTL: 413 cycles) | `make coverage` (`bank_switch_end`) |
-| RTL mutants, 30 drawn in release 1.0, 10 drawn from the lines the banks changed, 10 from the lines the PTP feature changed and 10 from the lines in-band telemetry changed, half of each draw in control logic | every one killed, proved equivalent or waived (at most two) | 58 in the table: CI_MUTANTS. Of the INT draw (m51 to m60), nine are killed by the realigner and header unit benches and their checkers, and m55, which reads one bit past the end of a slice, is proved equivalent (`dv/mutants/equiv/m55.eqy`). The INT and parser changes moved rows m06, m09, m12, m15, m17, m19, m22, m25, m41, m42, m48, m49 and m50 to their shifted lines, with the same text and fault | `make mutants` |
+| RTL mutants, 30 drawn in release 1.0, 10 drawn from the lines the banks changed, 10 from the lines the PTP feature changed and 10 from the lines in-band telemetry changed, half of each draw in control logic | every one killed, proved equivalent or waived (at most two) | 58 in the table: 53 killed, 3 proved equivalent, 2 waived. Of the INT draw (m51 to m60), nine are killed by the realigner and header unit benches and their checkers, and m55, which reads one bit past the end of a slice, is proved equivalent (`dv/mutants/equiv/m55.eqy`). The INT and parser changes moved rows m06, m09, m12, m15, m17, m19, m22, m25, m41, m42, m48, m49 and m50 to their shifted lines, with the same text and fault | `make mutants` |
 | Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met with ideal clocks, and by the layout estimate with 150 ps to spare | met with ideal clocks before repair, worst slack +42.9 ps (TNS 0), from the skid buffer's read pointer through an INT sum unit into the egress register's beat; met by the layout estimate with +356 ps, the worst path there in the header engine's checksum update. Release 1.4: +142.3 ps and +313 ps. Synthesis aims at 0.90 of the period (see `tools/README.rst`) | `make synth` |
 | Stage loop paths (c0 shift, c2 match with the bank select, c3 next offset) | 3.0 ns met | +887.9, +916.0 and +713.3 ps (release 1.4: +914.3, +834.6 and +726.4 ps); the header engine's checksum terms +192.1 ps (release 1.4: +289.2 ps) | `make synth` |
 | Size | none | 4,534,165 cells, 976,710 registers, 797,404 um2 including the RAM macros, against release 1.4's 4,488,867 cells, 971,340 registers and 790,829 um2 (+1.0% cells, +5,370 registers, +0.8% area: the INT sum units, the second template read and the wider time job) | `make synth` |
@@ -617,7 +617,11 @@ CI time:
   release 1.4's two-core times plus the new tasks and rows, the whole run
   is estimated at about 76 minutes, within the 90 we must meet but with
   little margin, and the coverage goal is the one that grew. The mended
-  tree's CI_RUN_LINE
+  tree's `.ci/run` passed every goal in 2,280 s (38 minutes) under
+  `taskset -c 0-5` in a fresh clone with an empty HOME and `CI=true`, with
+  a layout run on the other two cores: lint 153 s, test 337 s, elab 7 s,
+  coverage 928 s, formal 400 s, mutants 455 s. It was not timed on two
+  cores whole or on all eight.
 - `make regress` ran 49 of its runs on this release's RTL (the tree before
   the last checker mend and the realigner bench's single-record phase)
   before it was stopped to free the machine, and all 49 passed, among them
