@@ -303,7 +303,7 @@ fed from the merged beat instead of the register) that they fail at depth
 `make formal` ties a check's depth to the step its covers reach, so a
 later pipeline stage must raise the depths again.
 
-`make formal JOBS=8` on this release's tree passed all 29 tasks in 259 s
+`make formal` passed all 42 tasks of this release in 400 s in the six-core CI run of 2026-12-22 (`int_sum:csum_lat` 219 s, `csum_ts` 102 s, `csum_direct` 83 s). On release 1.4's tree `make formal JOBS=8` passed all 29 tasks in 259 s
 on 2026-12-21 on a quiet machine of 8 cores, within the ten minutes we aim
 for. The costliest tasks there were `rlgn:bytes` (258 s), `pair:order`
 (146 s), `pair:order_wrap` (143 s), `rlgn:deep_bytes` (130 s) and
