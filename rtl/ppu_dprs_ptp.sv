@@ -111,16 +111,6 @@ module ppu_dprs_ptp
     end
   endfunction
 
-  // Ones' complement sum of words first to last of a time
-  function automatic logic [15:0] words_sum(logic [TS_W-1:0] value, int first, int last);
-    logic [17:0] total;
-    logic [16:0] once;
-    total = '0;
-    for (int w = first; w <= last; w++) total = total + 18'(value[16*w+:16]);
-    once = 17'(total[15:0]) + 17'(total[17:16]);
-    return once[15:0] + 16'(once[16]);
-  endfunction
-
   // TIME
   // The time is registered at the port, again with its word sums and once
   // more with the beat, which gives the lag of three cycles from the sample
@@ -135,8 +125,8 @@ module ppu_dprs_ptp
     ts_port_q    <= ts;
     ts_q         <= ts_port_q;
     ts_sum_q     <= ptp_word_sum(ts_port_q);
-    ts_int_sum_q <= words_sum(ts_port_q, 1, 3);
-    ts_lat_sum_q <= words_sum(ts_port_q, 1, 2);
+    ts_int_sum_q <= time_word_sum(ts_port_q, 1, 3);
+    ts_lat_sum_q <= time_word_sum(ts_port_q, 1, 2);
   end
 
   // BEAT REGISTER STATE
@@ -442,6 +432,7 @@ module ppu_dprs_ptp
           ({8{lat_at[j]}} & lat_lane[j%LAT_BYTES]) | ({8{csum_at[j]}} & csum_lane[j%CSUM_BYTES]);
     end
   endfunction
+
   logic [BEAT_BYTES-1:0]      spill_fresh;
   logic [BEAT_BYTES-1:0][7:0] spill_fresh_byte;
   logic [BEAT_BYTES-1:0]      spill_held;

@@ -206,23 +206,13 @@ module ppu_dprs_rlgn_output
     if (advance && (|funnel_valid)) beat_q <= merged;
   end
 
-  // Ones' complement sum of words first to last of a base
-  function automatic logic [15:0] words_sum(logic [TS_W-1:0] value, int first, int last);
-    logic [17:0] total;
-    logic [16:0] once;
-    total = '0;
-    for (int w = first; w <= last; w++) total = total + 18'(value[16*w+:16]);
-    once = 17'(total[15:0]) + 17'(total[17:16]);
-    return once[15:0] + 16'(once[16]);
-  endfunction
-
   // An INT timestamp and latency drop their low word, so their sums leave it out
   always_comb begin
     timed = beat_q;
     for (int s = 0; s < EGRESS_SEGS; s++) begin
       if (beat_q.ptp[s].kind == JOB_INT) begin
-        timed.job_sum[s].base = words_sum(beat_q.ptp[s].base, 1, 3);
-        timed.job_sum[s].lat  = words_sum(beat_q.ptp[s].lat_base, 1, 2);
+        timed.job_sum[s].base = time_word_sum(beat_q.ptp[s].base, 1, 3);
+        timed.job_sum[s].lat  = time_word_sum(beat_q.ptp[s].lat_base, 1, 2);
       end else begin
         timed.job_sum[s].base = ptp_word_sum(beat_q.ptp[s].base);
         timed.job_sum[s].lat  = '0;

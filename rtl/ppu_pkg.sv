@@ -409,13 +409,19 @@ package ppu_pkg;
 
   localparam int PTP_JOB_W = $bits(ptp_job_t);
 
-  // Ones' complement sum of the four 16-bit words of a PTP time or field
-  function automatic logic [15:0] ptp_word_sum(logic [TS_W-1:0] value);
+  // Ones' complement sum of 16-bit words first to last of a time or field
+  function automatic logic [15:0] time_word_sum(logic [TS_W-1:0] value, int first, int last);
     logic [17:0] total;
     logic [16:0] once;
-    total = 18'(value[15:0]) + 18'(value[31:16]) + 18'(value[47:32]) + 18'(value[63:48]);
-    once  = 17'(total[15:0]) + 17'(total[17:16]);
+    total = '0;
+    for (int w = first; w <= last; w++) total = total + 18'(value[16*w+:16]);
+    once = 17'(total[15:0]) + 17'(total[17:16]);
     return once[15:0] + 16'(once[16]);
+  endfunction
+
+  // Ones' complement sum of the four 16-bit words of a PTP time or field
+  function automatic logic [15:0] ptp_word_sum(logic [TS_W-1:0] value);
+    return time_word_sum(value, 0, 3);
   endfunction
 
   // Header record from the header engines to the realigner
