@@ -181,11 +181,57 @@ enum Case {
   INT_DROP,
   CASES
 };
+const char *const kCaseName[CASES] = {"IPv4 edit",
+                                      "IPv4 insert",
+                                      "UDP even",
+                                      "UDP odd",
+                                      "TCP even",
+                                      "TCP odd",
+                                      "L4 over IPv6",
+                                      "UDP zero sent as 0xFFFF",
+                                      "L4 left alone",
+                                      "PTP, inner UDP word",
+                                      "PTP, outer UDP word",
+                                      "PTP, inner UDP zero",
+                                      "PTP, TCP word",
+                                      "PTP, no word",
+                                      "PTP, inner word 0xFFFF",
+                                      "PTP, outer word 0xFFFF",
+                                      "PTP, field zero",
+                                      "PTP, field sum 0xFFFF",
+                                      "PTP, both 0xFFFF, outer",
+                                      "PTP, no slot",
+                                      "PTP, short slot",
+                                      "PTP, second slot",
+                                      "PTP with drop",
+                                      "PTP, capacity error",
+                                      "PTP, no program",
+                                      "INT, both fields",
+                                      "INT, timestamp alone",
+                                      "INT, latency alone",
+                                      "INT with PTP",
+                                      "INT, no slot",
+                                      "INT, short latency",
+                                      "INT, short timestamp",
+                                      "INT, field beside short",
+                                      "INT, inner word",
+                                      "INT, outer word",
+                                      "INT, inner UDP zero",
+                                      "INT, no word",
+                                      "INT, L4 between fields",
+                                      "INT, negative delay",
+                                      "INT with drop"};
 int case_count[CASES];
+int case_directed[CASES];  // of those, met by directed returns
 bool counting = false;
+bool directing = false;
+uint64_t cases_met = 0;  // every case met since it was last cleared, counted or not
+static_assert(CASES <= 64, "cases_met holds one bit a case");
 
 void count(int c) {
+  cases_met |= 1ull << c;
   if (counting) case_count[c]++;
+  if (counting && directing) case_directed[c]++;
 }
 
 int first_emitted(const std::vector<Slot> &slot, const std::vector<int> &start, const std::vector<bool> &emit,
@@ -753,6 +799,40 @@ void make_return(uint32_t seed, const uint32_t *benes, const uint32_t *slots, ui
   write_meta(meta_words, m);
 }
 
+// DIRECTED CASES
+// A case that the random traffic missed is built on purpose. Programs and
+// returns come from the generators above, and a draw is kept only when the
+// model meets the case with it.
+constexpr int kSearchPrograms = 64;
+constexpr int kSearchReturns = 2000;
+
+bool meets(int target, const uint32_t *phv_words, const uint32_t *meta_words, const uint32_t *benes,
+           const uint32_t *slots, bool loaded, int32_t egress_delay) {
+  uint8_t phv[kPhvBytes];
+  ppu::get_bytes(phv_words, phv, kPhvBytes);
+  Meta m = read_meta(meta_words);
+  cases_met = 0;
+  run_model(phv, m, benes, slots, loaded, nullptr, 0, egress_delay);
+  return (cases_met >> target) & 1;
+}
+
+// The same seed and program give the same return, so the bench can redo a
+// search that succeeded here.
+bool find_return(int target, uint32_t seed, const uint32_t *benes, const uint32_t *slots, bool loaded,
+                 int32_t egress_delay, uint32_t id, uint32_t *phv_words, uint32_t *meta_words, int *draws) {
+  ppu::Rng rng(seed);
+  for (int i = 0; i < kSearchReturns; i++) {
+    uint32_t draw_seed = static_cast<uint32_t>(rng.next());
+    int mode = rng.chance(10) ? 1 : 0;
+    make_return(draw_seed, benes, slots, id, mode, phv_words, meta_words);
+    if (meets(target, phv_words, meta_words, benes, slots, loaded, egress_delay)) {
+      *draws = i + 1;
+      return true;
+    }
+  }
+  return false;
+}
+
 }  // namespace
 
 extern "C" void dprs_gen_program(int seed, svBitVecVal *benes, svBitVecVal *slots) {
@@ -815,50 +895,58 @@ extern "C" void dprs_model(const svBitVecVal *phv_words, const svBitVecVal *meta
 
 // Prints the cases met and returns how many of them never came up.
 extern "C" int dprs_cases_missed() {
-  static const char *name[CASES] = {"IPv4 edit",
-                                    "IPv4 insert",
-                                    "UDP even",
-                                    "UDP odd",
-                                    "TCP even",
-                                    "TCP odd",
-                                    "L4 over IPv6",
-                                    "UDP zero sent as 0xFFFF",
-                                    "L4 left alone",
-                                    "PTP, inner UDP word",
-                                    "PTP, outer UDP word",
-                                    "PTP, inner UDP zero",
-                                    "PTP, TCP word",
-                                    "PTP, no word",
-                                    "PTP, inner word 0xFFFF",
-                                    "PTP, outer word 0xFFFF",
-                                    "PTP, field zero",
-                                    "PTP, field sum 0xFFFF",
-                                    "PTP, both 0xFFFF, outer",
-                                    "PTP, no slot",
-                                    "PTP, short slot",
-                                    "PTP, second slot",
-                                    "PTP with drop",
-                                    "PTP, capacity error",
-                                    "PTP, no program",
-                                    "INT, both fields",
-                                    "INT, timestamp alone",
-                                    "INT, latency alone",
-                                    "INT with PTP",
-                                    "INT, no slot",
-                                    "INT, short latency",
-                                    "INT, short timestamp",
-                                    "INT, field beside short",
-                                    "INT, inner word",
-                                    "INT, outer word",
-                                    "INT, inner UDP zero",
-                                    "INT, no word",
-                                    "INT, L4 between fields",
-                                    "INT, negative delay",
-                                    "INT with drop"};
   int missed = 0;
   for (int c = 0; c < CASES; c++) {
-    std::printf("  %-24s %d\n", name[c], case_count[c]);
+    std::printf("  %-24s %5d  directed %d\n", kCaseName[c], case_count[c], case_directed[c]);
     if (case_count[c] == 0) missed++;
   }
   return missed;
+}
+
+// The first case after AFTER that a return can still be aimed at. Only a
+// return with no program loaded meets the no-program case, and it meets
+// no other. With ALL set, a case counts as missed until a directed return
+// has met it.
+extern "C" int dprs_next_case(int loaded, int after, int all) {
+  for (int c = after + 1; c < CASES; c++) {
+    if ((c == PTP_NO_PROG) == (loaded != 0)) continue;
+    if ((all ? case_directed[c] : case_count[c]) == 0) return c;
+  }
+  return -1;
+}
+
+extern "C" int dprs_case_directed(int c) { return case_directed[c]; }
+
+extern "C" void dprs_case_phase(int directed) { directing = directed != 0; }
+
+// Draws programs from SEED on until one has a return that meets the case.
+// The return is redrawn by dprs_case_return from RETURN_SEED, with the
+// egress delay register set to EGRESS_DELAY.
+extern "C" int dprs_case_program(int target, int seed, svBitVecVal *benes, svBitVecVal *slots, int *return_seed,
+                                 int *egress_delay) {
+  ppu::Rng rng(static_cast<uint32_t>(seed));
+  uint32_t phv[kPhvBytes / 4];
+  uint32_t meta[(kMetaW + 31) / 32];
+  for (int p = 0; p < kSearchPrograms; p++) {
+    uint32_t program_seed = static_cast<uint32_t>(rng.next());
+    uint32_t search_seed = static_cast<uint32_t>(rng.next());
+    int32_t delay = static_cast<int32_t>(rng.next());
+    int draws = 0;
+    make_program(program_seed, benes, slots);
+    if (find_return(target, search_seed, benes, slots, true, delay, 0, phv, meta, &draws)) {
+      *return_seed = static_cast<int>(search_seed);
+      *egress_delay = delay;
+      std::printf("directed case '%s': program %d, return %d of the draws\n", kCaseName[target], p + 1, draws);
+      return 1;
+    }
+  }
+  std::printf("directed case '%s': no return of %d programs meets it\n", kCaseName[target], kSearchPrograms);
+  return 0;
+}
+
+extern "C" int dprs_case_return(int target, int seed, const svBitVecVal *benes, const svBitVecVal *slots,
+                                int loaded, int egress_delay, int id, svBitVecVal *phv, svBitVecVal *meta) {
+  int draws = 0;
+  return find_return(target, static_cast<uint32_t>(seed), benes, slots, loaded != 0, egress_delay,
+                     static_cast<uint32_t>(id), phv, meta, &draws);
 }

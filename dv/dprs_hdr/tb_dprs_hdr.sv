@@ -19,6 +19,16 @@ module tb_dprs_hdr;
   import "DPI-C" function void dprs_explain(
     input bit [PHV_W-1:0] phv, input bit [META_W-1:0] meta, input bit [SLOTS_W-1:0] slots);
   import "DPI-C" function int dprs_cases_missed();
+  import "DPI-C" function int dprs_next_case(input int loaded, input int after, input int all);
+  import "DPI-C" function int dprs_case_directed(input int target);
+  import "DPI-C" function void dprs_case_phase(input int directed);
+  import "DPI-C" function int dprs_case_program(
+    input int target, input int seed, output bit [DP_BENES_CTL_W-1:0] benes,
+    output bit [SLOTS_W-1:0] slots, output int return_seed, output int egress_delay);
+  import "DPI-C" function int dprs_case_return(
+    input int target, input int seed, input bit [DP_BENES_CTL_W-1:0] benes,
+    input bit [SLOTS_W-1:0] slots, input int loaded, input int egress_delay, input int id,
+    output bit [PHV_W-1:0] phv, output bit [META_W-1:0] meta);
   import "DPI-C" function void dprs_model(
     input bit [PHV_W-1:0] phv, input bit [META_W-1:0] meta, input bit [DP_BENES_CTL_W-1:0] benes,
     input bit [SLOTS_W-1:0] slots, input int loaded, input longint delay, input int egress_delay,
@@ -345,6 +355,21 @@ module tb_dprs_hdr;
   int  no_prog_left;
   int  backpressured;
 
+  // DIRECTED CASES
+  // Once the random traffic has drained, each checksum case that it missed
+  // is built on purpose. A program with a return that meets the case is
+  // loaded, and that return is sent alone.
+  typedef enum {DIR_OFF, DIR_PICK, DIR_LOAD, DIR_SEND, DIR_HELD, DIR_DONE} dir_e;
+  dir_e dir_state;
+  bit   dir_all;  // +direct_all: every case, not only those missed
+  int   dir_case;
+  int   dir_seed;
+  int   dir_egress;
+  int   dir_cases;
+  int   dir_sent;
+  bit [DP_BENES_CTL_W-1:0] dir_benes;
+  bit [SLOTS_W-1:0]        dir_slots;
+
   // RETURN GROUPS
   // The groups and releases draw from a generator of their own, seeded by
   // a process of its own, so that they leave the bench's other draws as
@@ -494,6 +519,7 @@ module tb_dprs_hdr;
     bit              bank;
     int              id;
     int              copies;
+    int              target;
     next_return(id, copies);
     mode = ($urandom_range(0, 9) == 0) ? 1 : 0;
     bank = exp_active;
@@ -503,12 +529,73 @@ module tb_dprs_hdr;
     end
     if (!exp_loaded[bank] && no_prog_left == 0) bank = exp_active;
     if (!exp_loaded[bank]) no_prog_left--;
-    dprs_gen_return($urandom, shadow_benes[bank], shadow_slots[bank], id, mode, data, meta);
+
+    // Only the few returns after a reset find no program, so while the
+    // no-program case is missing they are drawn to meet it.
+    target = exp_loaded[bank] ? -1 : dprs_next_case(0, -1, 0);
+    if (target < 0) begin
+      dprs_gen_return($urandom, shadow_benes[bank], shadow_slots[bank], id, mode, data, meta);
+    end else if (!dprs_case_return(target, $urandom, shadow_benes[bank], shadow_slots[bank], 0,
+                                   dcfg.ts_egress_delay, id, data, meta)) begin
+      $error("no return without a program meets checksum case %0d", target);
+      failures++;
+    end
     meta.bank   = bank;
     meta.copies = COPIES_W'(copies);
     rtn.data[slot] = data;
     rtn.meta[slot] = meta;
-    if (mode == 1) zero_udp++;
+    if (mode == 1 && target < 0) zero_udp++;
+  endtask
+
+  task automatic make_directed_return();
+    bit [PHV_W-1:0]  data;
+    phv_meta_t       meta;
+    int              id;
+    int              copies;
+    next_return(id, copies);
+    if (!dprs_case_return(dir_case, dir_seed, shadow_benes[exp_active], shadow_slots[exp_active], 1,
+                          dir_egress, id, data, meta)) begin
+      $error("directed return of checksum case %0d not found again on the loaded program", dir_case);
+      failures++;
+    end
+    meta.bank   = exp_active;
+    meta.copies = COPIES_W'(copies);
+    rtn.data[0] = data;
+    rtn.meta[0] = meta;
+    dcfg.ts_egress_delay = dir_egress;
+    dir_sent++;
+  endtask
+
+  // Picks the next case once nothing is in flight, and checks that the
+  // model met it when the record of its return has come back.
+  task automatic direct();
+    case (dir_state)
+      DIR_PICK: begin
+        if (got == sent && rtn.valid == 2'b00 && !dcfg.pending && load_state == LOAD_IDLE) begin
+          dir_case = dprs_next_case(1, dir_case, int'(dir_all));
+          if (dir_case < 0) begin
+            dir_state = DIR_DONE;
+          end else if (dprs_case_program(dir_case, $urandom, dir_benes, dir_slots, dir_seed,
+                                         dir_egress)) begin
+            dir_state = DIR_LOAD;
+            dir_cases++;
+          end else begin
+            $error("coverage: no program found for checksum case %0d", dir_case);
+            failures++;
+          end
+        end
+      end
+      DIR_HELD: begin
+        if (got == sent && rtn.valid == 2'b00) begin
+          if (dprs_case_directed(dir_case) == 0) begin
+            $error("coverage: the directed return of checksum case %0d did not meet it", dir_case);
+            failures++;
+          end
+          dir_state = DIR_PICK;
+        end
+      end
+      default: ;
+    endcase
   endtask
 
   task automatic apply_write();
@@ -611,6 +698,11 @@ module tb_dprs_hdr;
     served       = '{0, 0};
     busy_pct     = 60;
     backpressured = 0;
+    dir_state    = DIR_OFF;
+    dir_all      = $test$plusargs("direct_all");
+    dir_case     = -1;
+    dir_cases    = 0;
+    dir_sent     = 0;
     reset_model();
     reset_at = packets / 2;
     drain    = 0;
@@ -652,8 +744,12 @@ module tb_dprs_hdr;
     got_seen    = 0;
     last_record = 0;
 
-    while (sent < packets || got < sent || drain < 40) begin
+    while (sent < packets || got < sent || drain < 40 || dir_state != DIR_DONE) begin
       drain = (sent >= packets && got == sent) ? drain + 1 : 0;
+      if (dir_state == DIR_OFF && drain >= 40) begin
+        dir_state = DIR_PICK;
+        dprs_case_phase(1);
+      end
       @(posedge clk);
       cycle++;
       if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d of %0d records after %0d cycles", got, packets, cycle);
@@ -740,6 +836,7 @@ module tb_dprs_hdr;
     $display("late returns %0d, marks of older IDs %0d and beyond the group %0d, read pairs %0d, reads from slot 1 alone %0d, releases ahead %0d and behind %0d",
              late_returns, marks_older, marks_beyond, reads_paired, reads_second, releases_ahead,
              releases_behind);
+    $display("directed checksum cases %0d, directed returns %0d", dir_cases, dir_sent);
     if (failures == 0) $display("TEST PASSED");
     $finish;
   end
@@ -858,6 +955,12 @@ module tb_dprs_hdr;
       rtn.valid = 2'b00;
       taken     = 1'b0;
     end
+    direct();
+    if (dir_state == DIR_SEND && rtn.valid == 2'b00) begin
+      make_directed_return();
+      rtn.valid = 2'b01;
+      dir_state = DIR_HELD;
+    end
     if (rtn.valid == 2'b00 && sent < packets && (exp_loaded[exp_active] || no_prog_left > 0)) begin
       if ($urandom_range(0, 99) < busy_pct) begin
         make_return(0);
@@ -894,10 +997,16 @@ module tb_dprs_hdr;
       // engines puts off the program writes, because the engines read
       // the program after they take the return.
       LOAD_IDLE: begin
-        if (cycle >= next_switch && !dcfg.pending && cycle > standby_until
+        if ((dir_state == DIR_OFF ? cycle >= next_switch : dir_state == DIR_LOAD)
+            && !dcfg.pending && cycle > standby_until
             && !(rtn.valid[0] && rtn.meta[0].bank != exp_active)
             && !(rtn.valid[1] && rtn.meta[1].bank != exp_active)) begin
-          dprs_gen_program($urandom, new_benes, new_slots);
+          if (dir_state == DIR_LOAD) begin
+            new_benes = dir_benes;
+            new_slots = dir_slots;
+          end else begin
+            dprs_gen_program($urandom, new_benes, new_slots);
+          end
           load_state = LOAD_WRITE;
           load_addr  = 0;
         end
@@ -924,23 +1033,27 @@ module tb_dprs_hdr;
         dcfg.switch_req = 1'b1;
         load_state      = LOAD_IDLE;
         next_switch     = cycle + $urandom_range(100, 400);
+        if (dir_state == DIR_LOAD) dir_state = DIR_SEND;
       end
     endcase
 
     // PTP_DELAY and PTP_BYTE_TIME change now and then, sometimes on
-    // consecutive cycles
-    if ($urandom_range(0, 99) < 4) begin
-      dcfg.ptp_delay = ($urandom_range(0, 1) == 0) ? {$urandom, $urandom} : 64'($signed($urandom_range(0, 2000000)) - 1000000);
-      ptp_reg_changes++;
-    end
-    if ($urandom_range(0, 99) < 3) begin
-      dcfg.ptp_byte_time = $urandom;
-      ptp_reg_changes++;
-    end
-    if ($urandom_range(0, 99) < 3) begin
-      dcfg.ts_egress_delay = ($urandom_range(0, 1) == 0) ? $urandom
-                                                         : 32'($signed($urandom_range(0, 200000)) - 100000);
-      ptp_reg_changes++;
+    // consecutive cycles. A directed return sets TS_EGRESS_DELAY itself,
+    // so the registers stay put once the directed cases begin.
+    if (dir_state == DIR_OFF) begin
+      if ($urandom_range(0, 99) < 4) begin
+        dcfg.ptp_delay = ($urandom_range(0, 1) == 0) ? {$urandom, $urandom} : 64'($signed($urandom_range(0, 2000000)) - 1000000);
+        ptp_reg_changes++;
+      end
+      if ($urandom_range(0, 99) < 3) begin
+        dcfg.ptp_byte_time = $urandom;
+        ptp_reg_changes++;
+      end
+      if ($urandom_range(0, 99) < 3) begin
+        dcfg.ts_egress_delay = ($urandom_range(0, 1) == 0) ? $urandom
+                                                           : 32'($signed($urandom_range(0, 200000)) - 100000);
+        ptp_reg_changes++;
+      end
     end
 
     // random reads of either bank
