@@ -334,19 +334,21 @@ port is one 64-bit add and a small checksum step.
 - The realigner carries the job to the segment where the packet starts,
   and where it forms a beat it adds the wire time of the bytes ahead of
   each SOP to ``base``, so four frames in one beat get four times. The
-  multiply and that add fill one cycle, so the word sum of the new
-  ``base`` is taken in a beat register of its own ahead of the skid
-  buffer. That register costs the deparser one cycle of latency.
+  multiply fills one cycle, so its product is held in a beat register of
+  its own, and the add and the word sum of the new ``base`` follow that
+  register ahead of the skid buffer. That register costs the deparser one
+  cycle of latency.
 - ppu_dprs_ptp is the egress register behind the skid buffer. It holds a
   patch unit for each segment and one held set for the packet that
-  continues into the next beat. ``ts`` is registered at the port, so its
-  word sum starts from a flop and not from the input delay. Every cycle it
-  adds the registered ``ts``
-  to ``base`` and forms the checksum from the word sums of ``base`` and
-  ``ts`` and the carry of that add, because 2^16 and 2^64 are both 1
-  modulo 0xFFFF. A beat that waits for ``tx_ready`` therefore carries the
-  field for the cycle it is taken, which is the one exception to beat
-  stability on ``tx``. A bound checker asserts that nothing else changes.
+  continues into the next beat. ``ts`` is registered at the port with its
+  word sums. Every cycle it adds the registered ``ts`` to ``base`` and forms
+  the checksum from the word sums of ``base`` and ``ts`` and the carry of
+  that add, because 2^16 and 2^64 are both 1 modulo 0xFFFF. The values of
+  the beat presented are summed a cycle ahead from the port register and
+  registered, so the time add is off the path of a waiting beat. A beat
+  that waits for ``tx_ready`` therefore carries the field for the cycle it
+  is taken, which is the one exception to beat stability on ``tx``. A
+  bound checker asserts that nothing else changes.
 
 Only the innermost written checksum is adjusted. The outer UDP checksum of
 a tunnel also covers the inner checksum word, whose change cancels the
@@ -376,10 +378,10 @@ not depend on the egress time is formed before the egress.
   ``int_miss`` for the ``INT_MISSED`` count.
 - The realigner's output unit adds the wire offset ``floor(B x byte_time /
   2^16)`` of the bytes ahead of each SOP to ``base`` and, for an INT job,
-  to ``lat_base``. Its beat register forms the job's word sums
-  (``job_sum_t``). A PTP job takes the sum of all four words of ``base``,
-  and an INT job the sum of words 3 to 1 of ``base`` and of words 2 and 1
-  of ``lat_base``, which are the words that reach the fields.
+  to ``lat_base``, after its beat register, and then forms the job's word
+  sums (``job_sum_t``). A PTP job takes the sum of all four words of
+  ``base``, and an INT job the sum of words 3 to 1 of ``base`` and of words
+  2 and 1 of ``lat_base``, which are the words that reach the fields.
 - In the egress register each patch unit and the held set carry an 8-byte
   field (the correctionField or the egress timestamp) and a 4-byte field
   (the hop latency). Every cycle they add the registered ``ts`` to ``base``

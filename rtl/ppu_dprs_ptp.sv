@@ -112,21 +112,28 @@ module ppu_dprs_ptp
   endfunction
 
   // TIME
-  // The time is registered at the port, again with its word sums and once
-  // more with the beat, which gives the lag of three cycles from the sample
-  // to the take. The port register keeps the word sums off the input delay.
+  // The time is registered at the port with its word sums, and again with
+  // the beat register's units, which gives the lag of three cycles from the
+  // sample to the take. The values of a presented beat are summed a cycle
+  // ahead from the port register, so its word sums are taken there too.
   logic [TS_W-1:0] ts_port_q;
+  logic [    15:0] ts_port_sum_q;
+  logic [    15:0] ts_port_int_sum_q;  // words 3 to 1
+  logic [    15:0] ts_port_lat_sum_q;  // words 2 and 1
   logic [TS_W-1:0] ts_q;
   logic [    15:0] ts_sum_q;
-  logic [    15:0] ts_int_sum_q;  // words 3 to 1
-  logic [    15:0] ts_lat_sum_q;  // words 2 and 1
+  logic [    15:0] ts_int_sum_q;
+  logic [    15:0] ts_lat_sum_q;
 
   always_ff @(posedge clk) begin
-    ts_port_q    <= ts;
-    ts_q         <= ts_port_q;
-    ts_sum_q     <= ptp_word_sum(ts_port_q);
-    ts_int_sum_q <= time_word_sum(ts_port_q, 1, 3);
-    ts_lat_sum_q <= time_word_sum(ts_port_q, 1, 2);
+    ts_port_q         <= ts;
+    ts_port_sum_q     <= ptp_word_sum(ts);
+    ts_port_int_sum_q <= time_word_sum(ts, 1, 3);
+    ts_port_lat_sum_q <= time_word_sum(ts, 1, 2);
+    ts_q              <= ts_port_q;
+    ts_sum_q          <= ts_port_sum_q;
+    ts_int_sum_q      <= ts_port_int_sum_q;
+    ts_lat_sum_q      <= ts_port_lat_sum_q;
   end
 
   // BEAT REGISTER STATE
@@ -158,24 +165,34 @@ module ppu_dprs_ptp
   end
 
   // UNITS
-  // Each segment has one PTP and one INT sum unit for the beat on offer and
-  // one of each for the beat presented, so tx_ready only picks between their
-  // results.
+  // Each segment has one PTP and one INT sum unit for the beat on offer at
+  // this cycle's time. The presented beat's values are summed a cycle ahead
+  // at the next cycle's time, both for the beat on offer and for the beat
+  // presented, and registered, so a waiting beat reads no add and tx_ready
+  // only picks between results.
   unit_t [SEGMENTS-1:0]           unit_in;
   logic  [SEGMENTS-1:0][TS_W-1:0] ptp_field_in;
   logic  [SEGMENTS-1:0][    15:0] ptp_csum_in;
-  logic  [SEGMENTS-1:0][TS_W-1:0] ptp_field_now;
-  logic  [SEGMENTS-1:0][    15:0] ptp_csum_now;
   logic  [SEGMENTS-1:0][TS_W-1:0] int_field_in;
   logic  [SEGMENTS-1:0][    31:0] int_lat_in;
   logic  [SEGMENTS-1:0][    15:0] int_csum_in;
-  logic  [SEGMENTS-1:0][TS_W-1:0] int_field_now;
-  logic  [SEGMENTS-1:0][    31:0] int_lat_now;
-  logic  [SEGMENTS-1:0][    15:0] int_csum_now;
+  logic  [SEGMENTS-1:0][TS_W-1:0] ptp_field_load;
+  logic  [SEGMENTS-1:0][    15:0] ptp_csum_load;
+  logic  [SEGMENTS-1:0][TS_W-1:0] int_field_load;
+  logic  [SEGMENTS-1:0][    31:0] int_lat_load;
+  logic  [SEGMENTS-1:0][    15:0] int_csum_load;
+  logic  [SEGMENTS-1:0][TS_W-1:0] ptp_field_keep;
+  logic  [SEGMENTS-1:0][    15:0] ptp_csum_keep;
+  logic  [SEGMENTS-1:0][TS_W-1:0] int_field_keep;
+  logic  [SEGMENTS-1:0][    31:0] int_lat_keep;
+  logic  [SEGMENTS-1:0][    15:0] int_csum_keep;
   logic  [SEGMENTS-1:0][TS_W-1:0] field_in;
   logic  [SEGMENTS-1:0][    31:0] lat_in;
   logic  [SEGMENTS-1:0][    15:0] csum_in;
-  logic  [SEGMENTS-1:0][TS_W-1:0] field_now;
+  logic  [SEGMENTS-1:0][TS_W-1:0] field_next;  // field_now of the next cycle
+  logic  [SEGMENTS-1:0][    31:0] lat_next;
+  logic  [SEGMENTS-1:0][    15:0] csum_next;
+  logic  [SEGMENTS-1:0][TS_W-1:0] field_now;  // the presented beat at this cycle's time
   logic  [SEGMENTS-1:0][    31:0] lat_now;
   logic  [SEGMENTS-1:0][    15:0] csum_now;
 
@@ -219,15 +236,26 @@ module ppu_dprs_ptp
         .csum    (ptp_csum_in[u])
     );
 
-    ppu_dprs_ptp_sum u_sum_now (
+    ppu_dprs_ptp_sum u_sum_load (
+        .base    (unit_in[u].base),
+        .base_sum(unit_in[u].sums.base),
+        .now     (ts_port_q),
+        .now_sum (ts_port_sum_q),
+        .part    (unit_in[u].part),
+        .udp     (unit_in[u].udp),
+        .field   (ptp_field_load[u]),
+        .csum    (ptp_csum_load[u])
+    );
+
+    ppu_dprs_ptp_sum u_sum_keep (
         .base    (unit_q[u].base),
         .base_sum(unit_q[u].sums.base),
-        .now     (ts_q),
-        .now_sum (ts_sum_q),
+        .now     (ts_port_q),
+        .now_sum (ts_port_sum_q),
         .part    (unit_q[u].part),
         .udp     (unit_q[u].udp),
-        .field   (ptp_field_now[u]),
-        .csum    (ptp_csum_now[u])
+        .field   (ptp_field_keep[u]),
+        .csum    (ptp_csum_keep[u])
     );
 
     ppu_dprs_int_sum u_int_in (
@@ -247,21 +275,38 @@ module ppu_dprs_ptp
         .csum        (int_csum_in[u])
     );
 
-    ppu_dprs_int_sum u_int_now (
+    ppu_dprs_int_sum u_int_load (
+        .ts_base     (unit_in[u].base),
+        .ts_base_sum (unit_in[u].sums.base),
+        .lat_base    (unit_in[u].lat_base),
+        .lat_base_sum(unit_in[u].sums.lat),
+        .now         (ts_port_q),
+        .now_ts_sum  (ts_port_int_sum_q),
+        .now_lat_sum (ts_port_lat_sum_q),
+        .ts_en       (unit_in[u].field_en),
+        .lat_en      (unit_in[u].lat_en),
+        .part        (unit_in[u].part),
+        .udp         (unit_in[u].udp),
+        .ts_field    (int_field_load[u]),
+        .lat_field   (int_lat_load[u]),
+        .csum        (int_csum_load[u])
+    );
+
+    ppu_dprs_int_sum u_int_keep (
         .ts_base     (unit_q[u].base),
         .ts_base_sum (unit_q[u].sums.base),
         .lat_base    (unit_q[u].lat_base),
         .lat_base_sum(unit_q[u].sums.lat),
-        .now         (ts_q),
-        .now_ts_sum  (ts_int_sum_q),
-        .now_lat_sum (ts_lat_sum_q),
+        .now         (ts_port_q),
+        .now_ts_sum  (ts_port_int_sum_q),
+        .now_lat_sum (ts_port_lat_sum_q),
         .ts_en       (unit_q[u].field_en),
         .lat_en      (unit_q[u].lat_en),
         .part        (unit_q[u].part),
         .udp         (unit_q[u].udp),
-        .ts_field    (int_field_now[u]),
-        .lat_field   (int_lat_now[u]),
-        .csum        (int_csum_now[u])
+        .ts_field    (int_field_keep[u]),
+        .lat_field   (int_lat_keep[u]),
+        .csum        (int_csum_keep[u])
     );
   end
 
@@ -274,16 +319,30 @@ module ppu_dprs_ptp
         field_in[u] = ptp_field_in[u];
         csum_in[u]  = ptp_csum_in[u];
       end
-      if (unit_q[u].int_job) begin
-        field_now[u] = int_field_now[u];
-        csum_now[u]  = int_csum_now[u];
+      lat_in[u] = int_lat_in[u];
+
+      // Next presented values
+      if (load && unit_in[u].int_job) begin
+        field_next[u] = int_field_load[u];
+        csum_next[u]  = int_csum_load[u];
+      end else if (load) begin
+        field_next[u] = ptp_field_load[u];
+        csum_next[u]  = ptp_csum_load[u];
+      end else if (unit_q[u].int_job) begin
+        field_next[u] = int_field_keep[u];
+        csum_next[u]  = int_csum_keep[u];
       end else begin
-        field_now[u] = ptp_field_now[u];
-        csum_now[u]  = ptp_csum_now[u];
+        field_next[u] = ptp_field_keep[u];
+        csum_next[u]  = ptp_csum_keep[u];
       end
-      lat_in[u]  = int_lat_in[u];
-      lat_now[u] = int_lat_now[u];
+      lat_next[u] = load ? int_lat_load[u] : int_lat_keep[u];
     end
+  end
+
+  always_ff @(posedge clk) begin
+    field_now <= field_next;
+    lat_now   <= lat_next;
+    csum_now  <= csum_next;
   end
 
   // PATCHES IN THE SOP BEAT

@@ -126,15 +126,15 @@ module ppu_dprs_rlgn_output
   // egress register is left with only the time of the take.
   localparam int AHEAD_W = $clog2(EGRESS_SEGS * (SEGMENT_BYTES + 24) + 1);
   localparam int PRODUCT_W = AHEAD_W + PTP_BT_W;
+  localparam int OFFSET_W = PRODUCT_W - 16;  // the product in the units of the time
 
   logic [EGRESS_SEGS-1:0][  AHEAD_W-1:0] plan_ahead;
   logic [EGRESS_SEGS-1:0][  AHEAD_W-1:0] wire_ahead;
   logic [EGRESS_SEGS-1:0][PRODUCT_W-1:0] wire_time;
-  logic [EGRESS_SEGS-1:0][     TS_W-1:0] wire_base;
-  logic [EGRESS_SEGS-1:0][     TS_W-1:0] wire_lat_base;
+  logic [EGRESS_SEGS-1:0][ OFFSET_W-1:0] wire_offset;
 
   // The bytes ahead are counted from the plan and registered with the
-  // funnel, to keep the count off the multiply and the base add.
+  // funnel, to keep the count off the multiply.
   always_comb begin
     automatic logic [AHEAD_W-1:0] ahead = '0;
     for (int s = 0; s < EGRESS_SEGS; s++) begin
@@ -151,9 +151,8 @@ module ppu_dprs_rlgn_output
 
   always_comb begin
     for (int s = 0; s < EGRESS_SEGS; s++) begin
-      wire_time[s] = PRODUCT_W'(wire_ahead[s]) * PRODUCT_W'(funnel_ptp[s].byte_time);
-      wire_base[s] = funnel_ptp[s].base + TS_W'(wire_time[s] >> 16);
-      wire_lat_base[s] = funnel_ptp[s].lat_base + TS_W'(wire_time[s] >> 16);
+      wire_time[s]   = PRODUCT_W'(wire_ahead[s]) * PRODUCT_W'(funnel_ptp[s].byte_time);
+      wire_offset[s] = OFFSET_W'(wire_time[s] >> 16);
     end
   end
 
@@ -177,8 +176,6 @@ module ppu_dprs_rlgn_output
         end
       end
       merged.ptp[s]      = funnel_ptp[s];
-      merged.ptp[s].base = wire_base[s];
-      merged.ptp[s].lat_base = wire_lat_base[s];
       merged.ptp[s].en   = funnel_valid[s] && funnel_sop[s] && funnel_ptp[s].en;
       merged.ptp[s].miss = funnel_valid[s] && funnel_sop[s] && funnel_ptp[s].miss;
       merged.ptp[s].int_miss = 1'b0;
@@ -188,11 +185,13 @@ module ppu_dprs_rlgn_output
   end
 
   // BEAT REGISTER
-  // The word sums of the wire bases are taken a cycle after the multiply and
-  // the base adds, because the three do not fit one cycle.
-  logic  beat_valid_q;
-  beat_t beat_q;
-  beat_t timed;
+  // The product is registered with the beat, and the wire offset is added
+  // to the bases a cycle later, ahead of their word sums, because the
+  // multiply, the base adds and the word sums do not fit one cycle.
+  logic                                  beat_valid_q;
+  beat_t                                 beat_q;
+  logic  [EGRESS_SEGS-1:0][OFFSET_W-1:0] wire_offset_q;
+  beat_t                                 timed;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -203,18 +202,23 @@ module ppu_dprs_rlgn_output
   end
 
   always_ff @(posedge clk) begin
-    if (advance && (|funnel_valid)) beat_q <= merged;
+    if (advance && (|funnel_valid)) begin
+      beat_q        <= merged;
+      wire_offset_q <= wire_offset;
+    end
   end
 
   // An INT timestamp and latency drop their low word, so their sums leave it out
   always_comb begin
     timed = beat_q;
     for (int s = 0; s < EGRESS_SEGS; s++) begin
+      timed.ptp[s].base     = beat_q.ptp[s].base + TS_W'(wire_offset_q[s]);
+      timed.ptp[s].lat_base = beat_q.ptp[s].lat_base + TS_W'(wire_offset_q[s]);
       if (beat_q.ptp[s].kind == JOB_INT) begin
-        timed.job_sum[s].base = time_word_sum(beat_q.ptp[s].base, 1, 3);
-        timed.job_sum[s].lat  = time_word_sum(beat_q.ptp[s].lat_base, 1, 2);
+        timed.job_sum[s].base = time_word_sum(timed.ptp[s].base, 1, 3);
+        timed.job_sum[s].lat  = time_word_sum(timed.ptp[s].lat_base, 1, 2);
       end else begin
-        timed.job_sum[s].base = ptp_word_sum(beat_q.ptp[s].base);
+        timed.job_sum[s].base = ptp_word_sum(timed.ptp[s].base);
         timed.job_sum[s].lat  = '0;
       end
     end
