@@ -10,6 +10,11 @@ TESTS    ?=
 include tools/tools.mk
 
 export TEST_BUILD_CMD TEST_RUN_CMD TEST_CXX_INCLUDE TEST_RANDINIT
+export TEST_CXX_COMPILE TEST_CXX_LINK TEST_CXX_LIBRARY
+
+# C++ objects and libraries of the tests, shared by make test, make regress
+# and the copies of make mutants
+export TEST_CXX_CACHE := $(abspath $(BUILD))/cxx
 
 # A check whose tool is missing fails instead of being skipped.
 require_tools = for tool in $(1); do \

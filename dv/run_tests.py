@@ -2,6 +2,8 @@
 """Run the tests of dv/tests.list on every seed and judge each run from its log."""
 
 import argparse
+import fcntl
+import hashlib
 import os
 import re
 import shlex
@@ -28,6 +30,8 @@ FAIL_LINES = [
 PATH_OPTIONS = {"-I", "-y", "-v", "-incdir", "-isystem"}
 VALUE_OPTIONS = {"-D", "-U", "-G", "-top", "--top", "-timescale", "--timescale", "-libext"}
 
+QUOTED_INCLUDE = re.compile(r'^\s*#\s*include\s*"([^"]+)"', re.M)
+
 # Where CI runs a test besides make test (ci= of dv/tests.list)
 CI_PLACES = ("coverage", "regress")
 
@@ -35,6 +39,7 @@ running = set()
 running_lock = threading.Lock()
 stopping = threading.Event()
 print_lock = threading.Lock()
+usage_lock = threading.Lock()
 
 
 class ListError(Exception):
@@ -235,6 +240,9 @@ def command_fields(test, seed, env):
     fields["cxx_includes"] = []
     for folder in test["cxx_dirs"]:
         fields["cxx_includes"] += render(env["TEST_CXX_INCLUDE"], dict(fields, dir=folder))
+    fields["harness"] = []
+    if test.get("library"):
+        fields["harness"] = render(env.get("TEST_CXX_LIBRARY", ""), dict(fields, library=test["library"]))
     # A simulator whose random start covers the whole design renders the same words for
     # every module, and those are given once
     renderings = []
@@ -254,9 +262,10 @@ class Usage:
         self.wall, self.cpu, self.rss = wall, cpu, rss
 
     def add(self, other):
-        self.wall += other.wall
-        self.cpu += other.cpu
-        self.rss = max(self.rss, other.rss)
+        with usage_lock:
+            self.wall += other.wall
+            self.cpu += other.cpu
+            self.rss = max(self.rss, other.rss)
 
     def text(self):
         return f"wall {self.wall:.0f} s  cpu {self.cpu:.0f} s  rss {self.rss / 1024:.0f} MB"
@@ -370,6 +379,136 @@ class Builds:
             return self.results[key]
 
 
+class Harnesses:
+    """Compiles the C++ of a test to a shared library, for simulators that
+    would otherwise compile it again on every run.
+
+    Each source becomes an object and the objects of a test a library, both
+    kept under the cache folder by a hash of the command and of every file
+    that goes into them. Runs of one test, tests of one folder and the
+    copies of the mutant runs all find the same files there."""
+
+    def __init__(self, env, timeout, cache):
+        self.env = env
+        self.timeout = timeout
+        self.cache = Path(cache)
+        self.compile = env.get("TEST_CXX_COMPILE", "").strip()
+        self.link = env.get("TEST_CXX_LINK", "").strip()
+        self.jobs = len(os.sched_getaffinity(0))
+        self.lock = threading.Lock()
+        self.locks = {}
+        self.results = {}
+        self.compiler = None
+
+    def enabled(self):
+        return bool(self.compile)
+
+    def compiler_version(self):
+        if self.compiler is None:
+            first = shlex.split(self.compile)[0]
+            try:
+                self.compiler = subprocess.run([first, "--version"], capture_output=True, text=True,
+                                               stdin=subprocess.DEVNULL, timeout=60).stdout
+            except (OSError, subprocess.TimeoutExpired):
+                self.compiler = ""
+        return self.compiler
+
+    def closure(self, source, dirs):
+        """The source and every header it names in quotes that the compiler
+        would find, in a fixed order."""
+        found, todo = [], [source]
+        while todo:
+            path = todo.pop(0)
+            if path in found:
+                continue
+            found.append(path)
+            for name in QUOTED_INCLUDE.findall(path.read_text(errors="replace")):
+                for folder in [path.parent] + dirs:
+                    candidate = (folder / name).resolve()
+                    if candidate.is_file():
+                        todo.append(candidate)
+                        break
+        return found
+
+    def key_lock(self, key):
+        with self.lock:
+            return self.locks.setdefault(key, threading.Lock())
+
+    def make(self, kind, key, words_for, suffix, usage):
+        """Path of the cached file of this key, built by the command of
+        words_for(temporary path) if missing. One process and one thread at
+        a time builds a key, the others wait and take its result."""
+        folder = self.cache / kind
+        folder.mkdir(parents=True, exist_ok=True)
+        target = folder / (key + suffix)
+        log = folder / (key + ".log")
+        with self.key_lock(key), open(folder / (key + ".lock"), "w") as lock_file:
+            fcntl.flock(lock_file, fcntl.LOCK_EX)
+            if target.is_file():
+                return None, log, target
+            partial = folder / f"{key}.{os.getpid()}.{threading.get_ident()}{suffix}"
+            code, problem = execute(words_for(partial), folder, log, self.timeout, self.env, usage)
+            if problem is None and code != 0:
+                problem = f"{kind} exit {code}"
+            if problem is None and not partial.is_file():
+                problem = f"{kind} left no {partial.name}"
+            if problem:
+                partial.unlink(missing_ok=True)
+                return problem, log, None
+            os.replace(partial, target)
+            return None, log, target
+
+    def get(self, test):
+        """(problem, log, library) for the test, or None when it has no C++."""
+        if not test["cxx"]:
+            return None
+        fields = command_fields(test, 0, self.env)
+        dirs = [Path(w[2:]).resolve() for w in render(self.compile, dict(fields, source="", object=""))
+                if w.startswith("-I") and len(w) > 2]
+        dirs = [Path(d).resolve() for d in test["cxx_dirs"]] + dirs
+        version = self.compiler_version()
+        usage = Usage()
+        objects = []
+        started = time.monotonic()
+
+        def one(source):
+            digest = hashlib.sha256()
+            digest.update(f"{self.compile}\n{version}\n".encode())
+            files = self.closure(source, dirs)
+            texts = [f.read_bytes() for f in files]
+            # An object that names its own source path keeps it
+            if any(b"__FILE__" in text for text in texts):
+                digest.update(str(source).encode() + b"\n")
+            for path, text in zip(files, texts):
+                digest.update(path.name.encode() + b"\n" + hashlib.sha256(text).digest())
+            key = source.stem + "-" + digest.hexdigest()[:24]
+            return self.make("obj", key, lambda out: render(self.compile, dict(
+                fields, source=str(source), object=str(out))), ".o", usage)
+
+        with ThreadPoolExecutor(max_workers=max(1, min(self.jobs, len(test["cxx"])))) as pool:
+            for problem, log, path in pool.map(one, test["cxx"]):
+                if problem:
+                    return problem, log, None
+                objects.append(path)
+
+        digest = hashlib.sha256(f"{self.link}\n{version}\n".encode())
+        for path in objects:
+            digest.update(path.name.encode() + b"\n")
+        key = test["dir"].strip("/").replace("/", "_") + "-" + digest.hexdigest()[:24]
+        with self.key_lock("lib-" + key):
+            if key in self.results:
+                return self.results[key]
+            result = self.make("lib", key, lambda out: render(self.link, dict(
+                fields, library=str(out), objects=[str(p) for p in objects])), ".so", usage)
+            self.results[key] = result
+        # Not PASS or FAIL, which the mutant runner takes for a verdict
+        usage.wall = time.monotonic() - started
+        if usage.cpu or result[0]:
+            failed = f"  ({result[0]})" if result[0] else ""
+            say(f"CXX    {key}  {rel(result[1])}  {usage.text()}{failed}")
+        return result
+
+
 def run_env(test, seed):
     env = dict(os.environ)
     env.update(TEST_ROOT=str(ROOT), TEST_DIR=str(ROOT / test["dir"]),
@@ -382,7 +521,7 @@ def say(text):
         print(text, flush=True)
 
 
-def run_one(test, seed, env, builds, default_timeout, build_root):
+def run_one(test, seed, env, builds, harnesses, default_timeout, build_root):
     """Verdict, reason, log and usage of one run. The usage is that of the
     pre-run step and the run, not of the build they share."""
     usage = Usage()
@@ -399,6 +538,11 @@ def run_one(test, seed, env, builds, default_timeout, build_root):
     built = builds.get(test)
     if built and built[0]:
         return "FAIL", built[0], built[1], usage
+    if harnesses.enabled():
+        compiled = harnesses.get(test)
+        if compiled and compiled[0]:
+            return "FAIL", compiled[0], compiled[1], usage
+        test["library"] = compiled[2] if compiled else None
 
     timeout = test["timeout"] or default_timeout
     fields = command_fields(test, seed, env)
@@ -528,7 +672,9 @@ def main():
         if test["params"] and not takes_params and not test.get("error"):
             test["error"] = "parameters set, but the simulator commands take none (TEST_PARAM, {params})"
 
-    builds = Builds(env, float(os.environ.get("TEST_BUILD_TIMEOUT") or DEFAULT_BUILD_TIMEOUT))
+    build_timeout = float(os.environ.get("TEST_BUILD_TIMEOUT") or DEFAULT_BUILD_TIMEOUT)
+    builds = Builds(env, build_timeout)
+    harnesses = Harnesses(env, build_timeout, os.environ.get("TEST_CXX_CACHE") or build_root / "cxx")
     # A run or build sits in a session of its own, so a SIGTERM to the runner (a CI
     # time limit, make's own) takes the same way out as ^C and ends them too
     signal.signal(signal.SIGTERM, interrupt)
@@ -536,7 +682,7 @@ def main():
     results = []
     started = time.time()
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [(t, s, pool.submit(run_one, t, s, env, builds, args.timeout, build_root))
+        futures = [(t, s, pool.submit(run_one, t, s, env, builds, harnesses, args.timeout, build_root))
                    for t, s in jobs]
         try:
             for test, seed, future in futures:
