@@ -5,6 +5,7 @@ GATESYN   ?= gatesyn
 POPPY     ?= poppy
 
 SIM ?= poppy
+TEST_CXX ?= c++
 
 # JOB COUNTS
 # Every runner takes its job count from the cores this process may use
@@ -45,9 +46,18 @@ ELAB_CMD = $(GATESYN) lint --top $(TOP) --rules chip --no-latches \
 ifeq ($(SIM),poppy)
 TEST_TOOLS       = $(POPPY)
 TEST_BUILD_CMD   =
-TEST_RUN_CMD     = $(POPPY) sim -f {files} {cxx} {cxx_includes} --top {top} {params} --seed {seed} {randinit} {plusargs}
-TEST_CXX_INCLUDE = --c-include {dir}
+TEST_RUN_CMD     = $(POPPY) sim -f {files} {harness} --top {top} {params} --seed {seed} {randinit} {plusargs}
 TEST_PARAM       = -G{name}={value}
+# poppy sim compiles the C++ it is given on every run, one file after the
+# other, which took 13 of the 17 s of a unit test and 40 s of a top-level
+# run. The runner compiles it once instead, with the flags poppy uses, into
+# a library that each run loads by -sv_lib. Verilator's copy of the
+# standard svdpi.h stands in for the one poppy writes for itself.
+TEST_CXX_INCLUDE = -I{dir}
+TEST_DPI_INCLUDE := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
+TEST_CXX_COMPILE = $(TEST_CXX) -w -O1 -fPIC -I$(TEST_DPI_INCLUDE) {cxx_includes} -c {source} -o {object}
+TEST_CXX_LINK    = $(TEST_CXX) -shared -o {library} {objects}
+TEST_CXX_LIBRARY = -sv_lib {library}
 # A module name that matches nothing is ignored here, so the runner checks it.
 TEST_RANDINIT    = --two-state=random:{seed} --two-state-module {module}
 else ifeq ($(SIM),verilator)
@@ -61,6 +71,9 @@ TEST_BUILD_CMD   = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-initia
     -MAKEFLAGS --eval=V{top}_{top}__0.o:VK_PCH_I_FAST= $(TEST_VERILATOR_FLAGS)
 TEST_RUN_CMD     = {build_dir}/V{top} +verilator+seed+{seed} {randinit} {plusargs}
 TEST_CXX_INCLUDE = -CFLAGS -I{dir}
+TEST_CXX_COMPILE =
+TEST_CXX_LINK    =
+TEST_CXX_LIBRARY =
 TEST_PARAM       = -G{name}={value}
 # Random reset values cover the whole design, whatever module is named.
 TEST_RANDINIT    = +verilator+rand+reset+2
