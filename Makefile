@@ -54,20 +54,28 @@ rtl-list:
 CHECKER_LISTS := $(sort $(wildcard rtl/*_chk.f))
 SIM_LISTS     := $(RTL_LIST) $(CHECKER_LISTS)
 
-lint: lint-verilator lint-slang
+LINT_STEPS := lint-verilator-rtl lint-verilator-sim lint-slang-rtl lint-slang-sim
+.PHONY: $(LINT_STEPS)
+
+# Each step runs on one core and Verilator takes about a minute, so the
+# steps run side by side, each printing its output when it ends.
+lint: rtl-list checker-lists
+	@$(call require_tools,$(VERILATOR) $(SLANG))
+	@$(MAKE) --no-print-directory -j $(JOBS) --output-sync=target $(LINT_STEPS)
+
+lint-verilator: lint-verilator-rtl lint-verilator-sim
+lint-slang: lint-slang-rtl lint-slang-sim
 
 checker-lists:
 	@test -n "$(CHECKER_LISTS)" || { echo "no rtl/*_chk.f checker lists" >&2; exit 1; }
 
-lint-verilator: rtl-list checker-lists
+lint-verilator-rtl lint-verilator-sim: rtl-list checker-lists
 	@$(call require_tools,$(VERILATOR))
-	$(call LINT_VERILATOR_CMD,$(RTL_LIST))
-	$(call LINT_VERILATOR_CMD,$(SIM_LISTS))
+	$(call LINT_VERILATOR_CMD,$(if $(filter %-rtl,$@),$(RTL_LIST),$(SIM_LISTS)))
 
-lint-slang: rtl-list checker-lists
+lint-slang-rtl lint-slang-sim: rtl-list checker-lists
 	@$(call require_tools,$(SLANG))
-	$(call LINT_SLANG_CMD,$(RTL_LIST))
-	$(call LINT_SLANG_CMD,$(SIM_LISTS))
+	$(call LINT_SLANG_CMD,$(if $(filter %-rtl,$@),$(RTL_LIST),$(SIM_LISTS)))
 
 include tools/gates.mk
 
@@ -77,11 +85,23 @@ include tools/gates.mk
 # ci=coverage run in CI under Verilator in make coverage, where each run is
 # judged as a test too (dv/coverage.mk). A full make test also runs the
 # self-tests of the INT egress stack check and the multicast copy check.
+# The multicast self-test takes about 30 s on one core, so it runs beside
+# the tests and its log is printed after theirs.
 test:
 	@$(call require_tools,$(TEST_TOOLS) python3)
-	$(if $(TESTS),,python3 dv/gen/check_int.py --selftest)
-	$(if $(TESTS),,python3 dv/gen/check_mc.py --selftest)
+ifeq ($(TESTS),)
+	@mkdir -p $(BUILD)/test
+	python3 dv/gen/check_int.py --selftest
+	python3 dv/gen/check_mc.py --selftest > $(BUILD)/test/check_mc_selftest.log 2>&1 & selftest=$$!; \
+	    trap 'kill $$selftest 2>/dev/null' INT TERM; \
+	    runs=0; python3 dv/run_tests.py -j $(JOBS) --set ci || runs=$$?; \
+	    checks=0; wait $$selftest || checks=$$?; \
+	    echo "python3 dv/gen/check_mc.py --selftest"; cat $(BUILD)/test/check_mc_selftest.log; \
+	    [ $$checks -eq 0 ] || echo "multicast copy check self-test failed (exit $$checks)" >&2; \
+	    [ $$runs -eq 0 ] && [ $$checks -eq 0 ]
+else
 	python3 dv/run_tests.py -j $(JOBS) --set ci $(TESTS)
+endif
 
 regress:
 	@$(call require_tools,$(TEST_TOOLS) python3)
