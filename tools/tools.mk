@@ -48,11 +48,8 @@ TEST_TOOLS       = $(POPPY)
 TEST_BUILD_CMD   =
 TEST_RUN_CMD     = $(POPPY) sim -f {files} {harness} --top {top} {params} --seed {seed} {randinit} {plusargs}
 TEST_PARAM       = -G{name}={value}
-# poppy sim compiles the C++ it is given on every run, one file after the
-# other, which took 13 of the 17 s of a unit test and 40 s of a top-level
-# run. The runner compiles it once instead, with the flags poppy uses, into
-# a library that each run loads by -sv_lib. Verilator's copy of the
-# standard svdpi.h stands in for the one poppy writes for itself.
+# The runner compiles the C++ of a test once, with the flags poppy sim
+# would use on every run, and each run loads the library (README.rst).
 TEST_CXX_INCLUDE = -I{dir}
 TEST_DPI_INCLUDE := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
 TEST_CXX_COMPILE = $(TEST_CXX) -w -O1 -fPIC -I$(TEST_DPI_INCLUDE) {cxx_includes} -c {source} -o {object}
