@@ -5,6 +5,7 @@ GATESYN   ?= gatesyn
 POPPY     ?= poppy
 
 SIM ?= poppy
+TEST_CXX ?= c++
 
 # JOB COUNTS
 # Every runner takes its job count from the cores this process may use
@@ -45,9 +46,15 @@ ELAB_CMD = $(GATESYN) lint --top $(TOP) --rules chip --no-latches \
 ifeq ($(SIM),poppy)
 TEST_TOOLS       = $(POPPY)
 TEST_BUILD_CMD   =
-TEST_RUN_CMD     = $(POPPY) sim -f {files} {cxx} {cxx_includes} --top {top} {params} --seed {seed} {randinit} {plusargs}
-TEST_CXX_INCLUDE = --c-include {dir}
+TEST_RUN_CMD     = $(POPPY) sim -f {files} {harness} --top {top} {params} --seed {seed} {randinit} {plusargs}
 TEST_PARAM       = -G{name}={value}
+# The runner compiles the C++ of a test once, with the flags poppy sim
+# would use on every run, and each run loads the library (README.rst).
+TEST_CXX_INCLUDE = -I{dir}
+TEST_DPI_INCLUDE := $(shell $(VERILATOR) --getenv VERILATOR_ROOT 2>/dev/null)/include/vltstd
+TEST_CXX_COMPILE = $(TEST_CXX) -w -O1 -fPIC -I$(TEST_DPI_INCLUDE) {cxx_includes} -c {source} -o {object}
+TEST_CXX_LINK    = $(TEST_CXX) -shared -o {library} {objects}
+TEST_CXX_LIBRARY = -sv_lib {library}
 # A module name that matches nothing is ignored here, so the runner checks it.
 TEST_RANDINIT    = --two-state=random:{seed} --two-state-module {module}
 else ifeq ($(SIM),verilator)
@@ -61,6 +68,9 @@ TEST_BUILD_CMD   = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-initia
     -MAKEFLAGS --eval=V{top}_{top}__0.o:VK_PCH_I_FAST= $(TEST_VERILATOR_FLAGS)
 TEST_RUN_CMD     = {build_dir}/V{top} +verilator+seed+{seed} {randinit} {plusargs}
 TEST_CXX_INCLUDE = -CFLAGS -I{dir}
+TEST_CXX_COMPILE =
+TEST_CXX_LINK    =
+TEST_CXX_LIBRARY =
 TEST_PARAM       = -G{name}={value}
 # Random reset values cover the whole design, whatever module is named.
 TEST_RANDINIT    = +verilator+rand+reset+2
