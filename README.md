@@ -693,26 +693,27 @@ Multicast copies:
   realigner proofs drive the core with unicast offers only, so copies
   through the realigner core are checked in simulation and by the bound
   checkers, not by proof.
-- The header unit bench's own coverage check fails on seed 3 (two checksum
-  cases not drawn), because the return hold ahead of each release shifts
-  its random draws. Seeds 1, 2, 4 and 5 pass. Seed 3 runs in
-  `make regress`.
+- The header unit bench now builds any checksum case that its random
+  traffic missed in a directed phase at its end, and passes on seeds 1 to
+  6 (seed 3 failed its coverage check before). The bench was not run under
+  Verilator or as a netlist after the change.
 
 CI time:
 
-- `.ci/run` of this release's code passed every goal on 2026-12-22 in a
-  fresh clone with an empty HOME and `CI=true` on the six cores of the
-  machine, with little else running, in 1,833 s: lint 128 s, test 200 s
-  (19 runs), elab 4 s, coverage 779 s (66 runs, 2,673 CPU s), formal
-  339 s (44 tasks), mutants 383 s (68 rows). It was not timed on two cores.
-  Release 1.5's two-core run took 2,291 s for coverage over 2,400 CPU s of
-  runs, so this release's 2,673 CPU s put coverage near 2,550 s on two
-  cores. With test at release 1.5's 585 s and formal and mutants at about
-  three times their six-core time, the whole run is estimated at about 91
-  minutes, at or just past the 90 we must meet. The 13 multicast runs
-  added 425 CPU s to the coverage goal. The next step, if a two-core run passes 90 minutes, is to
-  move the longest coverage runs whose scenario a shorter test covers
-  (`bank_c1_short`, `top_soak`) to `make regress`, which keeps them.
+- `.ci/run` of release 1.6's tree (before the egress register change and
+  the shared test harness build below) was timed on 2026-12-22 in a fresh
+  clone with an empty HOME and `CI=true`, pinned to two cores with
+  `taskset`, while other work ran on the remaining six. It passed every
+  goal in 5,390 s (89.8 minutes): lint 112 s, test 574 s (19 runs), elab
+  5 s, coverage 2,708 s (66 runs), formal 915 s (44 tasks), mutants
+  1,076 s (68 rows). That is within the 90 minutes by only 10 s.
+- Since that run, the test runner compiles each test's C++ harness once
+  into a shared library that the simulator loads, instead of once a run,
+  and the lint steps run two at a time. On two cores of the loaded machine
+  this took `make test` from 1,096 to 699 CPU s with identical logs, and
+  five mutant rows from 268 to 142 CPU s with the same verdicts. The whole
+  run was not timed on two cores again, so the margin under 90 minutes on
+  the current tree is not measured.
 - `make regress` was not run whole on this release. The multicast tests'
   second seeds and regress-only forms run by hand passed: `top_mc_m1` and
   `top_mc_wrap` on seed 1, `top_mc_mix`, `top_mc_rate` and
