@@ -492,6 +492,14 @@ register into the plan's slot counts. The run took 137 minutes
 
 Layout and timing:
 
+- After the egress register change (the presented beat's time fields
+  summed a cycle ahead), `make synth` of the current RTL on 2026-12-22
+  gave 4,554,474 cells, 977,512 registers and 801,690 um2, and met the
+  layout estimate with +449 ps, the worst path now in the header engine's
+  template unit. Its ideal-clock figure was not read out, and `make gates`,
+  the layouts of the egress register and output unit, `make regress` and
+  `make load` were not run on this RTL. The paragraph below is release
+  1.6's figure.
 - The whole block misses 333 MHz with ideal clocks by 10.3 ps (TNS
   -30.3 ps, `make synth` of this release), before any repair, on the egress
   register's path from the registered `ts` through the time add into its
