@@ -497,8 +497,16 @@ Layout and timing:
   gave 4,554,474 cells, 977,512 registers and 801,690 um2, and met the
   layout estimate with +449 ps, the worst path now in the header engine's
   template unit. Its ideal-clock figure was not read out, and `make gates`,
-  the layouts of the egress register and output unit, `make regress` and
-  `make load` were not run on this RTL. The paragraph below is release
+  `make regress` and `make load` were not run on this RTL. The egress
+  register and the output unit were laid out on it (`make pnr-unit`, first
+  attempt, 0 DRC, 0 unrouted, routed netlists equivalent): `ppu_dprs_ptp`
+  106,159 cells, WC +318.20/+13.11 ps, BC +1350.15/+3.45 ps;
+  `ppu_dprs_rlgn_output` 117,152 cells, WC +532.54/+26.76 ps, BC
+  +1520.92/+8.50 ps (setup/hold). By `make synth-unit` at the 0.90 aim the
+  output unit's layout estimate rose from +6.66 to +166.55 ps, and the
+  egress register's fell from +59.94 to +47.28 ps on its `in_ptp` port
+  path under the 600 ps port budget, because that input now feeds one
+  more set of sum units. The egress register grew by 6,753 cells. The paragraph below is release
   1.6's figure.
 - The whole block misses 333 MHz with ideal clocks by 10.3 ps (TNS
   -30.3 ps, `make synth` of this release), before any repair, on the egress
