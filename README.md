@@ -727,9 +727,14 @@ CI time:
   into a shared library that the simulator loads, instead of once a run,
   and the lint steps run two at a time. On two cores of the loaded machine
   this took `make test` from 1,096 to 699 CPU s with identical logs, and
-  five mutant rows from 268 to 142 CPU s with the same verdicts. The whole
-  run was not timed on two cores again, so the margin under 90 minutes on
-  the current tree is not measured.
+  five mutant rows from 268 to 142 CPU s with the same verdicts. `.ci/run`
+  of release 1.6's tree with these runner changes alone (before the egress
+  register change and the header bench phase) passed on two cores in
+  3,533 s: lint 109 s, test 274 s, elab 5 s, coverage 1,875 s, formal
+  800 s, mutants 470 s. The machine was more loaded during the first run,
+  and coverage, which the change did not touch, fell by 833 s between the
+  two, so about 80 minutes is the saving we expect on a quiet machine. The
+  current tree was not timed on two cores.
 - `make regress` was not run whole on this release. The multicast tests'
   second seeds and regress-only forms run by hand passed: `top_mc_m1` and
   `top_mc_wrap` on seed 1, `top_mc_mix`, `top_mc_rate` and
