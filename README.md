@@ -506,8 +506,8 @@ Layout and timing:
   output unit's layout estimate rose from +6.66 to +166.55 ps, and the
   egress register's fell from +59.94 to +47.28 ps on its `in_ptp` port
   path under the 600 ps port budget, because that input now feeds one
-  more set of sum units. The egress register grew by 6,753 cells. The paragraph below is release
-  1.6's figure.
+  more set of sum units. The egress register grew by 6,753 cells. The
+  paragraph below is release 1.6's figure.
 - The whole block misses 333 MHz with ideal clocks by 10.3 ps (TNS
   -30.3 ps, `make synth` of this release), before any repair, on the egress
   register's path from the registered `ts` through the time add into its
@@ -733,8 +733,8 @@ CI time:
   3,533 s: lint 109 s, test 274 s, elab 5 s, coverage 1,875 s, formal
   800 s, mutants 470 s. The machine was more loaded during the first run,
   and coverage, which the change did not touch, fell by 833 s between the
-  two, so about 80 minutes is the saving we expect on a quiet machine. The
-  current tree was not timed on two cores.
+  two, so on a quiet two-core machine we expect the whole run to take
+  about 80 minutes. The current tree was not timed on two cores.
 - `make regress` was not run whole on this release. The multicast tests'
   second seeds and regress-only forms run by hand passed: `top_mc_m1` and
   `top_mc_wrap` on seed 1, `top_mc_mix`, `top_mc_rate` and
