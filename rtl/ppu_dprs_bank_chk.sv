@@ -48,14 +48,17 @@ module ppu_dprs_bank_chk #(
   a_force_pending :
   assert property (force_req |-> pending);
 
+  // Reset clears pending as well. After a reset of one cycle the first edge
+  // out of it sees that fall with the disable off, so a fall counts as a
+  // switch end only when rst_n was high at the edge before.
   a_end_at_zero :
-  assert property ($fell(pending) |-> $past(settled && counting && old == '0));
+  assert property ($past(rst_n) && $fell(pending) |-> $past(settled && counting && old == '0));
 
   a_done_on_fall :
   assert property (switch_done |-> !pending && $past(pending));
 
   a_fall_done :
-  assert property ($fell(pending) |-> switch_done);
+  assert property ($past(rst_n) && $fell(pending) |-> switch_done);
 
   a_done_once :
   assert property (switch_done |=> !switch_done);
