@@ -150,12 +150,15 @@ module ppu_cfg_chk
     !rst_n |-> !awready && !wready && !arready && !bvalid && !rvalid && !slot_req && !irq);
 
   // AXI HANDSHAKES, MASTER SIDE
+  // A master may drop a waiting request in reset. The sampled rst_n is tested
+  // again because disable iff sees the new value at the last edge of a
+  // one-cycle reset, where a request from before the reset is still sampled.
   a_aw_hold :
-  assert property (awvalid && !awready |=> awvalid && $stable(awaddr));
+  assert property (rst_n && awvalid && !awready |=> awvalid && $stable(awaddr));
   a_w_hold :
-  assert property (wvalid && !wready |=> wvalid && $stable(wdata) && $stable(wstrb));
+  assert property (rst_n && wvalid && !wready |=> wvalid && $stable(wdata) && $stable(wstrb));
   a_ar_hold :
-  assert property (arvalid && !arready |=> arvalid && $stable(araddr));
+  assert property (rst_n && arvalid && !arready |=> arvalid && $stable(araddr));
 
   // AXI HANDSHAKES, SLAVE SIDE
   a_b_hold :
@@ -423,7 +426,9 @@ module ppu_cfg_chk
   assert property (int_missed_count == int_missed_m);
 
   // INTERRUPT
+  // Not judged from the last reset edge, whose sampled level is from before
+  // the reset
   a_irq_registered :
-  assert property (1'b1 |=> irq == $past(irq_level));
+  assert property (rst_n |=> irq == $past(irq_level));
 
 endmodule

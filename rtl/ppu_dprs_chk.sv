@@ -22,8 +22,11 @@ module ppu_dprs_chk
   a_rtn_pair :
   assert property (@(posedge clk) disable iff (!rst_n) rtn_valid[1] |-> rtn_valid[0]);
 
+  // The sampled rst_n is tested again because disable iff sees the new value
+  // at the last edge of a one-cycle reset, where the sampled values still
+  // come from before the reset.
   a_rtn_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) rtn_valid[0] && !rtn_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && rtn_valid[0] && !rtn_ready |=> $stable(
       rtn_valid
   ) && $stable(
       rtn_data
@@ -41,7 +44,7 @@ module ppu_dprs_chk
   assert property (@(posedge clk) disable iff (!rst_n) hdr_valid[1] |-> hdr_valid[0]);
 
   a_hdr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_valid[0] && !hdr_ready |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && hdr_valid[0] && !hdr_ready |=> $stable(
       hdr_valid
   ) && $stable(
       hdr_rec

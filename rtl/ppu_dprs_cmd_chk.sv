@@ -69,8 +69,11 @@ module ppu_dprs_cmd_chk #(
   a_release_held :
   assert property (release_sent[0] |-> $past(rtn_hold));
 
+  // The sampled rst_n is tested again because disable iff sees the new value
+  // at the last edge of a one-cycle reset, where the sampled values still
+  // come from before the reset.
   a_hold_then_release :
-  assert property (rtn_hold |=> release_sent[0]);
+  assert property (rst_n && rtn_hold |=> release_sent[0]);
 
   a_release_request_once :
   assert property (release_req |=> !release_req);

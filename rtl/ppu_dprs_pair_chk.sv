@@ -127,8 +127,11 @@ module ppu_dprs_pair_chk
   // nothing, and counts once as a mismatch
   a_mark_discard :
   assert property (mark_head |-> record_pop_n == GROUP_W'(1) && groups_taken == '0 && alloc_valid == '0);
+  // The sampled rst_n is tested again because disable iff sees the new value
+  // at the last edge of a one-cycle reset, where the sampled values still
+  // come from before the reset.
   a_mark_mismatch :
-  assert property (mark_head |=> ev_mismatch && ev_finish == '0);
+  assert property (rst_n && mark_head |=> ev_mismatch && ev_finish == '0);
   a_mark_at_head :
   assert property (rec_here[1] && rec_marked[1] |-> mark_head);
 

@@ -50,22 +50,25 @@ module ppu_dprs_ptp_chk #(
   a_in_ready :
   assert property (@(posedge clk) disable iff (!rst_n) in_ready == (!(|tx_valid) || tx_ready));
 
+  // The sampled rst_n is tested again because disable iff sees the new value
+  // at the last edge of a one-cycle reset, where the sampled values still
+  // come from before the reset.
   a_load :
   assert property (@(posedge clk) disable iff (!rst_n)
-    in_ready && (|in_valid) |=> tx_valid == $past(
+    rst_n && in_ready && (|in_valid) |=> tx_valid == $past(
       in_valid
   ));
 
   // A held beat changes only in the bytes that follow the time
   a_hold_framing :
-  assert property (@(posedge clk) disable iff (!rst_n) held |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && held |=> $stable(
       {tx_valid, tx_sop, tx_eop, tx_bytes, tx_err, tx_port, tx_live}
   ));
 
   // Case equality, because bytes outside the valid segments can hold
   // unknown store contents from reset, which stay the same while held.
   a_hold_data :
-  assert property (@(posedge clk) disable iff (!rst_n) held |=> (tx_data & ~$past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && held |=> (tx_data & ~$past(
       live_bits
   )) === ($past(
       tx_data

@@ -15,7 +15,10 @@ module ppu_dprs_rlgn_skid_chk (
   a_skid_count :
   assert property (@(posedge clk) disable iff (!rst_n) count <= 2'd2);
 
+  // The sampled rst_n is tested again because disable iff sees the new value
+  // at the last edge of a one-cycle reset, where the sampled values still
+  // come from before the reset.
   a_skid_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) (valid && !ready) |=> valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && valid && !ready |=> valid);
 
 endmodule

@@ -147,12 +147,16 @@ module ppu_hq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !(lane[0].slot && lane[0].pkt) && !(lane[1].slot && lane[1].pkt));
 
+  // The sampled rst_n is tested again, as in a_room_exact, because the
+  // sampled count at the last edge of a one-cycle reset is the count from
+  // before the reset.
   a_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) count_q != '0 && !slot_req |=> lane[0].pkt);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && count_q != '0 && !slot_req |=> lane[0].pkt);
 
   a_progress_two :
   assert property (@(posedge clk) disable iff (!rst_n)
-    count_q >= COUNT_W'(LANES) && !slot_req |=> lane[1].pkt);
+    rst_n && count_q >= COUNT_W'(LANES) && !slot_req |=> lane[1].pkt);
 
   // BANKS
   // A switch request toggles the dispatch bank for the next cycle's

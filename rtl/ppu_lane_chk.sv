@@ -86,9 +86,13 @@ module ppu_lane_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     lane_in[0].slot |-> slot_op inside {SLOT_COMMIT, SLOT_READBACK});
 
+  // The sampled rst_n is tested again because disable iff sees the new value
+  // at the last edge of a one-cycle reset, where the sampled slot is still
+  // the one from before the reset, and the register port may issue a slot
+  // in the first cycle after reset.
   a_slot_gap :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lane_in[0].slot |=> !lane_in[0].slot [*SLOT_GAP-1]);
+    rst_n && lane_in[0].slot |=> !lane_in[0].slot [*SLOT_GAP-1]);
 
   a_slot_lanes :
   assert property (@(posedge clk) disable iff (!rst_n) lane_in[1].slot |-> lane_in[0].slot);

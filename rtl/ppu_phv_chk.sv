@@ -70,7 +70,10 @@ module ppu_phv_chk
   a_readback_on_slot :
   assert property (@(posedge clk) disable iff (!rst_n) rdbk_valid |-> $past(readback_slot));
 
+  // The sampled rst_n is tested again because disable iff sees the new value
+  // at the last edge of a one-cycle reset, where the sampled values still
+  // come from before the reset.
   a_readback_returned :
-  assert property (@(posedge clk) disable iff (!rst_n) readback_slot |=> rdbk_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && readback_slot |=> rdbk_valid);
 
 endmodule
