@@ -133,14 +133,18 @@ module ppu_seg_chk
   a_pbw_ids :
   assert property (@(posedge clk) disable iff (!rst_n) pbw_ids_ok);
 
+  // The sampled rst_n is tested again because disable iff sees the new value
+  // at the last edge of a one-cycle reset. There the valids read low, being
+  // gated with rst_n, while the tags and discards are still those from before
+  // the reset.
   for (genvar s = 0; s < SEGS; s++) begin : g_pbw
     a_tag_at_sop :
     assert property (@(posedge clk) disable iff (!rst_n)
-      pbw_tag[s] != '0 |-> pbw_valid[s] && pbw_sop[s]);
+      rst_n && pbw_tag[s] != '0 |-> pbw_valid[s] && pbw_sop[s]);
 
     a_discard_at_eop :
     assert property (@(posedge clk) disable iff (!rst_n)
-      pbw_discard[s] |-> pbw_valid[s] && pbw_eop[s]);
+      rst_n && pbw_discard[s] |-> pbw_valid[s] && pbw_eop[s]);
   end
 
   a_pbw_quiet_in_reset :
