@@ -115,7 +115,7 @@ module tb_rx
     // Segments without a SOP carry noise in stamp mode, because rx_ts is read only with rx_sop.
     for (int s = 0; s < SEGS; s++) times[s*TS_W +: TS_W] = stamps ? {$urandom, $urandom} : ts + 1;
 
-    if (!rst_n && !start_in_reset) begin
+    if (!rst_n) begin
       // A packet cut by reset is dropped from the expected streams
       if (open_index >= 0) begin
         tb_rx_cut(open_index);
@@ -125,7 +125,8 @@ module tb_rx
       next_id    = 0;
       balance    = 0;
       seen_sop   = 1'b0;
-    end else begin
+    end
+    if (rst_n || start_in_reset) begin
       start_in_reset = 1'b0;
       balance = balance + WIRE_RATE;
       if (balance > CREDIT_CAP) balance = CREDIT_CAP;

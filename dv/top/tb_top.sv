@@ -381,8 +381,13 @@ module tb_top
     end
   end
 
-  // OUTPUTS IN RESET
+  // OUTPUTS IN RESET AND JUST AFTER
+  // Every reset cycle is checked, the only one of a one-cycle reset
+  // included, but not the first edge of the run. In the first cycle after
+  // reset the return and read ports are not ready and no command leaves,
+  // and the empty block is ready on both from the second cycle.
   logic reset_seen;
+  int   after_reset;       // cycles since the last reset edge, 0 in reset
 
   always @(posedge clk) begin
     if (!rst_n && reset_seen) begin
@@ -391,7 +396,15 @@ module tb_top
           arready !== 1'b0 || rvalid !== 1'b0 || irq !== 1'b0)
         fail($sformatf("an output is not low in reset at cycle %0d", cycle));
     end
-    reset_seen <= !rst_n;
+    if (rst_n && after_reset == 1 && (rtn_ready !== 1'b0 || pbr_ready !== 1'b0 || pbc_valid !== '0))
+      fail($sformatf("rtn_ready %b, pbr_ready %b and pbc_valid %b in the first cycle after reset (cycle %0d)",
+                     rtn_ready, pbr_ready, pbc_valid, cycle));
+    if (rst_n && after_reset == 2 && (rtn_ready !== 1'b1 || pbr_ready !== 1'b1))
+      fail($sformatf("rtn_ready %b and pbr_ready %b in the second cycle after reset (cycle %0d)", rtn_ready,
+                     pbr_ready, cycle));
+    reset_seen <= 1'b1;
+    if (!rst_n) after_reset <= 1;
+    else if (after_reset > 0 && after_reset < 3) after_reset <= after_reset + 1;
   end
 
   // WATCHDOG
@@ -535,6 +548,23 @@ module tb_top
     rst_n <= 1'b1;
   endtask
 
+  // Reset from a running test, called just after an edge. The model's epoch
+  // turns at the next falling edge, before any edge has sampled rst_n low, so
+  // a one-cycle reset can still drive the first cycle after it from its only
+  // reset edge. reset_end returns at the last reset edge with rst_n rising.
+  task automatic reset_begin();
+    staged.delete();
+    rst_n <= 1'b0;
+    @(negedge clk);
+    tb_reset_epoch();
+  endtask
+
+  task automatic reset_end(input int cycles);
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1'b1;
+    $display("reset of %0d cycles, last reset edge at cycle %0d", cycles, cycle);
+  endtask
+
   // TRAFFIC
   task automatic wait_done();
     forever begin
@@ -617,51 +647,36 @@ module tb_top
     finish_test(1'b0);
   endtask
 
-  // Reset in mid-traffic, landing while a jumbo frame grown by 64 bytes is
-  // leaving. The buffer and match-action models flush while rst_n is low.
-  localparam int JUMBO_OUT_BYTES = 2048;    // jumbo bytes out on the egress before the reset
+  // Reset in mid-traffic, first for several cycles while a jumbo frame grown
+  // by 64 bytes is leaving, then for one cycle while a later frame leaves.
+  // The buffer and match-action models flush while rst_n is low.
+  localparam int JUMBO_OUT_BYTES   = 2048;  // jumbo bytes out on the egress before the reset
+  localparam int RESET_LONG        = 6;     // reset cycles of the first reset
+  localparam int RESET_SHORT_AFTER = 880;   // packets sent before the one-cycle reset
 
-  task automatic test_reset();
-    bit [31:0] data;
-    int        waited;
-    u_rx.pace_mode     = 0;
-    u_mau.delay_min    = 2;
-    u_mau.delay_max    = 40;
-    u_tx.ready_mode    = 1;
-    configure();
-    tb_send_limit(400);
-    u_rx.enable = 1'b1;
-    waited = 0;
-    while (!tb_jumbo_leaving(JUMBO_OUT_BYTES) && waited < STALL_LIMIT) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (!tb_jumbo_leaving(JUMBO_OUT_BYTES)) fail("the jumbo frame never reached the egress before the reset");
-    if (!u_tx.packet_open) fail("the egress is not inside a packet when reset comes");
-    if (u_mau.phvs == 0 || u_tx.packets == 0) fail("reset came before any packet left");
-
-    // The epoch turns after the first reset edge, so the beats taken at that
-    // edge still count in the old one. From then on the receive bus carries
-    // starts, ends and data in every segment until reset ends, and the block
-    // must ignore them. The first cycle after reset carries one receive start,
-    // which meets cleared tables and no deparse program, and an AXI write.
+  // The receive bus carries starts, ends and data in every segment in every
+  // reset cycle, and the block must ignore them. The first cycle after reset
+  // carries one receive start, which meets cleared tables and no deparse
+  // program, and an AXI write.
+  task automatic reset_scene(input int cycles);
+    int waited;
     u_rx.enable = 1'b0;
-    staged.delete();
-    rst_n <= 1'b0;
-    @(posedge clk);
-    tb_reset_epoch();
+    reset_begin();
     force rx_valid = '1;
     force rx_sop   = '1;
     force rx_eop   = '1;
     force rx_bytes = {SEGS{SEG_CNT_W'(SEG_BYTES)}};
     force rx_data  = {(BUS_W / 32){32'hA5C3_0F96}};
-    repeat (4) @(posedge clk);
-    @(negedge clk);
+    if (cycles > 1) begin
+      repeat (cycles - 1) @(posedge clk);
+      @(negedge clk);
+    end
     tb_send_limit(tb_sent_count() + (u_rx.have_next ? 0 : 1));
     tb_mark_next_start();
     u_rx.start_in_reset = 1'b1;
     u_rx.enable = 1'b1;
     @(posedge clk);
+    $display("reset of %0d cycles, last reset edge at cycle %0d", cycles, cycle);
     if (rx_valid !== '1 || rx_sop !== '1) fail("the receive bus did not carry the starts forced in reset");
     release rx_valid;
     release rx_sop;
@@ -696,6 +711,38 @@ module tb_top
     reg_expect(regs.reg_irq_status, 32'h4);
     reg_write(regs.reg_irq_status, 32'h4);
     reg_expect(regs.reg_irq_status, 0);
+  endtask
+
+  task automatic test_reset();
+    int waited;
+    u_rx.pace_mode     = 0;
+    u_mau.delay_min    = 2;
+    u_mau.delay_max    = 40;
+    u_tx.ready_mode    = 1;
+    configure();
+    tb_send_limit(400);
+    u_rx.enable = 1'b1;
+    waited = 0;
+    while (!tb_jumbo_leaving(JUMBO_OUT_BYTES) && waited < STALL_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!tb_jumbo_leaving(JUMBO_OUT_BYTES)) fail("the jumbo frame never reached the egress before the reset");
+    if (!u_tx.packet_open) fail("the egress is not inside a packet when reset comes");
+    if (u_mau.phvs == 0 || u_tx.packets == 0) fail("reset came before any packet left");
+    reset_scene(RESET_LONG);
+
+    // ONE-CYCLE RESET
+    // The second jumbo must leave whole, so this reset waits until it has.
+    configure();
+    tb_send_limit(RESET_SHORT_AFTER);
+    waited = 0;
+    while ((tb_sent_count() < RESET_SHORT_AFTER || tb_jumbo_leaving(0) || !(|tx_valid)) && waited < STALL_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!(|tx_valid)) fail("the egress is idle when the one-cycle reset comes");
+    reset_scene(1);
 
     configure();
     tb_send_limit(-1);
@@ -1300,6 +1347,7 @@ module tb_top
     cycle          = 0;
     ts             = TS_BASE;
     reset_seen     = 1'b0;
+    after_reset    = 0;
     progress_cycle = 0;
     progress_mark  = 0;
     regs = reg_map();
