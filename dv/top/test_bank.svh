@@ -998,51 +998,76 @@
   // EDGES: RESET WHILE A SWITCH IS PENDING
   // The switch is dropped. After reset bank 0 is active, no switch is
   // pending, neither program is loaded and both banks read back empty. The
-  // block is then brought up again and carries traffic.
-  task automatic test_bank_reset();
+  // block is then brought up again and carries traffic. The first reset
+  // lasts several cycles and comes long after the request, with the standby
+  // bank loaded whole. The second lasts one cycle and comes a few cycles
+  // after the request, with one entry committed to the standby bank, which
+  // keeps the run short.
+  localparam int BANK_RESET_LONG  = 7;     // reset cycles, and cycles from the request, of the first reset
+  localparam int BANK_RESET_DELAY = 100;
+  localparam int BANK_RESET_SHORT_DELAY = 7;
+
+  task automatic bank_reset_scene(input int cycles, input int delay, input bit whole, input string what);
     bit [31:0] status;
     int        entry;
-    bank_require_distinct("fixed", "tunnel_moved+swap");
-    u_rx.pace_mode     = 2;
-    u_rx.idle_percent  = 30;
-    u_rx.start_percent = 50;
-    u_tx.ready_mode    = 1;
-    bank_bring_up("fixed", "tunnel_moved+swap");
+    longint    request;
+    entry = tb_image_valid_entry("fixed", 0);
+    if (whole) begin
+      bank_bring_up("fixed", "tunnel_moved+swap");
+    end else begin
+      bank_bring_up("fixed", "");
+      bank_stage_entry("fixed", entry / 32, entry % 32);
+      reg_write(regs.reg_cmd, bank_cmd(OP_COMMIT, TABLE_ENTRY, 7, entry / 32, entry % 32, 1'b0));
+      bank_expect_entry(1'b0, "fixed", entry / 32, entry % 32, "standby entry before the reset");
+    end
     tb_send_limit(-1);
     u_rx.enable = 1'b1;
     while (u_mau.returns < 8) @(posedge clk);
     u_tx.ready_mode = 3;
     repeat (200) @(posedge clk);
-    bank_request_switch("switch cut by reset");
-    bank_status(status, "switch cut by reset");
-    if (!status[2]) fail("no switch pending before the reset");
-    repeat (100) @(posedge clk);
+    bank_request_switch(what);
+    request = u_axi.write_taken;
+    while (cycle < request + delay) @(posedge clk);
+    if (bank_old_seen == 0) fail($sformatf("%s: no old-bank packet unfinished before the reset", what));
+    if (delay > 20) begin
+      bank_status(status, what);
+      if (!status[2]) fail($sformatf("%s: no switch pending before the reset", what));
+      @(posedge clk);
+    end
 
     u_rx.enable = 1'b0;
-    staged.delete();
-    rst_n <= 1'b0;
-    @(posedge clk);
-    tb_reset_epoch();
-    repeat (6) @(posedge clk);
+    reset_begin();
+    reset_end(cycles);
     u_tx.ready_mode = 1;
-    rst_n <= 1'b1;
-    @(posedge clk);
-    reg_expect(regs.reg_status, 32'h0);
+    reg_read(regs.reg_status, status);
+    if (u_axi.read_wait != 1)
+      fail($sformatf("%s: STATUS read in the first cycle after reset taken after %0d edges", what, u_axi.read_wait));
+    if (status !== 32'h0) fail($sformatf("%s: STATUS %h in the first cycle after reset", what, status));
     repeat (BANK_END_BOUND + 1) @(posedge clk);
     reg_expect(regs.reg_status, 32'h0);
     reg_expect(regs.reg_irq_status, 32'h0);
-    entry = tb_image_valid_entry("fixed", 0);
     for (int bank = 0; bank < 2; bank++) begin
       readback(bank_cmd(OP_READBACK, TABLE_ENTRY, 3, entry / 32, entry % 32, bank), "an entry after reset");
       for (int w = 0; w < 4; w++) reg_expect(regs.reg_rdbk_base + 16'(4 * w), 32'h0);
       readback(bank_cmd(OP_READBACK, TABLE_START, 0, 0, 0, bank), "the start entry after reset");
       for (int w = 0; w < START_WORDS; w++) reg_expect(regs.reg_rdbk_base + 16'(4 * w), 32'h0);
     end
+    $display("%s: switch requested at cycle %0d", what, request);
+  endtask
+
+  task automatic test_bank_reset();
+    bank_require_distinct("fixed", "tunnel_moved+swap");
+    u_rx.pace_mode     = 2;
+    u_rx.idle_percent  = 30;
+    u_rx.start_percent = 50;
+    u_tx.ready_mode    = 1;
+    bank_reset_scene(BANK_RESET_LONG, BANK_RESET_DELAY, 1'b1, "switch cut by a reset");
+    bank_reset_scene(1, BANK_RESET_SHORT_DELAY, 1'b0, "switch cut by a one-cycle reset");
 
     bank_bring_up("fixed", "tunnel_moved+swap");
-    bank_request_switch("first switch after the reset");
+    bank_request_switch("first switch after the resets");
     u_rx.enable = 1'b1;
-    bank_await_end("first switch after the reset");
+    bank_await_end("first switch after the resets");
     repeat (2000) @(posedge clk);
     bank_stop_traffic();
     bank_report();
