@@ -1224,13 +1224,17 @@ void mc_offers() {
 
 void mc_clear() {
   bench.model.reset();
-  // a stray return set for the first cycle after reset stays
+  // A stray return set for the first cycle after reset stays, whether the
+  // return port has taken it from the hand-out at the last reset edge or not.
   std::deque<Bench::Return> kept;
   for (const Bench::Return &rtn : bench.handout)
     if (bench.stray_pending && entry(rtn.entry).name == "stray") kept.push_back(rtn);
   bench.handout.swap(kept);
   bench.deferred.clear();
-  bench.in_flight.clear();
+  kept.clear();
+  for (const Bench::Return &rtn : bench.in_flight)
+    if (entry(rtn.entry).name == "stray") kept.push_back(rtn);
+  bench.in_flight.swap(kept);
   bench.entry_of_handle.clear();
   bench.expected_commands.clear();
   bench.expected_offers.clear();

@@ -125,6 +125,13 @@ module tb_mau
       rtn_valid <= '0;
       rtn_data  <= '0;
       rtn_meta  <= '0;
+      // A stray return set up in the last reset cycle is offered from its
+      // edge, so it waits on the port in the first cycle after reset.
+      if (tb_mau_stray_ready() != 0 && tb_mau_next(first.data, first.meta) != 0) begin
+        rtn_valid[0]          <= 1'b1;
+        rtn_data[0 +: PHV_W]  <= first.data;
+        rtn_meta[0 +: META_W] <= first.meta;
+      end
     end else if (!(rtn_valid[0] && !rtn_ready)) begin
       if (rtn_valid[0]) begin
         returns += rtn_valid[1] ? 2 : 1;

@@ -817,29 +817,32 @@
   endtask
 
   // RESET
-  // Reset lands with a group half returned and partly sent, then again in
-  // the cycle after a return that asks for a read command. In the first
-  // cycle after the second reset a return is offered, and the command it
-  // asks for must leave in the cycle after.
+  // Reset lands for one cycle with a group half returned and partly sent,
+  // then for several cycles from the cycle after a return that asks for a
+  // read command. A stray return is offered from the last reset edge of the
+  // second. rtn_ready is low in the first cycle after reset, so the stray is
+  // taken in the second cycle and its read command leaves in the third.
   localparam int MC_RESET_GROUP = 10;
+  localparam int MC_RESET_LONG  = 7;                  // reset cycles of the second reset
   localparam bit [ID_W-1:0] MC_RESET_STRAY_ID = '1;   // older than ID 0, so the first packet's return is newer
+  localparam int MC_RESET_STRAY_COPIES = 1;
 
-
-  task automatic mc_reset(input string what);
+  task automatic mc_reset(input int cycles, input string what);
+    bit [31:0] status;
     u_rx.enable = 1'b0;
     u_mau.stall_percent = 0;
-    staged.delete();
-    rst_n <= 1'b0;
-    @(posedge clk);
-    tb_reset_epoch();
-    repeat (6) @(posedge clk);
-    rst_n <= 1'b1;
+    reset_begin();
+    reset_end(cycles);
+    reg_read(regs.reg_status, status);
+    if (u_axi.read_wait != 1)
+      mc_fail($sformatf("%s: STATUS read in the first cycle after reset taken after %0d edges", what,
+                        u_axi.read_wait));
+    if (status !== 32'h0) mc_fail($sformatf("%s: STATUS %h in the first cycle after reset", what, status));
   endtask
 
   task automatic test_mc_reset();
     int        seq;
     bit [31:0] value;
-    bit        stray_taken;
     mc_run_setup();
     configure();
     mc_send(10);
@@ -852,9 +855,7 @@
     mc_send(1);
     mc_hold_after(seq, MC_RESET_GROUP / 2);
     while (mc_sent == 0) @(posedge clk);
-    mc_reset("reset inside a group");
-    @(posedge clk);
-    reg_expect(regs.reg_status, 32'h0);
+    mc_reset(1, "one-cycle reset inside a group");
     for (int i = 0; i < COUNTERS; i++) reg_expect(regs.reg_count_base + 16'(4 * i), 32'h0);
 
     // RESET AFTER A RETURN THAT ASKS FOR A COMMAND
@@ -866,22 +867,33 @@
     u_mau.stall_percent = 0;
     do @(posedge clk);
     while (!(rtn_valid[0] === 1'b1 && rtn_ready === 1'b1));
-    rst_n <= 1'b0;
     u_rx.enable = 1'b0;
-    staged.delete();
-    @(posedge clk);
-    tb_reset_epoch();
-    repeat (6) @(posedge clk);
+    reset_begin();
+    repeat (MC_RESET_LONG - 1) @(posedge clk);
 
     // STRAY RETURN IN THE FIRST CYCLE AFTER RESET
-    tb_mc_stray(MC_RESET_STRAY_ID, 1, 1);
+    @(negedge clk);
+    tb_mc_stray(MC_RESET_STRAY_ID, MC_RESET_STRAY_COPIES, 1);
+    @(posedge clk);
     rst_n <= 1'b1;
-    stray_taken = 1'b0;
-    while (!stray_taken) begin
-      @(posedge clk);
-      stray_taken = rtn_valid[0] === 1'b1 && rtn_ready === 1'b1;
-    end
-    if (mc_reads_sent != 0) mc_fail("a read command left in the first cycle after reset");
+    $display("reset of %0d cycles, last reset edge at cycle %0d", MC_RESET_LONG, cycle);
+    @(posedge clk);
+    if (rtn_valid[0] !== 1'b1 || rtn_meta[ID_W-1:0] !== MC_RESET_STRAY_ID)
+      mc_fail($sformatf("the stray return is not offered in the first cycle after reset (rtn_valid %b, ID %0d)",
+                        rtn_valid, rtn_meta[ID_W-1:0]));
+    if (rtn_ready !== 1'b0) mc_fail("rtn_ready high in the first cycle after reset");
+    if (pbc_valid !== '0) mc_fail($sformatf("pbc_valid %b in the first cycle after reset", pbc_valid));
+    @(posedge clk);
+    if (rtn_valid[0] !== 1'b1 || rtn_ready !== 1'b1)
+      mc_fail($sformatf("the stray return is not taken in the second cycle after reset (rtn_valid %b, rtn_ready %b)",
+                        rtn_valid, rtn_ready));
+    if (pbc_valid !== '0) mc_fail($sformatf("pbc_valid %b in the second cycle after reset", pbc_valid));
+    @(posedge clk);
+    if (pbc_valid !== 2'b01 || pbc_op[0] !== 1'(MC_OP_READ) || pbc_id[ID_W-1:0] !== MC_RESET_STRAY_ID ||
+        pbc_copies[COPIES_W-1:0] !== COPIES_W'(MC_RESET_STRAY_COPIES))
+      mc_fail($sformatf({"no read command of the stray return in the third cycle after reset (pbc_valid %b, ",
+                         "op %b, ID %0d, copies %0d)"}, pbc_valid, pbc_op, pbc_id[ID_W-1:0],
+                        pbc_copies[COPIES_W-1:0]));
     repeat (2) @(posedge clk);
     if (mc_reads_sent != 1) mc_fail($sformatf("%0d read commands after the stray return, expected one", mc_reads_sent));
 
