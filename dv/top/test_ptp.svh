@@ -227,21 +227,20 @@
     finish_test(1'b0);
   endtask
 
-  // Reset while the egress holds PTP frames, the SOP beat of one waiting
-  task automatic ptp_reset();
-    int waited;
-    u_rx.pace_mode      = 2;
-    u_rx.idle_percent   = 20;
-    u_rx.start_percent  = 60;
-    u_mau.delay_min     = 2;
-    u_mau.delay_max     = 20;
-    ptp_setup();
+  // Reset while the egress holds PTP frames, the SOP beat of one waiting,
+  // first for several cycles after the first half of the frames and then
+  // for one cycle in the middle of the second half
+  localparam int PTP_RESET_LONG = 5;
+
+  task automatic ptp_reset_held(input int limit, input int cycles);
+    bit [31:0] value;
+    int        waited;
     u_tx.ready_at   = -1;
     u_tx.ready_mode = 3;
-    tb_send_limit(tb_phase_end(0));
+    tb_send_limit(limit);
     u_rx.enable = 1'b1;
     waited = 0;
-    while ((tb_sent_count() < tb_phase_end(0) || u_rx.open_index >= 0 || !(|(tx_valid & tx_sop))) &&
+    while ((tb_sent_count() < limit || u_rx.open_index >= 0 || !(|(tx_valid & tx_sop))) &&
            waited < STALL_LIMIT / 2) begin
       @(posedge clk);
       waited++;
@@ -251,17 +250,30 @@
     if (tb_ptp_count("updated") != 0) fail("a PTP frame left while the egress was held");
 
     u_rx.enable = 1'b0;
-    staged.delete();
-    rst_n <= 1'b0;
-    @(posedge clk);
-    tb_reset_epoch();
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+    reset_begin();
+    reset_end(cycles);
+    reg_read(PTP_BYTE_TIME, value);
+    if (u_axi.read_wait != 1)
+      fail($sformatf("PTP_BYTE_TIME read in the first cycle after reset taken after %0d edges", u_axi.read_wait));
+    if (value !== PTP_BYTE_TIME_RESET)
+      fail($sformatf("PTP_BYTE_TIME reads %h in the first cycle after reset, expected %h", value,
+                     PTP_BYTE_TIME_RESET));
     reg_expect(PTP_DELAY_LO, 32'h0);
     reg_expect(PTP_DELAY_HI, 32'h0);
-    reg_expect(PTP_BYTE_TIME, PTP_BYTE_TIME_RESET);
     u_tx.ready_mode = 1;
+    $display("egress held at the reset, %0d frames sent", tb_sent_count());
+  endtask
+
+  task automatic ptp_reset();
+    u_rx.pace_mode      = 2;
+    u_rx.idle_percent   = 20;
+    u_rx.start_percent  = 60;
+    u_mau.delay_min     = 2;
+    u_mau.delay_max     = 20;
+    ptp_setup();
+    ptp_reset_held(tb_phase_end(0), PTP_RESET_LONG);
+    ptp_setup();
+    ptp_reset_held((tb_phase_end(0) + tb_phase_end(1)) / 2, 1);
     ptp_setup();
     ptp_send_all();
     finish_test(1'b0);
