@@ -125,11 +125,14 @@
   endtask
 
   // TS_EGRESS_DELAY and PTP_DELAY written under sparse traffic, a second pass
-  // on settled values, then reset while INT frames wait on a held egress, an
-  // access in the first cycle after reset and the rest of the traffic
+  // on settled values, then resets of several cycles and of one cycle while
+  // INT frames wait on a held egress, an access in the first cycle after each
+  // and the rest of the traffic
+  localparam int INT_RESET_LONG = 5;
+
   task automatic int_regs();
     bit [31:0] value;
-    int        waited;
+    int        span;
 
     reg_expect(TS_EGRESS_DELAY, 32'h0);
     reg_write(TS_EGRESS_DELAY, 32'h8000_0000);
@@ -157,9 +160,23 @@
 
     u_rx.idle_percent  = 20;
     u_rx.start_percent = 60;
-    u_tx.ready_at      = -1;
-    u_tx.ready_mode    = 3;
-    tb_send_limit(tb_phase_end(1) + (tb_phase_end(2) - tb_phase_end(1)) / 2);
+    span = tb_phase_end(2) - tb_phase_end(1);
+    int_reset_held(tb_phase_end(1) + span / 2, INT_RESET_LONG);
+    int_setup();
+    int_reset_held(tb_phase_end(1) + 3 * span / 4, 1);
+    int_setup();
+    ptp_send_all();
+    finish_test(1'b0);
+  endtask
+
+  // Reset while the egress holds INT frames, the SOP beat of one waiting, and
+  // a read in the first cycle after it
+  task automatic int_reset_held(input int limit, input int cycles);
+    bit [31:0] value;
+    int        waited;
+    u_tx.ready_at   = -1;
+    u_tx.ready_mode = 3;
+    tb_send_limit(limit);
     u_rx.enable = 1'b1;
     waited = 0;
     while ((u_rx.open_index >= 0 || !(|(tx_valid & tx_sop))) && waited < STALL_LIMIT / 2) begin
@@ -170,20 +187,16 @@
     if (!(|(tx_valid & tx_sop))) fail("no SOP beat waiting on the egress when reset came");
 
     u_rx.enable = 1'b0;
-    staged.delete();
-    rst_n <= 1'b0;
-    @(posedge clk);
-    tb_reset_epoch();
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
-    reg_expect(TS_EGRESS_DELAY, 32'h0);
+    reset_begin();
+    reset_end(cycles);
+    reg_read(TS_EGRESS_DELAY, value);
+    if (u_axi.read_wait != 1)
+      fail($sformatf("TS_EGRESS_DELAY read in the first cycle after reset taken after %0d edges", u_axi.read_wait));
+    if (value !== 32'h0) fail($sformatf("TS_EGRESS_DELAY reads %h in the first cycle after reset", value));
     reg_expect(PTP_DELAY_LO, 32'h0);
     reg_expect(PTP_DELAY_HI, 32'h0);
     u_tx.ready_mode = 1;
-    int_setup();
-    ptp_send_all();
-    finish_test(1'b0);
+    $display("egress held at the reset, %0d frames sent", tb_sent_count());
   endtask
 
   // Steps ts while nothing is in flight
