@@ -212,8 +212,11 @@
   // within a few thousand cycles, the receive bus carries garbage throughout,
   // and the first cycle after it carries a start, which meets cleared tables
   // and no deparse program, and an AXI write. The next graph is loaded once
-  // that packet has gone.
-  task automatic soak_reset(input int graph);
+  // that packet has gone. A reset lasts one cycle or several.
+  localparam int SOAK_RESET_MIN = 4;           // cycles of a longer reset
+  localparam int SOAK_RESET_MAX = 10;
+
+  task automatic soak_reset(input int graph, input int cycles);
     int waited;
     bit leaving;
 
@@ -227,10 +230,7 @@
     leaving = u_tx.packet_open;
 
     u_rx.enable = 1'b0;
-    staged.delete();
-    rst_n <= 1'b0;
-    @(posedge clk);
-    tb_reset_epoch();
+    reset_begin();
     tb_soak_graph(graph);
     for (int c = 0; c < SOAK_IRQ_CAUSES; c++) soak_irq_mark[c] = 0;
     force rx_valid = '1;
@@ -238,13 +238,16 @@
     force rx_eop   = '1;
     force rx_bytes = {SEGS{SEG_CNT_W'(SEG_BYTES)}};
     force rx_data  = {(BUS_W / 32){32'h5A3C_E187}};
-    repeat ($urandom_range(8, 2)) @(posedge clk);
-    @(negedge clk);
+    if (cycles > 1) begin
+      repeat (cycles - 1) @(posedge clk);
+      @(negedge clk);
+    end
     tb_send_limit(tb_sent_count() + (u_rx.have_next ? 0 : 1));
     tb_mark_next_start();
     u_rx.start_in_reset = 1'b1;
     u_rx.enable = 1'b1;
     @(posedge clk);
+    $display("reset of %0d cycles, last reset edge at cycle %0d", cycles, cycle);
     release rx_valid;
     release rx_sop;
     release rx_eop;
@@ -274,7 +277,7 @@
     soak_status_exact("after a soak reset");
     reg_write(regs.reg_irq_status, 32'h3F);
     soak_mark_causes();
-    $display("soak: reset at cycle %0d with %s, graph %0d next", cycle,
+    $display("soak: reset of %0d cycles at cycle %0d with %s, graph %0d next", cycles, cycle,
              leaving ? "a frame leaving" : "the egress idle", graph);
 
     configure();
@@ -292,9 +295,14 @@
     int switches;                              // bank switches made in this epoch
     int planned;                               // and planned, one or two
     int next_switch;
+    int lengths[2];                            // reset cycles of each reset
 
+    // Every run has a one-cycle reset. A run with one reset makes it one
+    // cycle long, and a run with two puts the one-cycle reset first or second.
     total  = tb_rx_pending();
     resets = $urandom_range(2, 1);
+    lengths[0] = resets == 1 || $urandom_range(1) ? 1 : $urandom_range(SOAK_RESET_MAX, SOAK_RESET_MIN);
+    lengths[1] = lengths[0] == 1 ? $urandom_range(SOAK_RESET_MAX, SOAK_RESET_MIN) : 1;
     bounds[0] = 0;
     if (resets == 1) begin
       bounds[1] = total * $urandom_range(60, 40) / 100;
@@ -338,7 +346,7 @@
       end
       if (epoch < resets && tb_sent_count() >= bounds[epoch + 1]) begin
         graph = 1 - graph;
-        soak_reset(graph);
+        soak_reset(graph, lengths[epoch]);
         epoch++;
         switches = 0;
         planned = $urandom_range(2, 1);
