@@ -217,9 +217,10 @@ pbc_copies   2x4      out Read: offers less one. Release: 0
 
 Up to two commands leave in a cycle, and the buffer must carry out slot 0
 before slot 1. The deparser sends a read command for each packet whose
-first return it accepts, and a release command when a forced switch end
-takes effect (see Multicast copies). Release 1.5's buffer offered every
-kept packet on its own, and this command-driven buffer replaces it.
+first return it accepts, in the cycle after that return is accepted, and a
+release command when a forced switch end takes effect (see Multicast
+copies). Release 1.5's buffer offered every kept packet on its own, and
+this command-driven buffer replaces it.
 
 The buffer holds its kept packets in write order, which is ID order. A
 packet whose EOP carries ``pbw_discard`` is never held. The buffer judges
@@ -854,11 +855,10 @@ No last command, or ``1 <= d < 2^15``       Read command (``r``, the return's ``
 ``d >= 2^15``                               Marked, older than the last read command
 =========================================== ==============================================
 
-Read commands leave in the cycle after their returns are accepted, in
-return order from slot 0, so a cycle whose only read comes from the return
-of slot 1 carries it in slot 0. No other return sends a command, so a packet
-is never named twice. The ``copies`` of the later returns of a group is not
-compared with the first.
+Read commands leave in return order from slot 0, so a cycle whose only
+read comes from the return of slot 1 carries it in slot 0. No other return
+sends a command, so a packet is never named twice. The ``copies`` of the
+later returns of a group is not compared with the first.
 
 Marks. A marked return can never meet an offer. It is rebuilt like any
 other, and pairing discards it when it reaches the head, without waiting
@@ -1328,8 +1328,8 @@ A release naming a packet already gone           The buffer ignores it. The kept
                                                  forward only if the released ID is newer.
 ``pbr_last`` on an offer held by ``pbr_ready``   No effect. The mark is taken with the SOP segment.
 low
-A return accepted in the first cycle after       Its read command leaves in the next cycle.
-reset
+A return offered in the first cycle after reset  Taken in the second cycle (see Reset), and its read
+                                                 command leaves in the third.
 Reset during an AXI access                       The access is dropped, and no response for it is given
                                                  during or after reset. A bank write taken before reset
                                                  may or may not have reached the bank.
@@ -1343,9 +1343,10 @@ Reset
 While ``rst_n`` is low every valid output (``pbc_valid`` included),
 ``rtn_ready``, ``pbr_ready``, every AXI ready and valid, and ``irq`` are low,
 and the receive bus is ignored. In the first cycle after reset the block
-accepts an AXI request, a receive SOP and a return, and ``pbc_valid`` is
-low in that cycle. Reset clears the packet IDs (the next packet gets 0),
-the header queue, both lanes, the deparser and its kept last read command,
+accepts an AXI request and a receive SOP, and ``pbc_valid``, ``rtn_ready``
+and ``pbr_ready`` are low in that cycle. ``rtn_ready`` and ``pbr_ready`` are
+high in the second cycle. Reset clears the packet IDs (the next packet
+gets 0), the header queue, both lanes, the deparser and its kept last read command,
 every counter, ``STATUS``, ``IRQ_STATUS``,
 ``IRQ_ENABLE``, ``PARITY_INFO``, the entry staging buffer, the start entry,
 the stack limits, ``PTP_DELAY`` and its staged low word, ``TS_EGRESS_DELAY``, and every TCAM
