@@ -1243,7 +1243,9 @@ A readback while the previous one is in flight   Both complete in order, and the
 An AXI read and write taken in one cycle         Both proceed. A read of the register written in that
                                                  cycle returns the value before the write.
 A write and then a read of one register          A read taken in any cycle after the write was taken
-                                                 returns the written value.
+                                                 returns the written value, except that a read of
+                                                 ``IRQ_STATUS`` taken in the cycle after a W1C write may
+                                                 still show the bits it clears.
 A read and an internal update in one cycle       The read returns the value before the update. This holds
                                                  for counters, ``STATUS``, ``IRQ_STATUS``,
                                                  ``PARITY_INFO`` and the readback buffer.
