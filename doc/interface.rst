@@ -132,8 +132,8 @@ Complete windows enter a 16-window header queue in packet order. A window that
 finds the queue full is discarded. Its packet gets no PHV, its EOP is marked
 ``pbw_discard`` (also when the EOP comes many beats later), and
 ``HQ_OVERFLOW`` counts it. Its ID is never reused, so the PHV stream and the
-packet buffer stream both skip it. At line rate (below) the queue never
-overflows.
+packet buffer stream both skip it. At line rate, with packets of at least
+60 bus bytes, the queue never overflows.
 
 Every cycle the dispatcher moves the oldest window into lane 0 and the next
 one into lane 1. When the register port asks for a maintenance slot, the
