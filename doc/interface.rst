@@ -947,9 +947,9 @@ The deparser must hold 400 Gb/s on the egress bus whatever the edits,
 including the insertion or removal of up to 64 bytes of headers. The rule is
 stated for an egress whose ready is paced by a deficit meter like the one of
 the receive bus. Each beat taken debits its valid bytes plus 24 for each SOP,
-the balance gains 150 bytes a cycle and is capped at ``4 x 84`` bytes, and
-``tx_ready`` is high in a cycle when the balance was at least zero at the end
-of the previous cycle. The packet buffer offers as stated under Packet
+the balance gains 150 bytes a cycle and is capped at ``4 x 84`` bytes, in that
+order within a cycle, and ``tx_ready`` is high in a cycle when the balance was
+at least zero at the end of the previous cycle. The packet buffer offers as stated under Packet
 buffer commands. The rule holds for groups of 1 to 16 copies of 64- to
 9,216-byte packets, each copy inserting or removing up to 64 bytes, with
 returns at two a cycle.
