@@ -308,7 +308,8 @@ wlen       96:88     Window length, 1 to 256
 trunc      97        Packet longer than 256 bytes
 err_code   100:98    First parse error in stage order (table below), 0 for none
 err_flags  105:101   Every error seen, bit ``n-1`` for code ``n``
-stop_stage 109:106   Stage that accepted or stopped, 12 when the parse ran past stage 11
+stop_stage 109:106   Stage that accepted or stopped, ``STAGES`` (12 in the full build)
+                     when the parse ran past the last built stage
 hv         173:110   Header-valid bits, editable
 hv_parse   237:174   Header-valid bits as parsed, read only
 pay_off    246:238   Payload offset ``H``, 0 to 256
@@ -513,8 +514,8 @@ parse has already ended.
     control and next offset. With ``accept`` the parse ends, with
     ``H = min(next offset, mark)``.
 
-A parse that ends after stage 11 without an accept is depth exceeded with
-``stop_stage = 12`` and ``H = min(off, mark)``. The PHV is the merge of every
+A parse that ends after the last built stage without an accept is depth
+exceeded with ``stop_stage = STAGES`` and ``H = min(off, mark)``. The PHV is the merge of every
 stage's result, a later stage winning where two write one byte. ``hv`` and
 ``hv_parse`` are the OR of the header-valid bits set.
 
@@ -527,8 +528,8 @@ Code Error            Cause
 1    No match         No valid entry matches ``{state, key}``
 2    Window overrun   A key byte, the length field or the next offset lies
                       outside the window
-3    Depth exceeded   A stack counter above its limit, or no accept in 12
-                      stages
+3    Depth exceeded   A stack counter above its limit, or no accept by the last
+                      built stage
 4    Parity           Bad parity in the TCAM word or short action of any entry
                       at or below the matched index (every entry on a miss), or
                       in the matched wide action
