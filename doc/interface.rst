@@ -340,6 +340,8 @@ sum[2]         83:68   Outer L4 body sum
 sum[3]         99:84   Inner L4 body sum
 ============== ======= ==========================================================
 
+Fields of a role that no header started are zero.
+
 On return the deparser reads ``id``, ``ts``, ``hv``, ``hv_parse``,
 ``pay_off``, ``csum``, ``egr_port``, ``drop``, ``bank``, ``ptp``, ``int_md``
 and ``copies``. A return must give back ``id``, ``ts``, ``hv_parse``,
@@ -1002,13 +1004,13 @@ have no effect.
 ``irq`` is ``|(IRQ_STATUS & IRQ_ENABLE)`` registered, so it follows a
 change of either register one cycle later.
 
-STATUS: bit 0 readback data valid, bit 1 active bank, bit 2 bank switch
-pending, bit 3 deparse program of bank 0 loaded, bit 4 deparse program of
-bank 1 loaded.
+STATUS: bit 0 readback data valid, bit 1 active bank (the new bank in a read
+taken after a switch's request cycle), bit 2 bank switch pending, bit 3
+deparse program of bank 0 loaded, bit 4 deparse program of bank 1 loaded.
 
 IRQ_STATUS and IRQ_ENABLE: bit 0 table parity, bit 1 return mismatch, bit 2
 deparse error, bit 3 bus fault, bit 4 header queue overflow, bit 5 readback
-done, bit 6 bank switch ended.
+done, bit 6 bank switch ended. Bits 31:7 are not stored and read as zero.
 
 PARITY_INFO: bits 3:0 stage, bits 5:4 part (0 TCAM, 1 short action, 2 wide
 action), bits 12:8 index, bit 16 bank, bit 31 valid.
