@@ -920,6 +920,12 @@ Pairing waits for the other stream without a time limit, and nothing is
 discarded or counted while it waits. Whether a waiting return is held on
 the port (``rtn_ready`` low) or taken and held inside is free.
 
+While ``tx_ready`` is high and nothing older waits at pairing, a return
+reaches the pairing head at most 43 cycles after it is accepted, and an
+offer at most 11 cycles after its SOP segment is taken. A return or offer
+waits in a cycle in which it is at the pairing head and pairing takes none
+of it, so a marked return never waits.
+
 The packet buffer and the match-action pipeline must be flushed outside the
 block whenever ``rst_n`` is asserted, before new packets are accepted,
 because IDs restart at 0 and a stale packet would otherwise pair with a new
