@@ -132,8 +132,8 @@ Complete windows enter a 16-window header queue in packet order. A window that
 finds the queue full is discarded. Its packet gets no PHV, its EOP is marked
 ``pbw_discard`` (also when the EOP comes many beats later), and
 ``HQ_OVERFLOW`` counts it. Its ID is never reused, so the PHV stream and the
-packet buffer stream both skip it. At line rate (below) the queue never
-overflows.
+packet buffer stream both skip it. At line rate, with packets of at least
+60 bus bytes, the queue never overflows.
 
 Every cycle the dispatcher moves the oldest window into lane 0 and the next
 one into lane 1. When the register port asks for a maintenance slot, the
@@ -217,9 +217,10 @@ pbc_copies   2x4      out Read: offers less one. Release: 0
 
 Up to two commands leave in a cycle, and the buffer must carry out slot 0
 before slot 1. The deparser sends a read command for each packet whose
-first return it accepts, and a release command when a forced switch end
-takes effect (see Multicast copies). Release 1.5's buffer offered every
-kept packet on its own, and this command-driven buffer replaces it.
+first return it accepts, in the cycle after that return is accepted, and a
+release command when a forced switch end takes effect (see Multicast
+copies). Release 1.5's buffer offered every kept packet on its own, and
+this command-driven buffer replaces it.
 
 The buffer holds its kept packets in write order, which is ID order. A
 packet whose EOP carries ``pbw_discard`` is never held. The buffer judges
@@ -307,7 +308,8 @@ wlen       96:88     Window length, 1 to 256
 trunc      97        Packet longer than 256 bytes
 err_code   100:98    First parse error in stage order (table below), 0 for none
 err_flags  105:101   Every error seen, bit ``n-1`` for code ``n``
-stop_stage 109:106   Stage that accepted or stopped, 12 when the parse ran past stage 11
+stop_stage 109:106   Stage that accepted or stopped, ``STAGES`` (12 in the full build)
+                     when the parse ran past the last built stage
 hv         173:110   Header-valid bits, editable
 hv_parse   237:174   Header-valid bits as parsed, read only
 pay_off    246:238   Payload offset ``H``, 0 to 256
@@ -337,6 +339,8 @@ sum[1]         67:52   Inner IPv4 residue
 sum[2]         83:68   Outer L4 body sum
 sum[3]         99:84   Inner L4 body sum
 ============== ======= ==========================================================
+
+Fields of a role that no header started are zero.
 
 On return the deparser reads ``id``, ``ts``, ``hv``, ``hv_parse``,
 ``pay_off``, ``csum``, ``egr_port``, ``drop``, ``bank``, ``ptp``, ``int_md``
@@ -512,8 +516,8 @@ parse has already ended.
     control and next offset. With ``accept`` the parse ends, with
     ``H = min(next offset, mark)``.
 
-A parse that ends after stage 11 without an accept is depth exceeded with
-``stop_stage = 12`` and ``H = min(off, mark)``. The PHV is the merge of every
+A parse that ends after the last built stage without an accept is depth
+exceeded with ``stop_stage = STAGES`` and ``H = min(off, mark)``. The PHV is the merge of every
 stage's result, a later stage winning where two write one byte. ``hv`` and
 ``hv_parse`` are the OR of the header-valid bits set.
 
@@ -526,8 +530,8 @@ Code Error            Cause
 1    No match         No valid entry matches ``{state, key}``
 2    Window overrun   A key byte, the length field or the next offset lies
                       outside the window
-3    Depth exceeded   A stack counter above its limit, or no accept in 12
-                      stages
+3    Depth exceeded   A stack counter above its limit, or no accept by the last
+                      built stage
 4    Parity           Bad parity in the TCAM word or short action of any entry
                       at or below the matched index (every entry on a miss), or
                       in the matched wide action
@@ -854,11 +858,10 @@ No last command, or ``1 <= d < 2^15``       Read command (``r``, the return's ``
 ``d >= 2^15``                               Marked, older than the last read command
 =========================================== ==============================================
 
-Read commands leave in the cycle after their returns are accepted, in
-return order from slot 0, so a cycle whose only read comes from the return
-of slot 1 carries it in slot 0. No other return sends a command, so a packet
-is never named twice. The ``copies`` of the later returns of a group is not
-compared with the first.
+Read commands leave in return order from slot 0, so a cycle whose only
+read comes from the return of slot 1 carries it in slot 0. No other return
+sends a command, so a packet is never named twice. The ``copies`` of the
+later returns of a group is not compared with the first.
 
 Marks. A marked return can never meet an offer. It is rebuilt like any
 other, and pairing discards it when it reaches the head, without waiting
@@ -917,6 +920,12 @@ Pairing waits for the other stream without a time limit, and nothing is
 discarded or counted while it waits. Whether a waiting return is held on
 the port (``rtn_ready`` low) or taken and held inside is free.
 
+While ``tx_ready`` is high and nothing older waits at pairing, a return
+reaches the pairing head at most 43 cycles after it is accepted, and an
+offer at most 11 cycles after its SOP segment is taken. A return or offer
+waits in a cycle in which it is at the pairing head and pairing takes none
+of it, so a marked return never waits.
+
 The packet buffer and the match-action pipeline must be flushed outside the
 block whenever ``rst_n`` is asserted, before new packets are accepted,
 because IDs restart at 0 and a stale packet would otherwise pair with a new
@@ -947,9 +956,9 @@ The deparser must hold 400 Gb/s on the egress bus whatever the edits,
 including the insertion or removal of up to 64 bytes of headers. The rule is
 stated for an egress whose ready is paced by a deficit meter like the one of
 the receive bus. Each beat taken debits its valid bytes plus 24 for each SOP,
-the balance gains 150 bytes a cycle and is capped at ``4 x 84`` bytes, and
-``tx_ready`` is high in a cycle when the balance was at least zero at the end
-of the previous cycle. The packet buffer offers as stated under Packet
+the balance gains 150 bytes a cycle and is capped at ``4 x 84`` bytes, in that
+order within a cycle, and ``tx_ready`` is high in a cycle when the balance was
+at least zero at the end of the previous cycle. The packet buffer offers as stated under Packet
 buffer commands. The rule holds for groups of 1 to 16 copies of 64- to
 9,216-byte packets, each copy inserting or removing up to 64 bytes, with
 returns at two a cycle.
@@ -1001,13 +1010,13 @@ have no effect.
 ``irq`` is ``|(IRQ_STATUS & IRQ_ENABLE)`` registered, so it follows a
 change of either register one cycle later.
 
-STATUS: bit 0 readback data valid, bit 1 active bank, bit 2 bank switch
-pending, bit 3 deparse program of bank 0 loaded, bit 4 deparse program of
-bank 1 loaded.
+STATUS: bit 0 readback data valid, bit 1 active bank (the new bank in a read
+taken after a switch's request cycle), bit 2 bank switch pending, bit 3
+deparse program of bank 0 loaded, bit 4 deparse program of bank 1 loaded.
 
 IRQ_STATUS and IRQ_ENABLE: bit 0 table parity, bit 1 return mismatch, bit 2
 deparse error, bit 3 bus fault, bit 4 header queue overflow, bit 5 readback
-done, bit 6 bank switch ended.
+done, bit 6 bank switch ended. Bits 31:7 are not stored and read as zero.
 
 PARITY_INFO: bits 3:0 stage, bits 5:4 part (0 TCAM, 1 short action, 2 wide
 action), bits 12:8 index, bit 16 bank, bit 31 valid.
@@ -1243,7 +1252,9 @@ A readback while the previous one is in flight   Both complete in order, and the
 An AXI read and write taken in one cycle         Both proceed. A read of the register written in that
                                                  cycle returns the value before the write.
 A write and then a read of one register          A read taken in any cycle after the write was taken
-                                                 returns the written value.
+                                                 returns the written value, except that a read of
+                                                 ``IRQ_STATUS`` taken in the cycle after a W1C write may
+                                                 still show the bits it clears.
 A read and an internal update in one cycle       The read returns the value before the update. This holds
                                                  for counters, ``STATUS``, ``IRQ_STATUS``,
                                                  ``PARITY_INFO`` and the readback buffer.
@@ -1328,8 +1339,8 @@ A release naming a packet already gone           The buffer ignores it. The kept
                                                  forward only if the released ID is newer.
 ``pbr_last`` on an offer held by ``pbr_ready``   No effect. The mark is taken with the SOP segment.
 low
-A return accepted in the first cycle after       Its read command leaves in the next cycle.
-reset
+A return offered in the first cycle after reset  Taken in the second cycle (see Reset), and its read
+                                                 command leaves in the third.
 Reset during an AXI access                       The access is dropped, and no response for it is given
                                                  during or after reset. A bank write taken before reset
                                                  may or may not have reached the bank.
@@ -1343,9 +1354,10 @@ Reset
 While ``rst_n`` is low every valid output (``pbc_valid`` included),
 ``rtn_ready``, ``pbr_ready``, every AXI ready and valid, and ``irq`` are low,
 and the receive bus is ignored. In the first cycle after reset the block
-accepts an AXI request, a receive SOP and a return, and ``pbc_valid`` is
-low in that cycle. Reset clears the packet IDs (the next packet gets 0),
-the header queue, both lanes, the deparser and its kept last read command,
+accepts an AXI request and a receive SOP, and ``pbc_valid``, ``rtn_ready``
+and ``pbr_ready`` are low in that cycle. ``rtn_ready`` and ``pbr_ready`` are
+high in the second cycle. Reset clears the packet IDs (the next packet
+gets 0), the header queue, both lanes, the deparser and its kept last read command,
 every counter, ``STATUS``, ``IRQ_STATUS``,
 ``IRQ_ENABLE``, ``PARITY_INFO``, the entry staging buffer, the start entry,
 the stack limits, ``PTP_DELAY`` and its staged low word, ``TS_EGRESS_DELAY``, and every TCAM
