@@ -517,8 +517,8 @@ parse has already ended.
     ``H = min(next offset, mark)``.
 
 A parse that ends after the last built stage without an accept is depth
-exceeded with ``stop_stage = STAGES`` and ``H = min(off, mark)``. The PHV is the merge of every
-stage's result, a later stage winning where two write one byte. ``hv`` and
+exceeded with ``stop_stage = STAGES`` and ``H = min(off, mark)``. The PHV is
+the merge of every stage's result, a later stage winning where two write one byte. ``hv`` and
 ``hv_parse`` are the OR of the header-valid bits set.
 
 Parse errors
@@ -1136,8 +1136,10 @@ A readback returns, in the readback buffer with the staging layout, the
 entry parts named in ``parts`` as stored in the named bank (wide action from
 lane 0), that bank's start entry, or its limits of the named stage. Either
 bank can be read back at any time. Every other word reads as
-zero. Word 63 holds the stored parity bits (bit 0 TCAM
-word, bit 1 short action, bit 2 wide action). A new readback command
+zero. Word 63 holds the stored parity bits of the parts named in ``parts``
+(bit 0 TCAM word, bit 1 short action, bit 2 wide action). The bit of a part
+not named reads as zero, and so does word 63 of a start entry or limits
+readback. A new readback command
 clears ``STATUS`` bit 0. Readbacks complete in order, and ``STATUS`` bit 0
 and ``IRQ_STATUS`` bit 5 are set when the data of the most recent readback
 command arrives, so the buffer then holds that command's data. Reset does
