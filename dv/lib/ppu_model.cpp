@@ -864,13 +864,13 @@ void McModel::judge() {
     uint32_t distance = (command.id - static_cast<uint32_t>(oldest)) & kIdMask;
     if (!command.release && distance == 0) {
       for (uint32_t k = 0; k <= command.copies; k++) {
-        offers_.push_back({oldest, k == command.copies});
+        offers_.push_back({oldest, k == command.copies, -1});
         offer_log_.push_back({oldest, k == command.copies});
       }
       held_head_++;
       command_head_++;
     } else if (distance < kIdHalf) {
-      offers_.push_back({oldest, true});
+      offers_.push_back({oldest, true, -1});
       offer_log_.push_back({oldest, true});
       held_head_++;
       unnamed_++;
@@ -908,6 +908,7 @@ void McModel::pair() {
       event.kind = kMcOfferDiscard;
       event.seq = offer.seq;
       event.last = offer.last;
+      event.take = offer.take;
       offer_head_++;
     } else {
       event.kind = kMcRecordDiscard;
@@ -918,18 +919,34 @@ void McModel::pair() {
   }
 }
 
-int McModel::force_head(bool (*old_bank)(int64_t seq)) {
+void McModel::offer_taken(int64_t cycle) {
+  if (offer_takes_ < offers_.size()) offers_[offer_takes_++].take = cycle;
+}
+
+int McModel::force_head(bool (*old_bank)(int64_t seq), int64_t cycle, int64_t bound) {
   int discarded = 0;
   while (record_head_ == records_.size() && offer_head_ < offers_.size() && old_bank(offers_[offer_head_].seq)) {
+    const Offer &offer = offers_[offer_head_];
+    if (offer.take < 0 || cycle <= offer.take + bound) break;
     McEvent event;
     event.kind = kMcOfferDiscard;
-    event.seq = offers_[offer_head_].seq;
-    event.last = offers_[offer_head_].last;
+    event.seq = offer.seq;
+    event.last = offer.last;
+    event.take = offer.take;
     offer_head_++;
     events_.push_back(event);
     discarded++;
   }
   return discarded;
+}
+
+bool McModel::force_waiting(bool (*old_bank)(int64_t seq), int64_t &seq, bool &last, int64_t &take) const {
+  if (record_head_ != records_.size() || offer_head_ == offers_.size() || !old_bank(offers_[offer_head_].seq))
+    return false;
+  seq = offers_[offer_head_].seq;
+  last = offers_[offer_head_].last;
+  take = offers_[offer_head_].take;
+  return true;
 }
 
 std::vector<std::pair<int64_t, bool>> McModel::take_offers() {

@@ -205,6 +205,7 @@ struct McEvent {
   int64_t seq = -1;            // the offer's packet, -1 for a discarded record
   bool last = false;           // the offer is its packet's last
   bool marked = false;
+  int64_t take = -1;           // SOP take of a discarded offer, -1 when not known
 };
 
 class McModel {
@@ -227,9 +228,19 @@ class McModel {
   // on the port, which the caller checks against those accept() gives.
   void command(const McCommand &command);
 
+  // The next offer's SOP segment taken on the read port
+  void offer_taken(int64_t cycle);
+
   // Offers of the old bank that reach pairing with no record waiting are
-  // discarded while force is on. Returns the offers so discarded.
-  int force_head(bool (*old_bank)(int64_t seq));
+  // discarded while force is on. An offer reaches the pairing head up to
+  // bound cycles after its SOP segment is taken, and a record accepted
+  // before that may still pair with it, so an offer is discarded only once
+  // that time has passed with no record. Returns the offers so discarded.
+  int force_head(bool (*old_bank)(int64_t seq), int64_t cycle, int64_t bound);
+
+  // The old-bank offer that force_head waits on: false for none, else its
+  // packet, whether it is the packet's last and its SOP take (-1 before it)
+  bool force_waiting(bool (*old_bank)(int64_t seq), int64_t &seq, bool &last, int64_t &take) const;
 
   // Pairing results since the last call, in order
   std::vector<McEvent> take_events();
@@ -255,6 +266,7 @@ class McModel {
   struct Offer {
     int64_t seq;
     bool last;
+    int64_t take;
   };
   void judge();
   void pair();
@@ -272,6 +284,7 @@ class McModel {
   size_t record_head_ = 0;
   std::vector<Offer> offers_;
   size_t offer_head_ = 0;
+  size_t offer_takes_ = 0;        // offers whose SOP take is known
   std::vector<McEvent> events_;
   std::vector<std::pair<int64_t, bool>> offer_log_;
   int64_t marked_ = 0;

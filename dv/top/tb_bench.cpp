@@ -349,6 +349,9 @@ struct Bench {
   int64_t last_accept_cycle = -1;
   bool stray_pending = false;          // a stray return waits at the head of the hand-out
   int64_t release_expected = -3;       // -1 a release is owed, -2 sent, -3 no force-complete
+  int64_t force_either = 0;            // copies left open by a force, paired or discarded
+  int64_t force_either_paired = 0;     // of them, those the egress showed paired
+  int64_t force_either_open = 0;       // paired copies that send nothing, so the egress can't tell
   int64_t jumbo_followers = 0;         // isolated copies right after a copy of 9,000 bytes or more
   int64_t first_copy_samples = 0;
   int64_t later_copy_samples = 0;
@@ -1149,11 +1152,15 @@ void plan_returns(uint32_t seq, const Phv &delivered) {
 
 // A packet finishes at its last offer: when the copy paired with it has
 // left, or when that offer is discarded or its copy sends nothing.
-void mc_discard_finish(Packet &whole, int64_t cycle) {
+// A forced discard is decided up to an offer bound after it may have
+// happened, so it gives the earliest cycle as well.
+void mc_discard_finish(Packet &whole, int64_t cycle, int64_t earliest = -1) {
   whole.mc_discard_finish = true;
   whole.mc_decided = std::max(whole.mc_decided, cycle);
+  if (earliest >= 0) whole.mc_earliest = earliest;
   if (whole.last_offer_end < 0 || whole.lane_index < 0) return;
-  int64_t first = std::max(whole.last_offer_cycle >= 0 ? whole.last_offer_cycle : whole.last_offer_end, whole.mc_decided);
+  int64_t first = std::max(whole.last_offer_cycle >= 0 ? whole.last_offer_cycle : whole.last_offer_end,
+                           whole.mc_earliest >= 0 ? std::min(whole.mc_earliest, whole.mc_decided) : whole.mc_decided);
   int64_t last = std::max(whole.last_offer_end, whole.mc_decided);
   bench.banks.finish(static_cast<size_t>(whole.lane_index), first, last);
   whole.mc_discard_finish = false;
@@ -1162,6 +1169,111 @@ void mc_discard_finish(Packet &whole, int64_t cycle) {
 bool mc_old_bank(int64_t seq) {
   Packet *packet = packet_by_sequence(static_cast<uint32_t>(seq));
   return packet && packet->lane_index >= 0 && bench.banks.old_packet(static_cast<size_t>(packet->lane_index));
+}
+
+// FORCE AND RETURNS IN THE HEADER ENGINES
+// Force-complete discards an old-bank offer only when no return waits at
+// the pairing head. A return accepted within kReturnToHead cycles of the
+// force taking effect may still be in the header engines, so its copy
+// either leaves or has its offer discarded, and the return is then
+// discarded against a newer offer. Such a copy stays open in the egress
+// queue until the egress shows which, and an open finish keeps the switch
+// end unknown until then.
+constexpr int64_t kReturnToHead = 48;
+constexpr int64_t kOfferToHead = 64;
+constexpr int64_t kOpenFinish = INT64_MAX / 4;
+
+bool force_either(const Packet &copy) {
+  int64_t force = bench.banks.force_start();
+  return bench.config.mc && force >= 0 && copy.accept_cycle >= 0 && copy.accept_cycle + kReturnToHead >= force &&
+         mc_old_bank(copy.seq);
+}
+
+// A paired copy of an old-bank packet, once the force is known
+void force_open(Packet &copy, int64_t cycle) {
+  if (copy.force_either || copy.egress_done || !force_either(copy)) return;
+  if (!copy.expect_egress) {
+    bench.force_either_open++;
+    return;
+  }
+  copy.force_either = true;
+  bench.force_either++;
+  Packet &whole = origin(copy);
+  if (copy.finish_here && whole.lane_index >= 0)
+    bench.banks.finish(static_cast<size_t>(whole.lane_index), std::min(cycle, bench.banks.force_start()), kOpenFinish);
+}
+
+// The last offer of an old-bank packet waits at the head of the model for
+// a record or the offer bound, while the block may already have discarded
+// it, so its finish stays open meanwhile.
+void force_wait_finish() {
+  int64_t seq = -1;
+  int64_t take = -1;
+  bool last = false;
+  if (!bench.model.force_waiting(mc_old_bank, seq, last, take) || !last || take < 0) return;
+  Packet *whole = packet_by_sequence(static_cast<uint32_t>(seq));
+  if (!whole || whole->lane_index < 0 || bench.banks.finished(static_cast<size_t>(whole->lane_index))) return;
+  bench.banks.finish(static_cast<size_t>(whole->lane_index), std::max(take, bench.banks.force_start()), kOpenFinish);
+}
+
+void force_open_all(int64_t cycle) {
+  for (int index : bench.egress_queue) force_open(entry(index), cycle);
+  auto quiet = [&](Packet &copy) {
+    if (copy.paired && !copy.expect_egress && copy.epoch == bench.epoch) force_open(copy, cycle);
+  };
+  for (int index : bench.order) quiet(bench.packets[index]);
+  for (Packet &copy : bench.clones) quiet(copy);
+}
+
+// The egress passed an open copy: its offer was discarded by the force and
+// its return later against a newer offer.
+void force_close_discarded(int index, int64_t cycle) {
+  Packet &copy = entry(index);
+  Packet &whole = origin(copy);
+  copy.force_either = false;
+  copy.expect_egress = false;
+  copy.record_discarded = true;
+  bench.mismatches += 2;
+  bench.offers_discarded++;
+  bench.records_discarded++;
+  bench.copies_expected--;
+  for (auto it = bench.expect_rows.rbegin(); it != bench.expect_rows.rend(); ++it) {
+    if (it->packet == whole.group.plan_packet && it->copy == copy.copy && it->id == (copy.seq & 0xFFFF)) {
+      bench.expect_rows.erase(std::next(it).base());
+      break;
+    }
+  }
+  if (copy.finish_here && whole.lane_index >= 0) {
+    int64_t first = std::max(bench.banks.force_start(), whole.last_offer_cycle);
+    bench.banks.finish(static_cast<size_t>(whole.lane_index), first, std::max(first, cycle));
+    copy.finish_here = false;
+  }
+  printf("copy %d of ID %u not sent: its offer was discarded by the forced switch end with its return in the"
+         " header engines (seen at cycle %lld)\n", copy.copy, copy.seq & 0xFFFF, static_cast<long long>(cycle));
+}
+
+// Whether an egress frame whose first segment is this can be the copy
+bool first_segment_of(const Packet &copy, const uint8_t *segment, int length, int port) {
+  if (port != copy.egress_port || copy.egress.size() < static_cast<size_t>(length)) return false;
+  if (copy.egress.size() > 64 && length < 64) return false;
+  for (int i = 0; i < length; i++)
+    if (segment[i] != copy.egress[i] && (static_cast<size_t>(i) >= copy.egress_known.size() || copy.egress_known[i]))
+      return false;
+  return true;
+}
+
+// At an egress SOP, the open copies ahead of the frame are settled.
+void force_close(const uint8_t *segment, int length, int port, int64_t cycle) {
+  while (!bench.egress_queue.empty() && entry(bench.egress_queue.front()).force_either) {
+    int index = bench.egress_queue.front();
+    if (first_segment_of(entry(index), segment, length, port)) {
+      entry(index).force_either = false;
+      bench.force_either_paired++;
+      return;
+    }
+    bench.egress_queue.pop_front();
+    force_close_discarded(index, cycle);
+  }
 }
 
 void mc_events(int64_t cycle) {
@@ -1200,7 +1312,9 @@ void mc_events(int64_t cycle) {
         bench.copies_expected++;
         bench.expect_rows.push_back({origin(copy).group.plan_packet, copy.copy, copy.seq & 0xFFFF});
         if (event.last) copy.finish_here = true;
+        force_open(copy, cycle);
       } else {
+        force_open(copy, cycle);
         copy.egress.clear();
         copy.egress_known.clear();
         if (event.last) mc_discard_finish(origin(copy), cycle);
@@ -1213,7 +1327,9 @@ void mc_events(int64_t cycle) {
       bench.mismatches++;
       bench.offers_discarded++;
       Packet *whole = packet_by_sequence(static_cast<uint32_t>(event.seq));
-      if (whole && event.last) mc_discard_finish(*whole, cycle);
+      bool forced = event.take >= 0 && bench.banks.forcing(cycle) && mc_old_bank(event.seq);
+      int64_t earliest = forced ? std::max(event.take, bench.banks.force_start()) : -1;
+      if (whole && event.last) mc_discard_finish(*whole, cycle, earliest);
     }
   }
 }
@@ -1841,6 +1957,7 @@ int tb_tx_seg(svBit sop, svBit eop, int bytes, svBit err, int port, const svBitV
   int full_ahead = bench.take_full;
   if ((eop ? bytes : 64) == 64) bench.take_full++;
   if (sop) {
+    force_close(segment, eop ? bytes : 64, port, cycle);
     if (bench.egress_queue.empty()) {
       fail("%s", "egress packet when none is owed\n");
       bench.tx_current = -2;
@@ -2404,9 +2521,9 @@ long long tb_expect_counter(int index) {
     case 3: return bench.discards;
     case 4: case 5: case 6: return bench.bus_faults[index - 4];
     case 7: case 8: case 9: case 10: case 11: return bench.err_count[index - 7];
-    case 12: return bench.dp_errors;
-    case 13: return bench.mismatches;
-    case 14: return bench.drops;
+    case 12: return bench.force_either_open ? -1 : bench.dp_errors;
+    case 13: return bench.force_either_open ? -1 : bench.mismatches;
+    case 14: return bench.force_either_open ? -1 : bench.drops;
     case kPtpCounter: return bench.ptp_missed;
     case kIntCounter: return bench.int_missed;
     default: return bench.config.table_parity_expected;
@@ -2597,6 +2714,18 @@ void mc_final() {
     printf("multicast: %s\n", what);
     bench.failures++;
   };
+  // open copies the egress never passed were discarded
+  while (bench.tx_current < 0 && !bench.egress_queue.empty() && entry(bench.egress_queue.front()).force_either) {
+    int index = bench.egress_queue.front();
+    bench.egress_queue.pop_front();
+    force_close_discarded(index, bench.now);
+  }
+  if (bench.force_either)
+    printf("multicast: %lld copies whose return was in the header engines at a force, %lld of them paired\n",
+           static_cast<long long>(bench.force_either), static_cast<long long>(bench.force_either_paired));
+  if (bench.force_either_open)
+    printf("multicast: %lld copies that send nothing had their return in the header engines at a force, so DP_ERR,"
+           " MAU_MISMATCH and DROPS are not judged\n", static_cast<long long>(bench.force_either_open));
   printf("multicast: %lld groups (", static_cast<long long>(bench.groups));
   for (int n = 1; n <= 16; n++)
     if (bench.group_sizes[n]) printf(" %d:%lld", n, static_cast<long long>(bench.group_sizes[n]));
@@ -3147,6 +3276,7 @@ void tb_axi_response(int addr, int resp, long long cycle) {
   } else if (bench.ctrl_bits == 2) {
     bench.banks.force_taken(bench.ctrl_cycle);
     bench.release_expected = -1;
+    force_open_all(cycle);
     printf("force-complete taken at cycle %lld\n", static_cast<long long>(bench.ctrl_cycle));
   }
   (void)cycle;
@@ -3378,7 +3508,8 @@ int tb_mc_commands(int valid, int op, unsigned int ids, unsigned int copies, lon
   mc_offers();
   mc_events(cycle);
   if (bench.config.mc && bench.banks.forcing(cycle)) {
-    if (bench.model.force_head(mc_old_bank) > 0) mc_events(cycle);
+    if (bench.model.force_head(mc_old_bank, cycle, kOfferToHead) > 0) mc_events(cycle);
+    force_wait_finish();
   }
   return bench.failures - before;
 }
@@ -3390,6 +3521,7 @@ void tb_mc_offer(unsigned int id, svBit last, svBit taken, long long cycle) {
   if (last && whole && whole->last_offer_cycle < 0) whole->last_offer_cycle = cycle;
   if (!taken) return;
   bench.offers_taken++;
+  bench.model.offer_taken(cycle);
   if (bench.expected_offers.empty() || (bench.expected_offers.front().first & 0xFFFF) != id ||
       bench.expected_offers.front().second != static_cast<bool>(last)) {
     char text[160];
@@ -3508,7 +3640,8 @@ void tb_mc_edit_at(int seq, int copy, int kind, int value) {
 
 // Figures of the model: 0 copies expected to leave, 1 copies sent, 2
 // records marked, 3 offers discarded, 4 read commands, 5 release commands,
-// 6 records discarded, 7 copies dropped
+// 6 records discarded, 7 copies dropped, 8 copies left open by a force, 9 of
+// them paired
 long long tb_mc_expect(int what) {
   switch (what) {
     case 0: return bench.copies_expected;
@@ -3519,6 +3652,8 @@ long long tb_mc_expect(int what) {
     case 5: return bench.release_commands;
     case 6: return bench.records_discarded;
     case 7: return bench.copies_dropped;
+    case 8: return bench.force_either;
+    case 9: return bench.force_either_paired;
     default: return -1;
   }
 }

@@ -274,6 +274,8 @@ struct Packet {
   int64_t last_offer_end = -1;  // its EOP taken
   bool mc_discard_finish = false;   // the last offer was discarded or its copy sent nothing
   int64_t mc_decided = -1;      // cycle the model decided that
+  int64_t mc_earliest = -1;     // earliest cycle it can have happened, when before that
+  bool force_either = false;    // paired or its offer discarded by the forced end, as the egress shows
 };
 
 // EXTRA EDITS OF THE INT TESTS
