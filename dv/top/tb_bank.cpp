@@ -270,6 +270,21 @@ bool bank_scenario(const std::string &test, int seed, int count, Config &config,
     std::vector<Packet> tail;
     line64_frames(tail, 20, rng);
     packets.insert(packets.end(), tail.begin(), tail.end());
+  } else if (test == "bank_force_engines") {
+    // unicast packets of 60 to 200 bytes, returned unedited
+    config.mc = true;
+    config.mc_port_percent = 0;
+    config.need_capture = false;
+    for (int i = 0; i < (count > 0 ? count : 600); i++) {
+      packets.push_back(build_udp(60 + rng.below(141), static_cast<uint32_t>(i), static_cast<int>(rng.below(2)),
+                                  rng.chance(30)));
+      Packet &packet = packets.back();
+      packet.name = "force-" + std::to_string(i);
+      packet.port = static_cast<uint8_t>(rng.below(256));
+      packet.edit_kind = kEditNone;
+      packet.group.count = 1;
+      packet.group.edits.assign(1, CopyEdit());
+    }
   } else {
     if (test == "bank_returns") config.drop_percent = 10;
     mixed_packets(packets, count > 0 ? count : 1000, rng, 1460);

@@ -1294,6 +1294,7 @@ module tb_top
   `include "test_mc.svh"
   // MULTICAST ERROR TESTS
   `include "test_mc_err.svh"
+  `include "test_bank_force.svh"
 
   initial begin
     rst_n          = 1'b0;
@@ -1346,6 +1347,7 @@ module tb_top
       "mc_mix", "mc_rate", "mc_latency", "mc_wrap", "mc_time", "mc_ptp", "mc_scapy", "mc_scapy_tunnel": test_mc();
       // multicast error tests
       "mc_malformed", "mc_bank", "mc_reset", "mc_m1", "mc_m2", "mc_m3", "mc_m4": test_mc_err();
+      "bank_force_engines": test_bank_force();
       default:  $fatal(1, "no test named %s", test_name);
     endcase
   end
