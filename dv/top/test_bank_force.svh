@@ -4,8 +4,8 @@
   // and forces its end so that the force takes effect while the last
   // old-bank returns are still in the header engines. The time of the
   // request against the last lane entry, the return delay and the force
-  // time are swept over the scenes, and some scenes lose the returns of old
-  // packets at the tail.
+  // time are swept over the scenes. Some scenes lose the returns of old
+  // packets at the tail, and others end with groups of two to four copies.
   localparam int FORCE_SCENES     = 16;
   localparam int FORCE_PACKETS    = 30;     // packets of a scene
   localparam int FORCE_DELAY      = 64;     // request cycle to the earliest force
@@ -89,6 +89,8 @@
       tb_mc_group_at(first + FORCE_PACKETS - 3, 0, 0);
       tb_mc_group_at(first + FORCE_PACKETS - 5, 0, 0);
     end
+    if (scene % 4 == 3)
+      for (int copies = 1; copies <= 3; copies++) tb_mc_group_at(first + FORCE_PACKETS - 1 - copies, copies, copies + 1);
     u_mau.delay_min = 1;
     u_mau.delay_max = 3 + scene % 4;
 
