@@ -2721,11 +2721,11 @@ void mc_final() {
     force_close_discarded(index, bench.now);
   }
   if (bench.force_either)
-    printf("multicast: %lld copies whose return was in the header engines at a force, %lld of them paired\n",
+    printf("multicast: %lld copies open at a force, their return taken too close to it, %lld of them paired\n",
            static_cast<long long>(bench.force_either), static_cast<long long>(bench.force_either_paired));
   if (bench.force_either_open)
-    printf("multicast: %lld copies that send nothing had their return in the header engines at a force, so DP_ERR,"
-           " MAU_MISMATCH and DROPS are not judged\n", static_cast<long long>(bench.force_either_open));
+    printf("multicast: %lld copies that send nothing were open at a force, so DP_ERR, MAU_MISMATCH and DROPS are"
+           " not judged\n", static_cast<long long>(bench.force_either_open));
   printf("multicast: %lld groups (", static_cast<long long>(bench.groups));
   for (int n = 1; n <= 16; n++)
     if (bench.group_sizes[n]) printf(" %d:%lld", n, static_cast<long long>(bench.group_sizes[n]));

@@ -169,7 +169,7 @@
     $display("force with returns in the header engines: %0d copies open at a force, %0d paired, %0d discarded",
              either, paired, either - paired);
     if (either < FORCE_SCENES)
-      fail($sformatf("%0d copies had their return in the header engines at a force over %0d scenes", either,
+      fail($sformatf("%0d copies had their return taken close enough to a force to be open, over %0d scenes", either,
                      FORCE_SCENES));
     finish_test(1'b1);
   endtask
