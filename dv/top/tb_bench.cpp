@@ -1179,8 +1179,9 @@ bool mc_old_bank(int64_t seq) {
 // discarded against a newer offer. Such a copy stays open in the egress
 // queue until the egress shows which, and an open finish keeps the switch
 // end unknown until then.
-constexpr int64_t kReturnToHead = 48;
-constexpr int64_t kOfferToHead = 64;
+// Bounds of Pairing and resynchronisation in the interface specification
+constexpr int64_t kReturnToHead = 43;
+constexpr int64_t kOfferToHead = 11;
 constexpr int64_t kOpenFinish = INT64_MAX / 4;
 
 bool force_either(const Packet &copy) {
