@@ -102,8 +102,11 @@ module ppu_dprs_rlgn_chk
   a_hdr_order :
   assert property (@(posedge clk) disable iff (!rst_n) hdr_valid[1] |-> hdr_valid[0]);
 
+  // A hold starts only in a cycle out of reset. After a reset of one cycle
+  // the disable is already off when the last reset edge is evaluated, and
+  // reset may drop a held beat.
   a_hdr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) hdr_held |=> $stable({hdr_valid, hdr_rec}));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && hdr_held |=> $stable({hdr_valid, hdr_rec}));
 
   // Fields that the egress register writes for a job. A PTP job writes its
   // 8-byte field whenever it is enabled, whatever field_en holds.
@@ -146,7 +149,7 @@ module ppu_dprs_rlgn_chk
   assert property (@(posedge clk) disable iff (!rst_n) is_prefix(16'(pbr_valid)));
 
   a_pbr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) pbr_held |=> $stable(pbr_beat));
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && pbr_held |=> $stable(pbr_beat));
 
   a_tx_prefix :
   assert property (@(posedge clk) disable iff (!rst_n) is_prefix(16'(tx_valid)));
@@ -154,7 +157,7 @@ module ppu_dprs_rlgn_chk
   // Case equality, because bytes outside the valid segments can hold
   // unknown store contents from reset, which stay the same while held.
   a_tx_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_held |=> (tx_beat & ~$past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && tx_held |=> (tx_beat & ~$past(
       tx_live_beat
   )) === ($past(
       tx_beat
