@@ -215,8 +215,19 @@ module ppu_dprs_rlgn_chk
   // rule, and the kept pairs are the copies the egress must send, in order.
   // A marked record is discarded at the head. The n-th packet by last offers
   // has the bank of the n-th lane entry, every offer of it has that bank,
-  // and a pair whose banks differ is discarded. While a switch end is
-  // forced, an old offer at the head with no record is discarded.
+  // and a pair whose banks differ is discarded.
+  //
+  // The model pairs a record and its offer in the cycle the later of them
+  // comes in, never after pairing does, and pairing sees a record a cycle
+  // after it comes in. So pairing can discard an offer by force only in a
+  // cycle that starts with no record left in the model, and only the
+  // model's oldest offer or one behind offers it may have discarded
+  // already. In every such cycle with force_on the next old offer is marked
+  // exposed, one a cycle as pairing discards. The kept pair of an exposed
+  // offer is optional, because pairing may have discarded the offer before
+  // its record reached the pairing head. An offer of the new bank, one
+  // whose record came in first and any offer outside a force are never
+  // exposed, so their kept pairs must leave.
   class buf_pkt;
     int unsigned id;
     int unsigned len;
@@ -231,8 +242,24 @@ module ppu_dprs_rlgn_chk
     int unsigned port;
     int unsigned hold;
     int unsigned hnew;
-    byte         hdr    [$];
-    bit          patched[$];  // header bytes of the time fields and checksum word
+    byte         hdr     [$];
+    bit          patched [$];  // header bytes of the time fields and checksum word
+  endclass
+
+  typedef struct packed {
+    logic order;
+    logic data;
+    logic err;
+    logic length;
+    logic offset;
+  } copy_fault_t;
+
+  // A copy on the egress can be the oldest kept pair and, behind each
+  // optional one, the next. Its faults are kept for each of them, and the
+  // first that it matches whole is taken, the optional ones before it
+  // skipped.
+  class tx_copy;
+    copy_fault_t fault[$];
   endclass
 
   typedef struct {
@@ -251,8 +278,10 @@ module ppu_dprs_rlgn_chk
   buf_pkt      buf_fifo    [$];
   bit          entry_fifo  [$];
   kept_pkt     kept_fifo   [$];
+  bit          optional    [$];  // beside kept_fifo, from an exposed offer
+  int          exposed_q;  // exposed offers, the oldest of buf_fifo
   buf_pkt      rd_open_q;
-  kept_pkt     tx_open_q;
+  tx_copy      tx_open_q;
   int unsigned tx_len_q;
   logic        order_ok;
   logic        conserve_ok;
@@ -264,7 +293,6 @@ module ppu_dprs_rlgn_chk
   longint      dropped_q;  // last offers discarded by the model
   longint      finished_q;
   longint      taken_ends_q;
-  logic        forced_q;
 
   always_ff @(posedge clk) begin
     order_ok    <= 1'b1;
@@ -278,30 +306,31 @@ module ppu_dprs_rlgn_chk
       dropped_q    <= 0;
       finished_q   <= 0;
       taken_ends_q <= 0;
-      forced_q     <= 1'b0;
       rec_fifo.delete();
       buf_fifo.delete();
       entry_fifo.delete();
       kept_fifo.delete();
+      optional.delete();
+      exposed_q <= 0;
       rd_open_q <= null;
       tx_open_q <= null;
       tx_len_q  <= 0;
     end else begin
       automatic buf_pkt rd_open = rd_open_q;
-      automatic kept_pkt tx_open = tx_open_q;
+      automatic tx_copy tx_open = tx_open_q;
       automatic int unsigned tx_len = tx_len_q;
       automatic longint lasts = lasts_q;
       automatic longint dropped = dropped_q;
+      automatic int exposed = exposed_q;
+      automatic longint undecided = 0;  // last offers that pairing may have discarded unseen
       automatic int final_ends = 0;
+      automatic copy_fault_t report = '0;
 
-      // Forced discards see only the records that came before this cycle
-      if (force_on && rec_fifo.size() == 0 && buf_fifo.size() > 0 && entry_fifo.size() > 0
-          && entry_fifo[0] != entered_bank) begin
-        if (buf_fifo[0].last_offer) begin
-          void'(entry_fifo.pop_front());
-          dropped++;
-        end
-        void'(buf_fifo.pop_front());
+      // Forced discards, from the records and offers of earlier cycles
+      if (force_on && rec_fifo.size() == 0 && exposed < buf_fifo.size()) begin
+        automatic int entry = 0;
+        for (int k = 0; k < exposed; k++) if (buf_fifo[k].last_offer) entry++;
+        if (entry < entry_fifo.size() && entry_fifo[entry] != entered_bank) exposed++;
       end
 
       // Records, buffer packets and lane entries in
@@ -370,77 +399,104 @@ module ppu_dprs_rlgn_chk
           if (buf_fifo[0].last_offer) void'(entry_fifo.pop_front());
           if (rec_fifo[0].keep && rec_fifo[0].bank == bank) begin
             automatic kept_pkt kept = new();
-            kept.buffer = buf_fifo[0];
-            kept.port   = rec_fifo[0].port;
-            kept.hold   = rec_fifo[0].hold;
-            kept.hnew   = rec_fifo[0].hnew;
-            kept.hdr    = rec_fifo[0].hdr;
+            kept.buffer  = buf_fifo[0];
+            kept.port    = rec_fifo[0].port;
+            kept.hold    = rec_fifo[0].hold;
+            kept.hnew    = rec_fifo[0].hnew;
+            kept.hdr     = rec_fifo[0].hdr;
             kept.patched = rec_fifo[0].patched;
             kept_fifo.push_back(kept);
+            optional.push_back(exposed > 0);
           end else if (buf_fifo[0].last_offer) begin
             dropped++;
           end
           void'(rec_fifo.pop_front());
           void'(buf_fifo.pop_front());
+          if (exposed > 0) exposed--;
         end else if (!diff[ID_W-1]) begin
           if (buf_fifo[0].last_offer) begin
             void'(entry_fifo.pop_front());
             dropped++;
           end
           void'(buf_fifo.pop_front());
+          if (exposed > 0) exposed--;
         end else begin
           void'(rec_fifo.pop_front());
         end
       end
 
-      // Every packet sent must be the next kept pair, carry its egress port
-      // and hold max(60, H' + L - H) bytes: its new header region, its
-      // buffer bytes from H on and zero padding.
+      // Every packet sent must be the next kept pair, or a later one past
+      // optional pairs, carry its egress port and hold max(60, H' + L - H)
+      // bytes: its new header region, its buffer bytes from H on and zero
+      // padding. Faults are reported as they are seen while the copy can
+      // be one pair only, and otherwise at its EOP.
       if (tx_fire) begin
         for (int s = 0; s < EGRESS_SEGS; s++) begin
           if (tx_valid[s]) begin
+            automatic int n = tx_eop[s] ? int'(tx_bytes[s]) : SEG_BYTES;
             if (tx_sop[s]) begin
               tx_open = null;
               tx_len  = 0;
               if (kept_fifo.size() == 0) begin
-                order_ok <= 1'b0;
+                report.order = 1'b1;
               end else begin
-                tx_open = kept_fifo.pop_front();
-                if (int'(tx_tag[s][PORT_W-1:0]) != tx_open.port) order_ok <= 1'b0;
+                tx_open = new();
+                foreach (kept_fifo[i]) begin
+                  tx_open.fault.push_back('0);
+                  if (!optional[i]) break;
+                end
               end
             end
             if (tx_open != null) begin
-              automatic int n = tx_eop[s] ? int'(tx_bytes[s]) : SEG_BYTES;
-              for (int b = 0; b < n; b++) begin
-                automatic int  at = int'(tx_len) + b;
-                automatic int  from = int'(tx_open.hold) + at - int'(tx_open.hnew);
-                automatic byte want_byte = 8'h00;
-                automatic bit  patched = 1'b0;
-                if (at < int'(tx_open.hnew)) begin
-                  want_byte = tx_open.hdr[at];
-                  patched   = tx_open.patched[at];
-                end else if (from < tx_open.buffer.data.size()) begin
-                  want_byte = tx_open.buffer.data[from];
-                end else if (!tx_open.buffer.done) begin
-                  data_ok <= 1'b0;
+              foreach (tx_open.fault[c]) begin
+                automatic kept_pkt want = kept_fifo[c];
+                automatic copy_fault_t fault = '0;
+                if (tx_sop[s] && int'(tx_tag[s][PORT_W-1:0]) != want.port) fault.order = 1'b1;
+                for (int b = 0; b < n; b++) begin
+                  automatic int  at = int'(tx_len) + b;
+                  automatic int  from = int'(want.hold) + at - int'(want.hnew);
+                  automatic byte want_byte = 8'h00;
+                  automatic bit  patched = 1'b0;
+                  if (at < int'(want.hnew)) begin
+                    want_byte = want.hdr[at];
+                    patched   = want.patched[at];
+                  end else if (from < want.buffer.data.size()) begin
+                    want_byte = want.buffer.data[from];
+                  end else if (!want.buffer.done) begin
+                    fault.data = 1'b1;
+                  end
+                  if (!patched && tx_data[s*SEG_W+8*b+:8] != want_byte) fault.data = 1'b1;
                 end
-                if (!patched && tx_data[s*SEG_W+8*b+:8] != want_byte) data_ok <= 1'b0;
+                if (tx_eop[s]) begin
+                  automatic int sent = int'(tx_len) + n;
+                  if (tx_err[s] != want.buffer.err) fault.err = 1'b1;
+                  if (!want.buffer.done) begin
+                    fault.length = 1'b1;
+                  end else if (want.hold > want.buffer.len) begin
+                    fault.offset = 1'b1;
+                  end else begin
+                    automatic int expect_len = int'(want.hnew) + int'(want.buffer.len) - int'(want.hold);
+                    if (expect_len < MIN_LEN) expect_len = MIN_LEN;
+                    if (sent != expect_len) fault.length = 1'b1;
+                  end
+                end
+                tx_open.fault[c] |= fault;
+                if (tx_open.fault.size() == 1) report |= fault;
               end
-              if (tx_eop[s] && tx_err[s] != tx_open.buffer.err) err_ok <= 1'b0;
             end
-            tx_len += tx_eop[s] ? int'(tx_bytes[s]) : SEG_BYTES;
+            tx_len += n;
             if (tx_eop[s] && tx_open != null) begin
-              if (tx_open.buffer.last_offer) final_ends++;
-              if (!tx_open.buffer.done) begin
-                conserve_ok <= 1'b0;
-              end else if (tx_open.hold > tx_open.buffer.len) begin
-                offset_ok <= 1'b0;
-              end else begin
-                automatic
-                int
-                want = int'(tx_open.hnew) + int'(tx_open.buffer.len) - int'(tx_open.hold);
-                if (want < MIN_LEN) want = MIN_LEN;
-                if (int'(tx_len) != want) conserve_ok <= 1'b0;
+              automatic int pick = -1;
+              foreach (tx_open.fault[c]) if (pick < 0 && tx_open.fault[c] == '0) pick = c;
+              if (pick < 0) begin
+                pick = 0;
+                if (tx_open.fault.size() > 1) report |= tx_open.fault[0];
+              end
+              for (int c = 0; c < pick; c++) if (kept_fifo[c].buffer.last_offer) dropped++;
+              if (kept_fifo[pick].buffer.last_offer) final_ends++;
+              for (int c = 0; c <= pick; c++) begin
+                void'(kept_fifo.pop_front());
+                void'(optional.pop_front());
               end
               tx_open = null;
             end
@@ -448,24 +504,31 @@ module ppu_dprs_rlgn_chk
         end
       end
 
+      if (report.order) order_ok <= 1'b0;
+      if (report.data) data_ok <= 1'b0;
+      if (report.err) err_ok <= 1'b0;
+      if (report.length) conserve_ok <= 1'b0;
+      if (report.offset) offset_ok <= 1'b0;
+      exposed_q <= exposed;
       rd_open_q <= rd_open;
       tx_open_q <= tx_open;
       tx_len_q  <= tx_len;
 
       // A packet finishes once, at its last offer: by the take of the copy
-      // from that offer or by the discard of that offer. The model pairs
-      // ahead of the unit, and a forced discard is timed by the unit alone.
+      // from that offer or by the discard of that offer. The model discards
+      // ahead of the unit, except exposed offers and optional pairs, which
+      // the unit may have discarded already.
+      for (int k = 0; k < exposed; k++) if (buf_fifo[k].last_offer) undecided++;
+      foreach (kept_fifo[k]) if (optional[k] && kept_fifo[k].buffer.last_offer) undecided++;
       if (tx_ready && int'(taken_ends) != final_ends) final_ok <= 1'b0;
       if (finished_q + longint'(finished) > lasts) final_ok <= 1'b0;
-      if (!forced_q && !force_on &&
-          finished_q + longint'(finished) - taken_ends_q - longint'(taken_ends) > dropped) begin
+      if (finished_q + longint'(finished) - taken_ends_q - longint'(taken_ends) > dropped + undecided) begin
         final_ok <= 1'b0;
       end
       lasts_q      <= lasts;
       dropped_q    <= dropped;
       finished_q   <= finished_q + longint'(finished);
       taken_ends_q <= taken_ends_q + longint'(taken_ends);
-      if (force_on) forced_q <= 1'b1;
     end
   end
 
