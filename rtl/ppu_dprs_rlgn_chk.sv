@@ -228,6 +228,12 @@ module ppu_dprs_rlgn_chk
   // its record reached the pairing head. An offer of the new bank, one
   // whose record came in first and any offer outside a force are never
   // exposed, so their kept pairs must leave.
+  //
+  // Copies of one packet share its ID and its bytes. Once an exposed offer
+  // that is not the packet's last is discarded, its record pairs with the
+  // next offer of the packet and the last record is discarded. So from an
+  // exposed earlier offer on, every kept pair of the packet is optional, and
+  // the copy sent last may carry the packet's finish.
   class buf_pkt;
     int unsigned id;
     int unsigned len;
@@ -279,7 +285,10 @@ module ppu_dprs_rlgn_chk
   bit          entry_fifo  [$];
   kept_pkt     kept_fifo   [$];
   bit          optional    [$];  // beside kept_fifo, from an exposed offer
+  bit          moved       [$];  // beside kept_fifo, may carry its packet's finish
   int          exposed_q;  // exposed offers, the oldest of buf_fifo
+  logic        shifted_q;  // pairs of this packet may be one offer late
+  int unsigned shifted_id_q;
   buf_pkt      rd_open_q;
   tx_copy      tx_open_q;
   int unsigned tx_len_q;
@@ -311,7 +320,10 @@ module ppu_dprs_rlgn_chk
       entry_fifo.delete();
       kept_fifo.delete();
       optional.delete();
-      exposed_q <= 0;
+      moved.delete();
+      exposed_q    <= 0;
+      shifted_q    <= 1'b0;
+      shifted_id_q <= 0;
       rd_open_q <= null;
       tx_open_q <= null;
       tx_len_q  <= 0;
@@ -322,6 +334,9 @@ module ppu_dprs_rlgn_chk
       automatic longint lasts = lasts_q;
       automatic longint dropped = dropped_q;
       automatic int exposed = exposed_q;
+      automatic bit shifted = shifted_q;
+      automatic int unsigned shifted_id = shifted_id_q;
+      automatic int final_any = 0;  // copies taken that may finish their packet
       automatic longint undecided = 0;  // last offers that pairing may have discarded unseen
       automatic int final_ends = 0;
       automatic copy_fault_t report = '0;
@@ -396,6 +411,12 @@ module ppu_dprs_rlgn_chk
         diff = ID_W'(rec_fifo[0].id - buf_fifo[0].id);
         bank = entry_fifo[0];
         if (diff == '0) begin
+          automatic bit late;
+          if (exposed > 0 && !buf_fifo[0].last_offer) begin
+            shifted    = 1'b1;
+            shifted_id = buf_fifo[0].id;
+          end
+          late = shifted && shifted_id == buf_fifo[0].id;
           if (buf_fifo[0].last_offer) void'(entry_fifo.pop_front());
           if (rec_fifo[0].keep && rec_fifo[0].bank == bank) begin
             automatic kept_pkt kept = new();
@@ -406,10 +427,12 @@ module ppu_dprs_rlgn_chk
             kept.hdr     = rec_fifo[0].hdr;
             kept.patched = rec_fifo[0].patched;
             kept_fifo.push_back(kept);
-            optional.push_back(exposed > 0);
+            optional.push_back(exposed > 0 || late);
+            moved.push_back(late && !buf_fifo[0].last_offer);
           end else if (buf_fifo[0].last_offer) begin
             dropped++;
           end
+          if (buf_fifo[0].last_offer) shifted = 1'b0;
           void'(rec_fifo.pop_front());
           void'(buf_fifo.pop_front());
           if (exposed > 0) exposed--;
@@ -417,6 +440,7 @@ module ppu_dprs_rlgn_chk
           if (buf_fifo[0].last_offer) begin
             void'(entry_fifo.pop_front());
             dropped++;
+            shifted = 1'b0;
           end
           void'(buf_fifo.pop_front());
           if (exposed > 0) exposed--;
@@ -493,10 +517,12 @@ module ppu_dprs_rlgn_chk
                 if (tx_open.fault.size() > 1) report |= tx_open.fault[0];
               end
               for (int c = 0; c < pick; c++) if (kept_fifo[c].buffer.last_offer) dropped++;
-              if (kept_fifo[pick].buffer.last_offer) final_ends++;
+              if (moved[pick]) final_any++;
+              else if (kept_fifo[pick].buffer.last_offer) final_ends++;
               for (int c = 0; c <= pick; c++) begin
                 void'(kept_fifo.pop_front());
                 void'(optional.pop_front());
+                void'(moved.pop_front());
               end
               tx_open = null;
             end
@@ -509,7 +535,9 @@ module ppu_dprs_rlgn_chk
       if (report.err) err_ok <= 1'b0;
       if (report.length) conserve_ok <= 1'b0;
       if (report.offset) offset_ok <= 1'b0;
-      exposed_q <= exposed;
+      exposed_q    <= exposed;
+      shifted_q    <= shifted;
+      shifted_id_q <= shifted_id;
       rd_open_q <= rd_open;
       tx_open_q <= tx_open;
       tx_len_q  <= tx_len;
@@ -520,7 +548,9 @@ module ppu_dprs_rlgn_chk
       // the unit may have discarded already.
       for (int k = 0; k < exposed; k++) if (buf_fifo[k].last_offer) undecided++;
       foreach (kept_fifo[k]) if (optional[k] && kept_fifo[k].buffer.last_offer) undecided++;
-      if (tx_ready && int'(taken_ends) != final_ends) final_ok <= 1'b0;
+      if (tx_ready && (int'(taken_ends) < final_ends || int'(taken_ends) > final_ends + final_any)) begin
+        final_ok <= 1'b0;
+      end
       if (finished_q + longint'(finished) > lasts) final_ok <= 1'b0;
       if (finished_q + longint'(finished) - taken_ends_q - longint'(taken_ends) > dropped + undecided) begin
         final_ok <= 1'b0;
