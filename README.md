@@ -105,7 +105,7 @@ Test command: `make lint test elab coverage formal mutants`
 | `make test` | The CI seeds of `dv/tests.list` under the simulator (`ci=` of each line: the unit tests, the 11-stage pair, `top_smoke`, `bank_switch_mix`, `top_ptp_hold` and `top_int_hold`), closing with `N passed, M failed`, after the self-tests of the INT egress stack check (`dv/gen/check_int.py`) and the multicast copy check (`dv/gen/check_mc.py`). A test can set a top parameter (`param=STAGES=11`), and each parameter set gets a model build of its own |
 | `make regress` | Every test that CI runs on fewer seeds than listed, or not at all, on all its seeds under the simulator, through the same runner (not part of CI, run before a release) |
 | `make elab` | Synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover points, from one seed of 66 top-level tests under Verilator (`dv/coverage.mk`, exclusions in `dv/coverage_exclude.txt`). Each run is judged as a test too, and these are the CI runs of the tests marked `ci=coverage` |
+| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover points, from one seed of 67 top-level tests under Verilator (`dv/coverage.mk`, exclusions in `dv/coverage_exclude.txt`). Each run is judged as a test too, and these are the CI runs of the tests marked `ci=coverage` |
 | `make formal` | SymbiYosys proofs of the header queue, the register port's AXI4-Lite side, the realigner core at two sizes, the deparser pairing with copies, the bank of each packet and across the ID wrap at small sizes, the packet buffer command unit, and the PTP and INT checksum shortcuts over all inputs, and a structural check of the register port (`dv/formal`) |
 | `make mutants` | The 68 RTL mutants of `dv/mutants/mutants.tsv`, each in a copy of the tree against its named test |
 | `make load` | The 20,000-packet throughput runs and the long bank runs of `dv/top/load.list` (not part of CI) |
@@ -183,6 +183,8 @@ the remaining seeds, the two 20,000-packet line-rate runs, the multicast ID wrap
 | `bank_regs` | `make coverage` (Verilator), seed 1 | 1, 2 |
 | `bank_reset` | `make coverage` (Verilator), seed 1 | 1, 2 |
 | `bank_switch_end` | `make coverage` (Verilator), seed 1 | 1 |
+| `bank_force_engines` | `make coverage` (Verilator), seed 1 | 1 to 4 |
+| `bank_force_engines_s11` | not in CI | 1 |
 | `top_ptp_mix` | `make coverage` (Verilator), seed 1 | 1 |
 | `top_ptp_hold` | `make test` and `make coverage`, seed 1 | - |
 | `top_ptp_beat` | `make coverage` (Verilator), seed 1 | 1 |
@@ -226,9 +228,11 @@ figures are from the synthesis tool's own timing before placement, with the
 constraints in `syn/ppu.sdc`. `make regress`, `make load`, `make synth`,
 `make gates`, `make gates-units`, `make eq-unit`, `make pnr-unit` and
 `make formal-long` run by hand and are not part of CI. Figures of release
-1.6 were taken on 2026-12-22. `make synth` and `make gates` ran on this
-release's RTL (the deparser's checkers, benches and mutant table changed
-after them, its synthesized RTL did not). Rows that name an earlier release
+1.6 were taken on 2026-12-22. `make synth` and `make gates` ran again on
+2026-12-23 on the current synthesized RTL, which is release 1.6's with the
+egress register change of the known issues. The bound checkers, the tests
+and the specification changed after that, the synthesized RTL did not.
+Rows that name an earlier release
 are from tests that were not run again on this one. The layout runs are listed with their
 dates and RTL under Layout below.
 
@@ -247,7 +251,7 @@ dates and RTL under Layout below.
 | PTP stamping at the take: `tx_ready` held 0, 1, 2, 3 and 3,000 cycles on a Sync's SOP beat, field partly in a later beat, checksum word in the SOP beat, an IPv6 UDP result of 0x0000 | field and checksum as the rule gives for the take cycle, every held cycle, nothing else changes | as stated, checked in every held cycle | `make test` (`top_ptp_hold`) |
 | Four Syncs in one receive beat and in one egress beat, every order of receive times | four times | all 24 orders seen, beats with four updated SOPs | `make coverage` (`top_ptp_beat`) |
 | 400 Gb/s with a PTP update in every segment, 20,000 packets, egress paced at 400 Gb/s | the throughput rule of the specification | no short run, 1.001 of 400 Gb/s over 11,584 owed cycles, 20,000 updates equal to the model, SOPs in segments 0 to 3 about 5,000 each | `make load` (`top_ptp_rate_load`), short form `make coverage` (`top_ptp_rate`) |
-| PTP registers, `ts` wrap, negative delay, writes under traffic, reset with a PTP frame waiting, `ptp` with no or a short slot, with drop and with a deparse error, bank switch between programs with and without a PTP slot | the outcomes of the specification | as specified, `PTP_MISSED` counted | `make coverage` (`top_ptp_regs`, `top_ptp_reset`, `top_ptp_edit`) |
+| PTP registers, `ts` wrap, negative delay, writes under traffic, resets of five cycles and of one cycle with a PTP frame waiting and a register read in the first cycle after each, `ptp` with no or a short slot, with drop and with a deparse error, bank switch between programs with and without a PTP slot | the outcomes of the specification | as specified, `PTP_MISSED` counted | `make coverage` (`top_ptp_regs`, `top_ptp_reset`, `top_ptp_edit`) |
 | Line coverage of `rtl/` | 90% | 98.7% (1,339 of 1,357 Verilator line points over 66 runs; bound checkers, RAM models and 3 listed exclusions left out) | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 93.4% (1,483 of 1,588). The unit benches left the coverage set to save CI time, and release 1.1's 96.7% included them | `make coverage` |
 | Test plan cover points | every one hit | 173 of 173 hit, among them the 23 multicast cases (groups of 1, 2 and 16, two commands in a cycle, a group split across return cycles, `pbr_last` with the egress held, releases at force-complete), the bank, PTP and INT cases, the 38 PTP and 18 INT arithmetic corners and the 8 parity meetings | `make coverage` |
@@ -258,7 +262,7 @@ dates and RTL under Layout below.
 | INT arithmetic corners of design review I1: low word of R at 0xFF00 or more, low column carries 0 and 1 of both adds, saturation, negative R, R at 2^48 - 1 and 2^48, word sums at multiples of 0xFFFF, `ts` across its wrap, a UDP result of 0x0000 on IPv4 and IPv6, the review's own case (R = 0x0C358000 over TCP) | equal to the model, every corner reached | all 18 corners reached on seeds 1 and 2 under the simulator and seed 1 under Verilator, tshark clean. A copy of the RTL whose latency word sum keeps the dropped low word, the review's fault, fails this test and `top_int_mix` | `make coverage` (`top_int_arith`), `make regress` (seed 2) |
 | INT stamping at the take: `tx_ready` held 0, 1, 2, 3 and over 1,000 cycles on an INT SOP beat, fields partly in a later beat | both fields and the checksum as the rule gives for the take cycle, nothing else changes | as stated, checked in every held cycle, with the hold checker on | `make test` (`top_int_hold`) |
 | Four INT frames in one receive beat and one egress beat, every order of receive times | four times | all 24 orders seen, 15 egress beats with four INT SOPs | `make coverage` (`top_int_beat`) |
-| `TS_EGRESS_DELAY` and `PTP_DELAY` written under INT traffic, reset with INT frames waiting, an access in the first cycle after reset; `int_md` with no slot, with a short slot, with `ptp`, with drop and with a deparse error, and a bank switch between programs with and without INT slots | the outcomes of the specification, `INT_MISSED` as the model counts it | as specified | `make coverage` (`top_int_regs`, `top_int_edit`) |
+| `TS_EGRESS_DELAY` and `PTP_DELAY` written under INT traffic, resets of five cycles and of one cycle with INT frames waiting, an access in the first cycle after each; `int_md` with no slot, with a short slot, with `ptp`, with drop and with a deparse error, and a bank switch between programs with and without INT slots | the outcomes of the specification, `INT_MISSED` as the model counts it | as specified | `make coverage` (`top_int_regs`, `top_int_edit`) |
 | 400 Gb/s on the egress with an INT insert of 4 to 64 bytes in every packet, 20,000 packets, egress paced at 400 Gb/s | the throughput rule of the specification | no short run, 1.0000 of 400 Gb/s over 14,803 owed cycles, 11,680 frames given INT fields, tshark clean (on the INT RTL before the parser split) | `make load` (`top_int_rate_load`), short form `make coverage` (`top_int_rate`) |
 | Multicast mix at line rate: unicast between groups, groups of 1 to 16 copies, 64- to 9,216-byte packets, per-copy ports, VLAN push and pop, MAC rewrites, inserts, removals and drops | every kept copy once, in (ID, return) order, header from its own return, body unchanged, counters per copy | 878 of 878 kept copies on seed 1 (160 groups, all sizes 1 to 16), 98 dropped, nothing else out, counters as the model gives, on seeds 1 and 2 under both simulators | `make coverage` (`top_mc_mix`), `make regress` (seed 2) |
 | Multicast copies built independently with scapy from each input and its group plan, plain, tagged and QinQ frames, IPv4 and IPv6, TCP and UDP, VXLAN decapsulated and encapsulated on some copies | every copy equal byte for byte, once, in order, tshark clean | equal on seeds 1 and 2 of both sets (211 and 217 copies on seed 1, groups of 1, 2 and 16 present), IPv4, TCP and UDP checksums validated by tshark on every copy | `make coverage` (`top_mc_scapy`, `top_mc_scapy_tunnel`) |
@@ -266,7 +270,7 @@ dates and RTL under Layout below.
 | Owed-cycle throughput with groups of up to 16 copies, inserts and removals of up to 64 bytes a copy, the buffer at its latest offers | the throughput rule of the specification | no short run, 1.0000 of 400 Gb/s over 30,673 owed cycles (150 groups, 1,018 copies) on seed 1; the 20,000-packet form was not run (see the known issues) | `make coverage` (`top_mc_rate`), `make load` (`top_mc_rate_load`) |
 | PTP and INT jobs on copies, copies of one packet with and without a job | each copy stamped at its own take, fields equal to the model | 428 PTP copies of 756 and 19 INT copies of 93 on seed 1, packets with two or more stamped copies in both | `make coverage` (`top_mc_ptp`, `top_mc_time`) |
 | Malformed groups (fewer returns than the count, more, a group split by another ID, a lost group at the end, an order break) | marks, discards and counters as specified, every kept copy out | 30 returns marked and discarded, 31 offers discarded, 712 of 712 kept copies on seed 1, `MAU_MISMATCH`, `PKTS_OUT` and `DROPS` as the model gives | `make coverage` (`top_mc_malformed`) |
-| Bank switch with a group half returned, force-complete with a group half returned and with old-bank packets lacking returns, reset in a group, a return in the first cycle after reset | the switch end, release and counters as specified | switch requested with 4 of 8 copies in, two releases, each naming the old bank's last window within 8 cycles of the force taking effect; no command in or just after reset and one read command after the stray return | `make coverage` (`top_mc_bank`, `top_mc_reset`) |
+| Bank switch with a group half returned, force-complete with a group half returned and with old-bank packets lacking returns, a one-cycle reset in a group, a return offered in the first cycle after a seven-cycle reset | the switch end, release and counters as specified; the stray return taken in the second cycle after reset and its read command sent in the third | switch requested with 4 of 8 copies in, two releases, each naming the old bank's last window within 8 cycles of the force taking effect; `rtn_ready` and `pbr_ready` low and no command in the first cycle after reset, the stray return taken in the second cycle and its read command (ID and count) in the third, on seeds 1 and 2 | `make coverage` (`top_mc_bank`, `top_mc_reset`) |
 | M1 to M4 of the design review | see `doc/design_review.rst` | M1: egress held over 33,734 unfinished packets with groups and lost returns, every copy once in order, `MAU_MISMATCH` equal to the 356 lost returns (simulator, seed 1); M2: 36 order breaks marked, no ID named twice, three switches after; M3: 129 late and extra returns marked and discarded, traffic flowing after; M4: the 4 windows entering in the two cycles after the request released, and an early force-complete leaving the returned group whole | `make regress` (`top_mc_m1`), `make coverage` (`top_mc_m2`, `top_mc_m3`, `top_mc_m4`) |
 | ID wrap at 2^16 with groups in flight | every copy once, in order | 70,000 packets, passes on seed 1 under both simulators | `make regress` (`top_mc_wrap`) |
 | `PARITY_INFO` when detections meet in one cycle: wide-action reads of both lanes in one stage, of two and three stages, four reads in one cycle, and a commit that makes a TCAM word and a short action bad in either bank | the detection the specification keeps, every detection counted | as specified in nine phases and two commits, each meeting seen by a cover point | `make coverage` (`top_collide_parity_prio`) |
@@ -276,18 +280,18 @@ dates and RTL under Layout below.
 | C1 in a shorter form: egress held 24,000 cycles, switch at cycle 23,000, then 5,000 packets | as above, with more than 2^15 old packets in flight and the IDs wrapping while the switch is pending | 41,083 old-bank packets in flight at the request, 105 old-bank writes refused while pending and 2 taken after the end, lane latency 55 cycles over 85,588 packets, header queue overflow 0 | `make coverage` (`bank_c1_short`) |
 | C2: last old return lost and traffic stopped | switch held pending, force-complete ends it and counts the mismatch, new-bank traffic correct after | pending held with traffic stopped, force-complete taken and the switch ended, the discard counted in `MAU_MISMATCH`, new-bank traffic correct after, and switches with no traffic after them ended, on seeds 1 and 2 | `make coverage` (`bank_c2`) |
 | C3: bad TCAM word in bank 0 above the match, switch under 64-byte traffic | every bank-0 PHV with the parity code, no bank-1 PHV | 262 of 262 bank-0 PHVs with the code, none of bank 1, PARITY_INFO names bank 0 | `make coverage` (`bank_c3`) |
-| Bank edges (queue discards at the switch, returns naming the wrong bank, drops and deparse errors on both sides, live commit while pending, readback of both banks, refused requests, reset while pending) | the outcomes of the specification | as specified | `make coverage` (`bank_hq`, `bank_returns`, `bank_regs`, `bank_reset`), `make load` (`bank_wrap`) |
+| Bank edges (queue discards at the switch, returns naming the wrong bank, drops and deparse errors on both sides, live commit while pending, readback of both banks, refused requests, resets of seven cycles and of one cycle while a switch is pending, a register read in the first cycle after each) | the outcomes of the specification | as specified | `make coverage` (`bank_hq`, `bank_returns`, `bank_regs`, `bank_reset`), `make load` (`bank_wrap`) |
 | End of a switch with the last old-bank packet paired together with two new-bank packets and the egress held on them | within 64 cycles of the last old finish | 5 cycles after the last old packet's last segment (release 1.1's RTL: 413 cycles) | `make coverage` (`bank_switch_end`) |
 | RTL mutants, 30 drawn in release 1.0, 10 drawn from the lines the banks changed, 10 from the lines the PTP feature changed, 10 from the lines in-band telemetry changed and 10 from the lines multicast copies changed, half of each draw in control logic | every one killed, proved equivalent or waived (at most two) | 68 in the table: 60 killed, 5 proved equivalent, 2 waived and 1 (m62) surviving as a listed known issue, so the criterion is not met for that row. Of the multicast draw (m61 to m70), seven are killed by the realigner and header unit benches and their checkers (m63 by a bench phase added for it), m64 and m68 are proved equivalent by miters (`dv/mutants/equiv`), and m62 survives (see the known issues). The multicast change moved rows m04, m07, m11, m31, m35, m37, m38, m39, m43, m44, m45, m46 and m47 to their new lines with the same fault, and only the spacing of m47's text changed | `make mutants` |
-| Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met with ideal clocks, and by the layout estimate with 150 ps to spare | missed with ideal clocks before repair by 10.3 ps (TNS -30.3 ps), on the egress register's path from the registered `ts` through the time add into its beat (`u_ptp.data_q`), logic that this release did not change; met by the layout estimate with +405 ps, the worst path there in the header engine's checksum update. Release 1.5: +42.9 ps and +356 ps on the same egress logic (see the known issues). Synthesis aims at 0.90 of the period (see `tools/README.rst`) | `make synth` |
-| Stage loop paths (c0 shift, c2 match with the bank select, c3 next offset) | 3.0 ns met | +840.2, +1038.2 and +825.9 ps (release 1.5: +887.9, +916.0 and +713.3 ps); the header engine's checksum terms +228.6 ps (release 1.5: +192.1 ps) | `make synth` |
-| Size | none | 4,504,105 cells, 976,941 registers, 798,622 um2 including the RAM macros, against release 1.5's 4,534,165 cells, 976,710 registers and 797,404 um2 (-0.7% cells, +231 registers, +0.2% area: the command unit, the marks, the last-offer ring and the pairing bank unit). Peak memory of the run 11.8 GB | `make synth` |
-| Control outputs after reset from an unknown state | every one known | every valid, ready, AXI response, command valid and irq known from the first cycle after reset, on the RTL and on the 12-stage netlist of this release | `make gates` |
-| Gate-level smoke test, 12 stages | passes | passes on seeds 1 and 2 with this release's netlist, 120 packets each, every PHV, read command and egress packet equal to the model, lane latency 55 cycles, deparser latency 25 cycles, no unknown handshake or field of a valid segment | `make gates` |
+| Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met with ideal clocks, and by the layout estimate with 150 ps to spare | met with ideal clocks by +144.9 ps (TNS 0), the worst path from the egress register's registered `ts` into its checksum (`u_ptp.csum_now`), and by the layout estimate with +449 ps, the worst path there in the header engine's template unit (2026-12-23, current RTL). Release 1.6 before the egress register change: -10.3 ps (TNS -30.3 ps) and +405 ps. Synthesis aims at 0.90 of the period (see `tools/README.rst`) | `make synth` |
+| Stage loop paths (c0 shift, c2 match with the bank select, c3 next offset) | 3.0 ns met | +813.8, +943.5 and +774.5 ps; the header engines +261.5 ps (2026-12-23, current RTL; release 1.6: +840.2, +1038.2 and +825.9 ps, checksum terms +228.6 ps) | `make synth` |
+| Size | none | 4,554,474 cells, 977,512 registers, 801,690 um2 including the RAM macros (2026-12-23, current RTL), against release 1.6's 4,504,105 cells, 976,941 registers and 798,622 um2 before the egress register change. Peak memory of the run 14.6 GB, 504 CPU s | `make synth` |
+| Control outputs after reset from an unknown state | every one known | every valid and ready, the AXI response valids and codes, `pbc_valid` and `irq` known on each of the 300 cycles after an 8-cycle reset, with every input of the top driven and checked known, and a register read and a write offered in the first cycle, on the RTL and on the 12-stage netlist of `make synth` above (2026-12-23). A copy of the RTL whose `pbc_valid` has no reset fails the RTL run, and a netlist copy whose `pbc_valid` flops hold their own value fails the netlist run | `make gates-reset-rtl`, `make gates-reset` |
+| Gate-level smoke test, 12 stages | passes | passes on seeds 1 and 2 with the netlist of `make synth` above (2026-12-23), 120 packets each, every PHV, read command and egress packet equal to the model, lane latency 55 cycles, deparser latency 25 cycles, no unknown handshake or field of a valid segment. 66 to 81 s and 8.0 to 9.4 GB a seed | `make gates-smoke` |
 | Realigner core and header unit netlists from an unknown state | pass | pass in their unit testbenches on seeds 1 and 2 on this release's RTL (2026-12-21, netlists at the synthesis aim of 0.90: 884,099 and 1,003,856 cells), with no unknown value on a handshake or valid field, the realigner reaching a single record at the first allocation with the buffer packet before and after it | `make gates-units` |
 | Register commit or readback naming a stage that is not built, 4-stage build | SLVERR and no slot | SLVERR and no slot for stages 4 to 15 on every table but the start entry | `make test` (`cfg_stages`) |
 | Whole block at 11 stages, the fewest the fixed parse graph allows | passes | passes on seed 1 in CI (release 1.1: seeds 1 and 2 under both simulators), lane entry to PHV valid 51 cycles | `make test` (`top_smoke_s11`, `top_errors_s11`), `make regress` (seed 2) |
-| Soak with every stress at once (sizes 64 to 9,216 bytes, packet sets, receive errors, bus faults, egress ready dropped, match-action delays and edits, register reads, deparse bank switches, one or two resets) | no data corruption or hang | none on seeds 1 to 3 on this release. Release 1.1: none on seeds 1 to 8 (1,500 packets each), and before its last deparser changes none on seeds 9 to 16, on 20,000 packets (seed 1) and on 3 seeds under Verilator | `make coverage` (`top_soak`), `make regress` (seeds 1 to 3) |
+| Soak with every stress at once (sizes 64 to 9,216 bytes, packet sets, receive errors, bus faults, egress ready dropped, match-action delays and edits, register reads, deparse bank switches, one or two resets, one of them a single cycle) | no data corruption or hang | none on seeds 1 to 3 on this release. Release 1.1: none on seeds 1 to 8 (1,500 packets each), and before its last deparser changes none on seeds 9 to 16, on 20,000 packets (seed 1) and on 3 seeds under Verilator | `make coverage` (`top_soak`), `make regress` (seeds 1 to 3) |
 | Requests that meet on one register, counter or bank (the table of the specification) | the stated outcome | as stated, including parity at commit and on short and wide actions, discarded dropped returns, pairing waits of 5,000 cycles and a bank switch with returns in flight | `make coverage` (`top_collide_*`) |
 | Deparser netlists equal to their RTL after synthesis | equal | equal on this release's RTL (2026-12-21, netlists built at the whole-period aim): the realigner's store unit (231 s), output unit (37 s) and plan unit (4 s), and the realigner core with those three as black boxes, its pairing stage included (117 s, 194,422 cells), and the header engine's template, region and checksum units. `ppu_dprs_rlgn` (core boxed), `ppu_dprs_hdr` (engines boxed, pulse guard off) and `ppu_dprs` were proved on release 1.3's RTL, and `ppu_dprs_cmp` and `ppu_csum_upd` on earlier RTL. Every laid-out unit's routed netlist is proved by `make pnr-unit` | `make eq-unit`, `make pnr-unit` |
 
@@ -492,37 +496,19 @@ register into the plan's slot counts. The run took 137 minutes
 
 Layout and timing:
 
-- After the egress register change (the presented beat's time fields
-  summed a cycle ahead), `make synth` of the current RTL on 2026-12-22
-  gave 4,554,474 cells, 977,512 registers and 801,690 um2, and met the
-  layout estimate with +449 ps, the worst path now in the header engine's
-  template unit. Its ideal-clock figure was not read out, and `make gates`,
-  `make regress` and `make load` were not run on this RTL. The egress
-  register and the output unit were laid out on it (`make pnr-unit`, first
-  attempt, 0 DRC, 0 unrouted, routed netlists equivalent): `ppu_dprs_ptp`
-  106,159 cells, WC +318.20/+13.11 ps, BC +1350.15/+3.45 ps;
-  `ppu_dprs_rlgn_output` 117,152 cells, WC +532.54/+26.76 ps, BC
-  +1520.92/+8.50 ps (setup/hold). By `make synth-unit` at the 0.90 aim the
-  output unit's layout estimate rose from +6.66 to +166.55 ps, and the
-  egress register's fell from +59.94 to +47.28 ps on its `in_ptp` port
-  path under the 600 ps port budget, because that input now feeds one
-  more set of sum units. The egress register grew by 6,753 cells. The
-  paragraph below is release 1.6's figure.
-- The whole block misses 333 MHz with ideal clocks by 10.3 ps (TNS
-  -30.3 ps, `make synth` of this release), before any repair, on the egress
-  register's path from the registered `ts` through the time add into its
-  beat. That logic is unchanged since release 1.5, which met by +42.9 ps on
-  a neighbouring path of the same register, so the difference is the
-  synthesis of the rest of the block. The egress register's own layout
-  meets WC setup by +319.21 ps and the whole block meets the layout
-  estimate by +405 ps. Only one synthesis of this release was run for
-  machine time. The next step is to shorten that add in the egress
-  register (a time pre-added a cycle ahead) and synthesize the block
-  again. Synthesis aims at 0.90 of the period, as in release 1.4.
-- The realigner's output unit met the layout estimate of its own synthesis
-  by only +6.7 ps (`make synth-unit`, from `wire_ahead` into the beat
-  register, with its ports at the 600 ps budget) after the wire offset was
-  added to the latency base too. Its layout met WC setup by +501.51 ps.
+- The egress register change (the presented beat's time fields summed a
+  cycle ahead) came after release 1.6. `make synth` and `make gates` ran on
+  it (see Measured results), and `make regress` and `make load` did not.
+  The egress register and the output unit were laid out on it
+  (`make pnr-unit`, first attempt, 0 DRC, 0 unrouted, routed netlists
+  equivalent): `ppu_dprs_ptp` 106,159 cells, WC +318.20/+13.11 ps, BC
+  +1350.15/+3.45 ps; `ppu_dprs_rlgn_output` 117,152 cells, WC
+  +532.54/+26.76 ps, BC +1520.92/+8.50 ps (setup/hold). By
+  `make synth-unit` at the 0.90 aim the output unit's layout estimate rose
+  from +6.66 to +166.55 ps, and the egress register's fell from +59.94 to
+  +47.28 ps on its `in_ptp` port path under the 600 ps port budget,
+  because that input now feeds one more set of sum units. The egress
+  register grew by 6,753 cells.
 - The realigner's store unit was laid out on this release's files only
   joined with the plan and output units, and its own row is of release 1.4
   RTL. The whole header engine's row is of release 1.3 RTL. Its three
@@ -579,11 +565,15 @@ Equivalence and gate level:
   given on its command line. The unit gate-level runs need the unit's
   `make synth-unit` first.
 - Synthesis made register bits constant by taking a power-up value for
-  registers that no reset sets (5,950 in `make synth` of this release).
+  registers that no reset sets (5,976 in `make synth` of 2026-12-23).
   Whether the 594 of them in the header engine's own synthesis (release
   1.4) can show after reset is not proved, because the check ran out of
   memory. In a simulation from an
   unknown state they remove unknown values rather than add them.
+- The reset-from-unknown bench sends no traffic, so the PHV, command and
+  egress valids are seen only at rest, and it checks that each control
+  output is known, not that it is low. On the netlist the constant register
+  bits above cannot show an unknown value, so only the RTL run covers them.
 - The realigner bench reaches a single record in the pairing queue at the
   first allocation (the case behind the gate-level fault fixed in release
   1.0), with the buffer packet before and after the record, and fails when
@@ -596,11 +586,23 @@ Configuration banks:
   packet's PHV has left and its buffer packet has been read. The time a
   return spends in the header engines after that is not covered, and the
   checker assumes that the packet buffer never drops a kept packet.
-- Force-complete with a return still inside the header engines discards
-  that return's buffer packet, which the specification allows. The forced
-  discard rules are proved in `pair:bank` (bounded at 8 cycles, one bank
-  turn a run) and checked end to end by the realigner checker, but are
-  not repeated as concurrent assertions of the pairing checker.
+- Force-complete with a return still inside the header engines may
+  discard that return's buffer packet, which the specification allows, and
+  `bank_force_engines` runs this case with every assertion on. The
+  realigner checker takes the copy of an old-bank offer that pairing may
+  have found without a return while the force was on as either sent or
+  discarded, and after such a discard the later copies of the same packet
+  may carry the earlier returns. Every other copy must leave in order with
+  its data, length, error flag and finish. So the checker misses a discard
+  of such an offer made after its return had reached the pairing head. The
+  forced discard rules themselves are proved in `pair:bank` (bounded at 8
+  cycles, one bank turn a run) and are not repeated as concurrent
+  assertions of the pairing checker.
+- The pairing head bounds of the specification (43 cycles from return
+  acceptance, 11 from an offer's SOP segment) are derived from the
+  pipeline, not observed at their worst. A probe over five top-level tests
+  saw at most 18 and 6 cycles, and no test builds the backlog of marked
+  returns behind the 43.
 - The design review's C1 case at its own figures (`bank_c1`) and the ID
   wrap test (`bank_wrap`) run in `make load` only, because they took 27
   and 18 minutes on the loaded machine. CI runs the shorter `bank_c1_short`,
@@ -693,10 +695,16 @@ Multicast copies:
 - The M1 test (egress held over more than 2^15 packets) and the ID wrap
   test run only in `make regress`, for their 4 to 6 CPU minutes. CI runs
   the other review findings' tests.
-- The testbench's model of force-complete discards with groups follows
-  the record and offer timing only approximately, so the tests keep the
-  cases where a forced discard and a waiting record meet away from each
-  other.
+- The testbench's multicast model takes a copy whose return was accepted
+  within 43 cycles of a force taking effect as either sent, or discarded
+  with its return, and the egress decides which. It discards an old-bank
+  offer with no return 11 cycles after its SOP segment is taken. A run in
+  which such a copy is a drop or a deparse error leaves `DP_ERR`,
+  `MAU_MISMATCH` and `DROPS` unjudged, copies missing from a group are
+  taken to be its last ones without a check, and the per-cycle PTP and INT
+  check of a waiting beat does not skip such copies. The unicast model's
+  force discard and the monitor of `top_mc_bank` keep their earlier,
+  approximate timing.
 - Pairing discards offers without a return one a cycle at its head, so a
   copy behind many lost returns waits a cycle for each. The latency figure
   of the specification leaves such discards out, as it was made to after
@@ -713,6 +721,26 @@ Multicast copies:
   traffic missed in a directed phase at its end, and passes on seeds 1 to
   6 (seed 3 failed its coverage check before). The bench was not run under
   Verilator or as a netlist after the change.
+
+Reset and bound checkers:
+
+- The bound checkers do not judge the edge that ends a reset for rules
+  that look a cycle ahead or back (holds, `|=>` and `$fell` rules), because
+  after a reset of one cycle the state sampled there is from before the
+  reset. The mends of the holds on the egress, the buffer read port, the
+  returns, the skid buffer and the egress register, of the queue's progress
+  rules, the bank switch end, the receiver's tags and the interrupt were
+  each seen failing on a one-cycle reset before the change. Those of the
+  command unit, the pairing marks, the lane slot gap, the readback return,
+  the receiver's discard and the AXI master holds were made for the same
+  cause without a run that fails them.
+- Two cover points (`c_commit_among_packets`, `c_bank_mismatch_discard`)
+  have no reset disable, so a hit may span a reset.
+- The stray return of `top_mc_reset` follows a reset of seven cycles only,
+  and the one-cycle reset of `top_reset` lands on 64-byte frames, so it
+  cuts no frame on the egress. The six-cycle reset before it does.
+- No test reads word 63 of an entry readback with a part not named. The
+  testbench masks the word by `parts`.
 
 CI time:
 
