@@ -252,7 +252,7 @@ dates and RTL under Layout below.
 | Four Syncs in one receive beat and in one egress beat, every order of receive times | four times | all 24 orders seen, beats with four updated SOPs | `make coverage` (`top_ptp_beat`) |
 | 400 Gb/s with a PTP update in every segment, 20,000 packets, egress paced at 400 Gb/s | the throughput rule of the specification | no short run, 1.001 of 400 Gb/s over 11,584 owed cycles, 20,000 updates equal to the model, SOPs in segments 0 to 3 about 5,000 each | `make load` (`top_ptp_rate_load`), short form `make coverage` (`top_ptp_rate`) |
 | PTP registers, `ts` wrap, negative delay, writes under traffic, resets of five cycles and of one cycle with a PTP frame waiting and a register read in the first cycle after each, `ptp` with no or a short slot, with drop and with a deparse error, bank switch between programs with and without a PTP slot | the outcomes of the specification | as specified, `PTP_MISSED` counted | `make coverage` (`top_ptp_regs`, `top_ptp_reset`, `top_ptp_edit`) |
-| Line coverage of `rtl/` | 90% | 98.7% (1,339 of 1,357 Verilator line points over 66 runs; bound checkers, RAM models and 3 listed exclusions left out) | `make coverage` |
+| Line coverage of `rtl/` | 90% | 98.7% (1,344 of 1,362 Verilator line points over 67 runs; bound checkers, RAM models and 3 listed exclusions left out) | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 93.4% (1,483 of 1,588). The unit benches left the coverage set to save CI time, and release 1.1's 96.7% included them | `make coverage` |
 | Test plan cover points | every one hit | 173 of 173 hit, among them the 23 multicast cases (groups of 1, 2 and 16, two commands in a cycle, a group split across return cycles, `pbr_last` with the egress held, releases at force-complete), the bank, PTP and INT cases, the 38 PTP and 18 INT arithmetic corners and the 8 parity meetings | `make coverage` |
 | PTP correction arithmetic corners: the carry of the wire-time add into the field's upper words, the field's word sum at multiples of 0xFFFF, the checksum word at 0x0000 and 0xFFFF on IPv4 and IPv6 UDP | equal to the model, every corner reached | equal on every updated frame, tshark clean, all 38 corners reached on seeds 1 and 2 under both simulators | `make coverage` (`top_ptp_arith`), `make regress` (seed 2) |
@@ -279,6 +279,7 @@ dates and RTL under Layout below.
 | C1 of the design review: egress held 30,000 cycles at 64-byte line rate, switch at cycle 29,000, then 40,000 packets | every packet checked against its own bank, old-bank writes refused until the last old packet finished | switch requested 29,008 cycles into the hold with 51,797 old-bank packets unfinished, ended by cycle 70,540, 130 old-bank writes refused while pending and 2 taken after the end, 140,994 packets each checked against the bank of its lane entry, lane latency 55 cycles | `make load` (`bank_c1`) |
 | C1 in a shorter form: egress held 24,000 cycles, switch at cycle 23,000, then 5,000 packets | as above, with more than 2^15 old packets in flight and the IDs wrapping while the switch is pending | 41,083 old-bank packets in flight at the request, 105 old-bank writes refused while pending and 2 taken after the end, lane latency 55 cycles over 85,588 packets, header queue overflow 0 | `make coverage` (`bank_c1_short`) |
 | C2: last old return lost and traffic stopped | switch held pending, force-complete ends it and counts the mismatch, new-bank traffic correct after | pending held with traffic stopped, force-complete taken and the switch ended, the discard counted in `MAU_MISMATCH`, new-bank traffic correct after, and switches with no traffic after them ended, on seeds 1 and 2 | `make coverage` (`bank_c2`) |
+| Force-complete taking effect while old-bank returns are in the header engines: 16 scenes a run at line rate, request and force times swept, tails with lost returns and with groups of 2 to 4 copies | every copy that leaves right and in order, each discarded offer and return counted once in `MAU_MISMATCH`, the switch end as specified, no assertion | as stated on seeds 1 to 6 and the 11-stage build's seed 1 under the simulator, and seeds 1 and 2 under Verilator, with every assertion on: about 245 copies a run open to either outcome, 6 to 10 of them discarded, 722 to 726 copies sent | `make coverage` (`bank_force_engines`), `make regress` (seeds 1 to 4, `bank_force_engines_s11`) |
 | C3: bad TCAM word in bank 0 above the match, switch under 64-byte traffic | every bank-0 PHV with the parity code, no bank-1 PHV | 262 of 262 bank-0 PHVs with the code, none of bank 1, PARITY_INFO names bank 0 | `make coverage` (`bank_c3`) |
 | Bank edges (queue discards at the switch, returns naming the wrong bank, drops and deparse errors on both sides, live commit while pending, readback of both banks, refused requests, resets of seven cycles and of one cycle while a switch is pending, a register read in the first cycle after each) | the outcomes of the specification | as specified | `make coverage` (`bank_hq`, `bank_returns`, `bank_regs`, `bank_reset`), `make load` (`bank_wrap`) |
 | End of a switch with the last old-bank packet paired together with two new-bank packets and the egress held on them | within 64 cycles of the last old finish | 5 cycles after the last old packet's last segment (release 1.1's RTL: 413 cycles) | `make coverage` (`bank_switch_end`) |
@@ -761,8 +762,17 @@ CI time:
   3,533 s: lint 109 s, test 274 s, elab 5 s, coverage 1,875 s, formal
   800 s, mutants 470 s. The machine was more loaded during the first run,
   and coverage, which the change did not touch, fell by 833 s between the
-  two, so on a quiet two-core machine we expect the whole run to take
-  about 80 minutes. The current tree was not timed on two cores.
+  two, so on a quiet two-core machine we expected the whole run to take
+  about 80 minutes.
+- `.ci/run` of the current tree was timed on 2026-12-23 in two fresh
+  clones with an empty HOME and `CI=true`, side by side, one pinned to six
+  cores and one to two with `taskset`. Both passed. On six cores it took
+  559 s (lint 31 s, test 45 s, elab 2 s, coverage 303 s with 67 runs,
+  formal 101 s, mutants 77 s), and on two cores 1,456 s (lint 34 s, test
+  82 s, elab 2 s, coverage 801 s, formal 329 s, mutants 208 s), with
+  `make regress` running on the six cores for most of the two-core run.
+  The machine ran coverage more than twice as fast as on 2026-12-22,
+  so these figures say more about this machine than about the tree.
 - `make regress` was not run whole on this release. The multicast tests'
   second seeds and regress-only forms run by hand passed: `top_mc_m1` and
   `top_mc_wrap` on seed 1, `top_mc_mix`, `top_mc_rate` and
