@@ -240,7 +240,7 @@ module tb_rlgn;
   exp_c exp_list[$];
   seg_t seg_list[$];
 
-  int     last_old_id;  // last old-bank packet, when it is sent
+  int     last_old_id;  // last old-bank packet, when its last offer is sent
   longint last_old_cycle;
 
   int next_id;
@@ -1066,8 +1066,9 @@ module tb_rlgn;
               $error("id %0d: err %0b, expected %0b", exp_list[exp_pos].id, tx.err[s], exp_list[exp_pos].err);
               errors++;
             end
-            // An old packet that has not finished holds the switch
-            if (exp_pos < exp_list.size() && exp_list[exp_pos].old) begin
+            // An old packet holds the switch until the copy of its last offer
+            // leaves. The copies of its earlier offers never finish it.
+            if (exp_pos < exp_list.size() && exp_list[exp_pos].old && exp_list[exp_pos].finishes) begin
               if (!dcfg.pending) begin
                 $error("id %0d: switch ended before this old-bank packet left", exp_list[exp_pos].id);
                 errors++;
@@ -1299,7 +1300,9 @@ module tb_rlgn;
     foreach (buf_list[k]) begin
       if (buf_list[k].old) begin
         last_old_id = -1;
-        foreach (exp_list[e]) if (exp_list[e].id == buf_list[k].id) last_old_id = buf_list[k].id;
+        foreach (exp_list[e]) begin
+          if (exp_list[e].id == buf_list[k].id && exp_list[e].finishes) last_old_id = buf_list[k].id;
+        end
       end
     end
     exp_pos = 0;
