@@ -239,9 +239,9 @@ dates and RTL under Layout below.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Lane entry to PHV valid | one constant, at most 56 cycles | 55 cycles on every packet and error path, unchanged by the banks and the PTP update | `make test` (`top_smoke`, `lane`), `make coverage` (`top_errors`, `bank_*`, `top_ptp_*`) |
-| Receive SOP beat to PHV valid at line rate | at most 72 cycles | 60 to 61 cycles with 64-byte frames, in the mix and in the uniform mix, at most 67 in the other tests; 60 to 61 with a PTP update in every segment | `make regress` (`top_line64`, `top_mix`), `make load` (`top_uniform`, `top_ptp_rate_load`) |
-| Header queue overflow, 20,000 64-byte frames at 595.2 Mpps | 0, every PHV delivered | 0, 20,000 PHVs, bus to PHV 60 to 61 cycles, lane latency 55 cycles | `make regress` (`top_line64`) |
-| Header queue overflow, 20,000-packet mix at 400 Gb/s, 90% 64-byte frames | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, bus to PHV 60 to 61 cycles | `make regress` (`top_mix`) |
+| Receive SOP beat to PHV valid at line rate | at most 72 cycles | 60 to 62 cycles with 64-byte frames and in the mix (2026-12-23, current RTL), 60 to 61 in the uniform mix, at most 67 in the other tests; 60 to 61 with a PTP update in every segment | `make regress` (`top_line64`, `top_mix`), `make load` (`top_uniform`, `top_ptp_rate_load`) |
+| Header queue overflow, 20,000 64-byte frames at 595.2 Mpps | 0, every PHV delivered | 0, 20,000 PHVs, bus to PHV 60 to 62 cycles, lane latency 55 cycles (2026-12-23, current RTL) | `make regress` (`top_line64`) |
+| Header queue overflow, 20,000-packet mix at 400 Gb/s, 90% 64-byte frames | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, bus to PHV 60 to 62 cycles (2026-12-23, current RTL) | `make regress` (`top_mix`) |
 | Header queue overflow, 20,000 frames drawn uniformly from 64 to 9,216 bytes at 400 Gb/s | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, every packet out once, in order, bodies unchanged, bus to PHV 60 to 61 cycles, lane latency 55 cycles | `make load` (`top_uniform`) |
 | Return accepted to first egress segment | at most 32 cycles | 25 to 27 cycles over 300 isolated packets (no edit, 64 bytes inserted, 64 removed, largest header region), one more than release 1.3 for the beat register (release 1.4 figure); 25 cycles with PTP updates (release 1.4 figure); 25 cycles with INT fields over 60 isolated INT packets, so the feature adds none | `make coverage` (`top_dp_latency`, `top_ptp_latency`, `top_int_latency`) |
 | Deparser throughput, egress ready paced at 400 Gb/s, 1 to 64 bytes inserted in every packet | the throughput rule of the specification | no short run, 1.000 of 400 Gb/s over the owed cycles, small-frame and uniform mix | `make load` (`top_insert_small_load`, `top_insert_uniform_load`) |
@@ -773,13 +773,13 @@ CI time:
   `make regress` running on the six cores for most of the two-core run.
   The machine ran coverage more than twice as fast as on 2026-12-22,
   so these figures say more about this machine than about the tree.
-- `make regress` was not run whole on this release. The multicast tests'
-  second seeds and regress-only forms run by hand passed: `top_mc_m1` and
-  `top_mc_wrap` on seed 1, `top_mc_mix`, `top_mc_rate` and
-  `top_mc_latency` on seed 2, and `top_mc_bank`, `top_mc_malformed` and the scapy sets on seeds 1
-  and 2 when they were written. `make load` was not run on this release,
-  and `top_mc_rate_load` (20,000 packets a seed) has never run; the short
-  form passes in CI. The rest of the list keeps its release 1.5 results.
+- `make regress` ran whole on 2026-12-23 on the current RTL (six cores,
+  817 s): 170 of 171 runs passed. `rlgn_randinit` seed 6 failed on a
+  testbench fault, the realigner bench timing a switch end from every copy
+  of the last old packet instead of the copy of its last offer. The bench
+  was mended and the seed passes, and tracing it found the design fault
+  listed under Configuration banks. `top_mc_rate_load` (20,000 packets a
+  seed) has never run; the short form passes in CI.
 - Branch coverage (93.4%) is below release 1.1's 96.7% because the unit benches left
   the coverage set (their Verilator coverage builds cost 5 to 17 CPU
   minutes each). Adding `lane` back would bring it to about 96%.
