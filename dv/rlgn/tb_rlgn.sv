@@ -1192,6 +1192,10 @@ module tb_rlgn;
   int     exp_switches;
   int     got_done;
   bit     pending_prev;
+  longint switch_cycle;  // last cycle with switch_req
+  longint force_cycle;  // last cycle with force_req
+  longint drop_cycle;  // first DROPS pulse since clear_events
+  longint done_cycle;  // last switch_done
 
   task automatic reset_bank_model();
     exp_active     = 1'b0;
@@ -1209,8 +1213,19 @@ module tb_rlgn;
     exp_switches++;
   endfunction
 
+  function automatic void clear_events();
+    switch_cycle = -1;
+    force_cycle  = -1;
+    drop_cycle   = -1;
+    done_cycle   = -1;
+  endfunction
+
   // Called once a cycle by the egress sink
   function automatic void check_switch();
+    if (dcfg.switch_req) switch_cycle = cycle;
+    if (dcfg.force_req) force_cycle = cycle;
+    if (drops != '0 && drop_cycle < 0) drop_cycle = cycle;
+    if (dcfg.switch_done) done_cycle = cycle;
     if (dcfg.switch_done) begin
       got_done++;
       if (dcfg.pending || !pending_prev) begin
@@ -1595,6 +1610,84 @@ module tb_rlgn;
     check_totals();
   endtask
 
+  // The only old-bank packet is offered twice with the egress held. The
+  // return of its first copy is kept and that of its last offer is dropped,
+  // so the packet finishes at that discard while its first copy still waits
+  // to leave. A force-complete is written force_after cycles after
+  // switch_req while the switch is pending. It takes effect no earlier than
+  // FORCE_TURN cycles after the request, when every old packet has finished,
+  // so the switch must end within SWITCH_END cycles of that as well.
+  localparam int FORCE_TURN = 64;  // switch request to the earliest force
+
+  task automatic discard_switch_run(int len, int force_after);
+    int     id;
+    longint limit;
+    longint finish_due = -1;
+    longint force_due = -1;
+    clear_lists();
+    clear_events();
+    id = next_id;
+    add_copies(len, 14, 14, 2);
+    rec_list[$].drop = 1'b1;
+    paced     = 1'b0;
+    stall_pct = 0;
+    ready_pct = 0;
+    rec_en    = 1'b0;
+    buf_en    = 1'b0;
+    start_phase(buf_list.size());
+    rec_en = 1'b1;
+    buf_en = 1'b1;
+    #1;
+    limit = switch_cycle + ((force_after > FORCE_TURN) ? force_after : FORCE_TURN) + SWITCH_END + 8;
+
+    // Events are taken at the edge, so a request set here is seen at the next
+    while (cycle < limit || cycle < finish_due || cycle < force_due) begin
+      @(posedge clk);
+      dcfg.force_req <= 1'b0;
+      #1;
+      if (cycle == switch_cycle + force_after - 1 && dcfg.pending) dcfg.force_req <= 1'b1;
+      if (drop_cycle >= 0 && finish_due < 0) finish_due = drop_cycle + SWITCH_END;
+      if (force_cycle >= 0 && force_due < 0) begin
+        force_due = ((force_cycle > switch_cycle + FORCE_TURN) ? force_cycle : switch_cycle + FORCE_TURN) +
+                    SWITCH_END;
+      end
+      if (cycle == finish_due && done_cycle < 0) begin
+        $error("id %0d: switch still pending %0d cycles after the packet finished by the discard of its last offer in cycle %0d, with a kept copy of its first offer on the held egress",
+               id, SWITCH_END, drop_cycle);
+        errors++;
+      end
+      if (cycle == force_due && done_cycle < 0) begin
+        $error("id %0d: switch still pending %0d cycles after a force-complete written in cycle %0d took effect, with every old packet finished",
+               id, SWITCH_END, force_cycle);
+        errors++;
+      end
+    end
+
+    // The case must have been reached
+    if (drop_cycle < 0) begin
+      $error("id %0d: last offer not discarded within %0d cycles of the switch, so the switch end is unchecked",
+             id, limit - switch_cycle);
+      errors++;
+    end else if (done_cycle >= 0 && done_cycle <= drop_cycle) begin
+      $error("id %0d: switch ended in cycle %0d, before the packet finished in cycle %0d", id, done_cycle,
+             drop_cycle);
+      errors++;
+    end
+    if (exp_pos != 0) begin
+      $error("id %0d: first copy left while the egress was held", id);
+      errors++;
+    end
+
+    ready_pct = 100;
+    wait_drained();
+    $display("switch after id %0d (%0d bytes): switch_req in cycle %0d, last offer discarded in cycle %0d, force %s, switch ended in cycle %0d, first copy left in cycle %0d",
+             id, len, switch_cycle, drop_cycle,
+             (force_cycle < 0) ? "not written" : $sformatf("written in cycle %0d", force_cycle), done_cycle,
+             last_eop_cycle);
+    check_totals();
+    check_bank_state("switch after a discarded last offer");
+  endtask
+
   // Every beat waits a drawn number of cycles on tx_ready, and every record
   // that can carries a PTP update, so updated SOP beats wait 0, 1, 2 and
   // several thousand cycles.
@@ -1646,10 +1739,12 @@ module tb_rlgn;
   endtask
 
   initial begin
-    int pkts;
+    int    pkts;
+    string scene;
     pkts      = 3000;
     min_util  = 0.98;
     void'($value$plusargs("pkts=%d", pkts));
+    void'($value$plusargs("scene=%s", scene));
     next_id   = 16'hFF00 + int'($urandom_range(255));
     stall_pct = 0;
     ready_pct = 100;
@@ -1666,12 +1761,26 @@ module tb_rlgn;
     dcfg.switch_req = 1'b0;
     dcfg.force_req  = 1'b0;
     clear_totals();
+    clear_events();
     reset_bank_model();
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
     check_bank_state("after reset");
+
+    // DIRECTED SCENES
+    if (scene == "switch_discard") begin
+      ptp_pct = 0;
+      next_id = 65405;
+      // A force long after the finish, then one written before it
+      discard_switch_run(600, 210);
+      discard_switch_run(60, 2);
+      if (errors == 0) $display("TEST PASSED");
+      $finish;
+    end else if (scene != "") begin
+      $fatal(1, "unknown scene '%s'", scene);
+    end
 
     // One record queued at the first allocation, once for each arrival order
     single_run(1'b1, 100, 20, 30);
