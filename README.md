@@ -140,6 +140,7 @@ the remaining seeds, the two 20,000-packet line-rate runs, the multicast ID wrap
 | `cfg_stages` | `make test`, seed 1 | 1 to 3 |
 | `rlgn` | `make test`, seed 1 | 1 to 4 |
 | `rlgn_randinit` | `make test`, seed 5 | 5, 6 |
+| `rlgn_switch_discard` | `make test`, seed 1, a listed known issue | 1 |
 | `model_selftest` | `make test`, seed 1 | 1 to 3 |
 | `lane` | `make test`, seed 1 | 1, 2 |
 | `lane4` | `make test`, seed 1 | 1 to 3 |
@@ -232,6 +233,8 @@ constraints in `syn/ppu.sdc`. `make regress`, `make load`, `make synth`,
 2026-12-23 on the current synthesized RTL, which is release 1.6's with the
 egress register change of the known issues. The bound checkers, the tests
 and the specification changed after that, the synthesized RTL did not.
+`make regress` and `make load` ran whole on the same day and RTL, except
+`top_mc_rate_load`, and the rows that cite them hold for those runs.
 Rows that name an earlier release
 are from tests that were not run again on this one. The layout runs are listed with their
 dates and RTL under Layout below.
@@ -239,10 +242,10 @@ dates and RTL under Layout below.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Lane entry to PHV valid | one constant, at most 56 cycles | 55 cycles on every packet and error path, unchanged by the banks and the PTP update | `make test` (`top_smoke`, `lane`), `make coverage` (`top_errors`, `bank_*`, `top_ptp_*`) |
-| Receive SOP beat to PHV valid at line rate | at most 72 cycles | 60 to 62 cycles with 64-byte frames and in the mix (2026-12-23, current RTL), 60 to 61 in the uniform mix, at most 67 in the other tests; 60 to 61 with a PTP update in every segment | `make regress` (`top_line64`, `top_mix`), `make load` (`top_uniform`, `top_ptp_rate_load`) |
+| Receive SOP beat to PHV valid at line rate | at most 72 cycles | 60 to 62 cycles with 64-byte frames, in the mix and in the uniform mix (2026-12-23, current RTL), at most 67 in the other tests; 60 to 61 with a PTP update in every segment | `make regress` (`top_line64`, `top_mix`), `make load` (`top_uniform`, `top_ptp_rate_load`) |
 | Header queue overflow, 20,000 64-byte frames at 595.2 Mpps | 0, every PHV delivered | 0, 20,000 PHVs, bus to PHV 60 to 62 cycles, lane latency 55 cycles (2026-12-23, current RTL) | `make regress` (`top_line64`) |
 | Header queue overflow, 20,000-packet mix at 400 Gb/s, 90% 64-byte frames | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, bus to PHV 60 to 62 cycles (2026-12-23, current RTL) | `make regress` (`top_mix`) |
-| Header queue overflow, 20,000 frames drawn uniformly from 64 to 9,216 bytes at 400 Gb/s | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, every packet out once, in order, bodies unchanged, bus to PHV 60 to 61 cycles, lane latency 55 cycles | `make load` (`top_uniform`) |
+| Header queue overflow, 20,000 frames drawn uniformly from 64 to 9,216 bytes at 400 Gb/s | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, every packet out once, in order, bodies unchanged, bus to PHV 60 to 62 cycles (2026-12-23, current RTL), lane latency 55 cycles | `make load` (`top_uniform`) |
 | Return accepted to first egress segment | at most 32 cycles | 25 to 27 cycles over 300 isolated packets (no edit, 64 bytes inserted, 64 removed, largest header region), one more than release 1.3 for the beat register (release 1.4 figure); 25 cycles with PTP updates (release 1.4 figure); 25 cycles with INT fields over 60 isolated INT packets, so the feature adds none | `make coverage` (`top_dp_latency`, `top_ptp_latency`, `top_int_latency`) |
 | Deparser throughput, egress ready paced at 400 Gb/s, 1 to 64 bytes inserted in every packet | the throughput rule of the specification | no short run, 1.000 of 400 Gb/s over the owed cycles, small-frame and uniform mix | `make load` (`top_insert_small_load`, `top_insert_uniform_load`) |
 | Deparser throughput, 1 to 64 bytes removed from every packet | the throughput rule of the specification | no short run, 0.985 to 1.001 of 400 Gb/s over the owed cycles on seeds 1 and 2 | `make load` (`top_remove_small_load`, `top_remove_uniform_load`) |
@@ -263,7 +266,7 @@ dates and RTL under Layout below.
 | INT stamping at the take: `tx_ready` held 0, 1, 2, 3 and over 1,000 cycles on an INT SOP beat, fields partly in a later beat | both fields and the checksum as the rule gives for the take cycle, nothing else changes | as stated, checked in every held cycle, with the hold checker on | `make test` (`top_int_hold`) |
 | Four INT frames in one receive beat and one egress beat, every order of receive times | four times | all 24 orders seen, 15 egress beats with four INT SOPs | `make coverage` (`top_int_beat`) |
 | `TS_EGRESS_DELAY` and `PTP_DELAY` written under INT traffic, resets of five cycles and of one cycle with INT frames waiting, an access in the first cycle after each; `int_md` with no slot, with a short slot, with `ptp`, with drop and with a deparse error, and a bank switch between programs with and without INT slots | the outcomes of the specification, `INT_MISSED` as the model counts it | as specified | `make coverage` (`top_int_regs`, `top_int_edit`) |
-| 400 Gb/s on the egress with an INT insert of 4 to 64 bytes in every packet, 20,000 packets, egress paced at 400 Gb/s | the throughput rule of the specification | no short run, 1.0000 of 400 Gb/s over 14,803 owed cycles, 11,680 frames given INT fields, tshark clean (on the INT RTL before the parser split) | `make load` (`top_int_rate_load`), short form `make coverage` (`top_int_rate`) |
+| 400 Gb/s on the egress with an INT insert of 4 to 64 bytes in every packet, 20,000 packets, egress paced at 400 Gb/s | the throughput rule of the specification | no short run, 1.0000 of 400 Gb/s over 14,803 owed cycles, 11,680 frames given INT fields, tshark clean (again on 2026-12-23, current RTL) | `make load` (`top_int_rate_load`), short form `make coverage` (`top_int_rate`) |
 | Multicast mix at line rate: unicast between groups, groups of 1 to 16 copies, 64- to 9,216-byte packets, per-copy ports, VLAN push and pop, MAC rewrites, inserts, removals and drops | every kept copy once, in (ID, return) order, header from its own return, body unchanged, counters per copy | 878 of 878 kept copies on seed 1 (160 groups, all sizes 1 to 16), 98 dropped, nothing else out, counters as the model gives, on seeds 1 and 2 under both simulators | `make coverage` (`top_mc_mix`), `make regress` (seed 2) |
 | Multicast copies built independently with scapy from each input and its group plan, plain, tagged and QinQ frames, IPv4 and IPv6, TCP and UDP, VXLAN decapsulated and encapsulated on some copies | every copy equal byte for byte, once, in order, tshark clean | equal on seeds 1 and 2 of both sets (211 and 217 copies on seed 1, groups of 1, 2 and 16 present), IPv4, TCP and UDP checksums validated by tshark on every copy | `make coverage` (`top_mc_scapy`, `top_mc_scapy_tunnel`) |
 | Deparser latency of copies: first copy of a group, later copies, a copy after a jumbo copy | at most 32 cycles | 25 to 26 cycles over 68 isolated copies on seed 1 (38 first copies, 30 later, 10 after a jumbo copy), so copies add none | `make coverage` (`top_mc_latency`) |
@@ -583,6 +586,22 @@ Equivalence and gate level:
 
 Configuration banks:
 
+- A switch whose last old-bank packet finishes by the discard of its last
+  offer stays pending while a kept copy of an earlier offer of that packet
+  waits on the egress, and a force-complete does not end it, so it can end
+  far later than the 64 cycles after that finish that the specification
+  gives. The bank unit counts every kept copy paired up to the last old
+  packet, not only copies of last offers, and the bank checker counts them
+  the same way, so no assertion fires. No data goes wrong, but `STATUS`
+  bit 2 stays set, `IRQ_STATUS` bit 6 is late, and a switch request, a
+  commit to the old bank or a deparse program write ends with SLVERR for as
+  long as the egress holds such a copy. `rlgn_switch_discard` fails on it
+  and is listed in `dv/known_issues.list`. It passes on a copy of the RTL
+  whose bank counts come from last-offer copies only. The mend needs the
+  bank unit, the realigner's counts and the bank checker changed together,
+  with synthesis and layout of the units, and was not made here. The test
+  runner takes any failure of a listed test as expected, a crash or a
+  time-out included, so a fault of the scene itself would not show.
 - The top-level bank checker holds a bank from lane entry until the
   packet's PHV has left and its buffer packet has been read. The time a
   return spends in the header engines after that is not covered, and the
@@ -652,8 +671,6 @@ In-band telemetry:
 - The INT sum checker compares a unit's fields and checksum only while the
   unit serves a live INT job. A PTP job feeds the same inputs, and the
   unit's results are then not used.
-- `top_int_rate_load` ran on the INT RTL before the parser split, and
-  `make load` did not run whole on this release.
 
 PTP transparent clock:
 
