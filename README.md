@@ -789,7 +789,11 @@ CI time:
   82 s, elab 2 s, coverage 801 s, formal 329 s, mutants 208 s), with
   `make regress` running on the six cores for most of the two-core run.
   The machine ran coverage more than twice as fast as on 2026-12-22,
-  so these figures say more about this machine than about the tree.
+  so these figures say more about this machine than about the tree. The
+  final tree, which adds the realigner bench's switch scenes and a mended
+  bench check to the one timed, passed on six cores in 748 s (coverage
+  446 s) with two long simulations running on the other two cores, and
+  was not timed on two.
 - `make regress` ran whole on 2026-12-23 on the current RTL (six cores,
   817 s): 170 of 171 runs passed. `rlgn_randinit` seed 6 failed on a
   testbench fault, the realigner bench timing a switch end from every copy
