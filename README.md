@@ -233,8 +233,8 @@ constraints in `syn/ppu.sdc`. `make regress`, `make load`, `make synth`,
 2026-12-23 on the current synthesized RTL, which is release 1.6's with the
 egress register change of the known issues. The bound checkers, the tests
 and the specification changed after that, the synthesized RTL did not.
-`make regress` and `make load` ran whole on the same day and RTL, except
-`top_mc_rate_load`, and the rows that cite them hold for those runs.
+`make regress` and `make load` ran whole on the same day and RTL, and the
+rows that cite them hold for those runs.
 Rows that name an earlier release
 are from tests that were not run again on this one. The layout runs are listed with their
 dates and RTL under Layout below.
@@ -270,7 +270,7 @@ dates and RTL under Layout below.
 | Multicast mix at line rate: unicast between groups, groups of 1 to 16 copies, 64- to 9,216-byte packets, per-copy ports, VLAN push and pop, MAC rewrites, inserts, removals and drops | every kept copy once, in (ID, return) order, header from its own return, body unchanged, counters per copy | 878 of 878 kept copies on seed 1 (160 groups, all sizes 1 to 16), 98 dropped, nothing else out, counters as the model gives, on seeds 1 and 2 under both simulators | `make coverage` (`top_mc_mix`), `make regress` (seed 2) |
 | Multicast copies built independently with scapy from each input and its group plan, plain, tagged and QinQ frames, IPv4 and IPv6, TCP and UDP, VXLAN decapsulated and encapsulated on some copies | every copy equal byte for byte, once, in order, tshark clean | equal on seeds 1 and 2 of both sets (211 and 217 copies on seed 1, groups of 1, 2 and 16 present), IPv4, TCP and UDP checksums validated by tshark on every copy | `make coverage` (`top_mc_scapy`, `top_mc_scapy_tunnel`) |
 | Deparser latency of copies: first copy of a group, later copies, a copy after a jumbo copy | at most 32 cycles | 25 to 26 cycles over 68 isolated copies on seed 1 (38 first copies, 30 later, 10 after a jumbo copy), so copies add none | `make coverage` (`top_mc_latency`) |
-| Owed-cycle throughput with groups of up to 16 copies, inserts and removals of up to 64 bytes a copy, the buffer at its latest offers | the throughput rule of the specification | no short run, 1.0000 of 400 Gb/s over 30,673 owed cycles (150 groups, 1,018 copies) on seed 1; the 20,000-packet form was not run (see the known issues) | `make coverage` (`top_mc_rate`), `make load` (`top_mc_rate_load`) |
+| Owed-cycle throughput with groups of up to 16 copies, inserts and removals of up to 64 bytes a copy, the buffer at its latest offers | the throughput rule of the specification | no short run, 1.0000 of 400 Gb/s over 30,673 owed cycles (150 groups, 1,018 copies) on seed 1; the 20,000-packet form: no short run, 1.0000 of 400 Gb/s over 4,454,617 and 4,430,080 owed cycles, 138,274 and 138,675 copies sent of as many expected, on seeds 1 and 2 (2026-12-23, current RTL) | `make coverage` (`top_mc_rate`), `make load` (`top_mc_rate_load`) |
 | PTP and INT jobs on copies, copies of one packet with and without a job | each copy stamped at its own take, fields equal to the model | 428 PTP copies of 756 and 19 INT copies of 93 on seed 1, packets with two or more stamped copies in both | `make coverage` (`top_mc_ptp`, `top_mc_time`) |
 | Malformed groups (fewer returns than the count, more, a group split by another ID, a lost group at the end, an order break) | marks, discards and counters as specified, every kept copy out | 30 returns marked and discarded, 31 offers discarded, 712 of 712 kept copies on seed 1, `MAU_MISMATCH`, `PKTS_OUT` and `DROPS` as the model gives | `make coverage` (`top_mc_malformed`) |
 | Bank switch with a group half returned, force-complete with a group half returned and with old-bank packets lacking returns, a one-cycle reset in a group, a return offered in the first cycle after a seven-cycle reset | the switch end, release and counters as specified; the stray return taken in the second cycle after reset and its read command sent in the third | switch requested with 4 of 8 copies in, two releases, each naming the old bank's last window within 8 cycles of the force taking effect; `rtn_ready` and `pbr_ready` low and no command in the first cycle after reset, the stray return taken in the second cycle and its read command (ID and count) in the third, on seeds 1 and 2 | `make coverage` (`top_mc_bank`, `top_mc_reset`) |
@@ -799,8 +799,9 @@ CI time:
   testbench fault, the realigner bench timing a switch end from every copy
   of the last old packet instead of the copy of its last offer. The bench
   was mended and the seed passes, and tracing it found the design fault
-  listed under Configuration banks. `top_mc_rate_load` (20,000 packets a
-  seed) has never run; the short form passes in CI.
+  listed under Configuration banks. `make load` ran whole on the same day
+  (16 runs, 1,643 s on six cores), and `top_mc_rate_load` passed on seeds 1
+  and 2 in 1,287 s and about 5 GB each.
 - Branch coverage (93.4%) is below release 1.1's 96.7% because the unit benches left
   the coverage set (their Verilator coverage builds cost 5 to 17 CPU
   minutes each). Adding `lane` back would bring it to about 96%.
