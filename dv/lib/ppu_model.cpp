@@ -925,14 +925,10 @@ void McModel::offer_taken(int64_t cycle) {
 
 int McModel::force_head(bool (*old_bank)(int64_t seq), int64_t cycle, int64_t bound) {
   int discarded = 0;
-  while (record_head_ == records_.size() && offer_head_ < offers_.size() && old_bank(offers_[offer_head_].seq)) {
-    const Offer &offer = offers_[offer_head_];
-    if (offer.take < 0 || cycle <= offer.take + bound) break;
-    McEvent event;
-    event.kind = kMcOfferDiscard;
-    event.seq = offer.seq;
-    event.last = offer.last;
-    event.take = offer.take;
+  McEvent event;
+  event.kind = kMcOfferDiscard;
+  while (force_waiting(old_bank, event.seq, event.last, event.take)) {
+    if (event.take < 0 || cycle <= event.take + bound) break;
     offer_head_++;
     events_.push_back(event);
     discarded++;

@@ -3284,7 +3284,6 @@ void tb_axi_response(int addr, int resp, long long cycle) {
     force_open_all(cycle);
     printf("force-complete taken at cycle %lld\n", static_cast<long long>(bench.ctrl_cycle));
   }
-  (void)cycle;
   fflush(stdout);
 }
 

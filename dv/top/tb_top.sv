@@ -446,6 +446,18 @@ module tb_top
       fail($sformatf("register %h reads %h, expected %h (mask %h)", addr, data, expected, mask));
   endtask
 
+  // A read issued in the first cycle after reset must be taken in that cycle
+  task automatic reg_expect_first(input bit [15:0] addr, input bit [31:0] expected, input string what);
+    bit [31:0] data;
+    reg_read(addr, data);
+    if (u_axi.read_wait != 1)
+      fail($sformatf("%s: read of register %h in the first cycle after reset taken after %0d edges", what, addr,
+                     u_axi.read_wait));
+    if (data !== expected)
+      fail($sformatf("%s: register %h reads %h in the first cycle after reset, expected %h", what, addr, data,
+                     expected));
+  endtask
+
   // CONFIGURATION
   // Staging words already holding the value are not written again, which
   // takes most of the load time off. The cache is dropped at every reset.

@@ -1039,10 +1039,7 @@
     reset_begin();
     reset_end(cycles);
     u_tx.ready_mode = 1;
-    reg_read(regs.reg_status, status);
-    if (u_axi.read_wait != 1)
-      fail($sformatf("%s: STATUS read in the first cycle after reset taken after %0d edges", what, u_axi.read_wait));
-    if (status !== 32'h0) fail($sformatf("%s: STATUS %h in the first cycle after reset", what, status));
+    reg_expect_first(regs.reg_status, 32'h0, what);
     repeat (BANK_END_BOUND + 1) @(posedge clk);
     reg_expect(regs.reg_status, 32'h0);
     reg_expect(regs.reg_irq_status, 32'h0);

@@ -172,8 +172,7 @@
   // Reset while the egress holds INT frames, the SOP beat of one waiting, and
   // a read in the first cycle after it
   task automatic int_reset_held(input int limit, input int cycles);
-    bit [31:0] value;
-    int        waited;
+    int waited;
     u_tx.ready_at   = -1;
     u_tx.ready_mode = 3;
     tb_send_limit(limit);
@@ -189,10 +188,7 @@
     u_rx.enable = 1'b0;
     reset_begin();
     reset_end(cycles);
-    reg_read(TS_EGRESS_DELAY, value);
-    if (u_axi.read_wait != 1)
-      fail($sformatf("TS_EGRESS_DELAY read in the first cycle after reset taken after %0d edges", u_axi.read_wait));
-    if (value !== 32'h0) fail($sformatf("TS_EGRESS_DELAY reads %h in the first cycle after reset", value));
+    reg_expect_first(TS_EGRESS_DELAY, 32'h0, "TS_EGRESS_DELAY");
     reg_expect(PTP_DELAY_LO, 32'h0);
     reg_expect(PTP_DELAY_HI, 32'h0);
     u_tx.ready_mode = 1;

@@ -828,16 +828,11 @@
   localparam int MC_RESET_STRAY_COPIES = 1;
 
   task automatic mc_reset(input int cycles, input string what);
-    bit [31:0] status;
     u_rx.enable = 1'b0;
     u_mau.stall_percent = 0;
     reset_begin();
     reset_end(cycles);
-    reg_read(regs.reg_status, status);
-    if (u_axi.read_wait != 1)
-      mc_fail($sformatf("%s: STATUS read in the first cycle after reset taken after %0d edges", what,
-                        u_axi.read_wait));
-    if (status !== 32'h0) mc_fail($sformatf("%s: STATUS %h in the first cycle after reset", what, status));
+    reg_expect_first(regs.reg_status, 32'h0, what);
   endtask
 
   task automatic test_mc_reset();

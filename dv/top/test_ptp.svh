@@ -233,8 +233,7 @@
   localparam int PTP_RESET_LONG = 5;
 
   task automatic ptp_reset_held(input int limit, input int cycles);
-    bit [31:0] value;
-    int        waited;
+    int waited;
     u_tx.ready_at   = -1;
     u_tx.ready_mode = 3;
     tb_send_limit(limit);
@@ -252,12 +251,7 @@
     u_rx.enable = 1'b0;
     reset_begin();
     reset_end(cycles);
-    reg_read(PTP_BYTE_TIME, value);
-    if (u_axi.read_wait != 1)
-      fail($sformatf("PTP_BYTE_TIME read in the first cycle after reset taken after %0d edges", u_axi.read_wait));
-    if (value !== PTP_BYTE_TIME_RESET)
-      fail($sformatf("PTP_BYTE_TIME reads %h in the first cycle after reset, expected %h", value,
-                     PTP_BYTE_TIME_RESET));
+    reg_expect_first(PTP_BYTE_TIME, PTP_BYTE_TIME_RESET, "PTP_BYTE_TIME");
     reg_expect(PTP_DELAY_LO, 32'h0);
     reg_expect(PTP_DELAY_HI, 32'h0);
     u_tx.ready_mode = 1;
