@@ -26,6 +26,26 @@ FAIL_LINES = [
     re.compile(r"assertion\b.*\bfail|\bfail\w*\b.*\bassertion", re.IGNORECASE),
 ]
 
+# A failed check of the test itself: the testbench's verdict, an $error
+# report or a failed assertion. A $fatal is left out, because the benches
+# also use it when their set-up breaks.
+CHECK_LINES = [
+    re.compile(r"\bTEST FAILED\b"),
+    re.compile(r"^ERROR: \S+:\d+: (?!\[)"),
+    re.compile(r"^ERROR: \S+:\d+: \[\w+\] (?:immediate |concurrent )?assertion failed\b"),
+    re.compile(r"^(?:\[\d+\] )?%Error: \S+:\d+: Assertion failed in "),
+]
+# Verilator stops the run after a failed check with this line
+CHECK_STOP = re.compile(r"^%Error: \S+:\d+: Verilog \$stop$")
+# Reports of the tools and of the system, which show that the run broke
+FAULT_LINES = [
+    re.compile(r"^\S+: (?:error|fatal|internal error)\b"),
+    re.compile(r"\b(?:Segmentation fault|core dumped|Bus error|terminate called|internal error|"
+               r"Internal Error)\b|\bsignal \d+\b"),
+]
+# Exit codes of a run that ended after a failed check
+CHECK_EXIT_CODES = (0, 1)
+
 # File list options whose argument is a path, and those whose argument is not
 PATH_OPTIONS = {"-I", "-y", "-v", "-incdir", "-isystem"}
 VALUE_OPTIONS = {"-D", "-U", "-G", "-top", "--top", "-timescale", "--timescale", "-libext"}
@@ -144,15 +164,35 @@ def parse_seeds(text, path, number):
 
 
 def read_known_issues(path, simulator):
-    # A name as name:simulator is a known issue under that simulator alone
-    names = set()
-    if path.exists():
-        for line in path.read_text().splitlines():
-            for word in line.split("#", 1)[0].split():
-                name, _, only = word.partition(":")
-                if not only or only == simulator:
-                    names.add(name)
-    return names
+    """Each known issue of this simulator with the text that its failed check
+    must show, or None for any failed check of its own."""
+    known = {}
+    if not path.exists():
+        return known
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        try:
+            words = shlex.split(line, comments=True)
+        except ValueError as error:
+            raise ListError(f"{path}:{number}: {error}")
+        if not words:
+            continue
+        texts = [w[6:] for w in words[1:] if w.startswith("match=")]
+        if len(words) > 2 or len(texts) != len(words) - 1 or "" in texts:
+            raise ListError(f"{path}:{number}: expected 'name[:simulator] [match=TEXT]  # reason'")
+        # A name as name:simulator is a known issue under that simulator alone
+        name, _, only = words[0].partition(":")
+        if only and only != simulator:
+            continue
+        if name in known:
+            raise ListError(f"{path}:{number}: known issue '{name}' is listed twice")
+        known[name] = texts[0] if texts else None
+    return known
+
+
+def expected_failure(checks, text):
+    """Whether a known issue failed as expected: by a failed check of its own,
+    showing the listed text when there is one."""
+    return bool(checks) and (text is None or any(text in line for line in checks))
 
 
 # FILE LISTS
@@ -330,6 +370,22 @@ def kill(process):
         os.killpg(process.pid, signal.SIGKILL)
     except ProcessLookupError:
         pass
+
+
+def own_checks(log, code):
+    """The failed checks in the log of a run that ended by them. None when the
+    exit code, any other failure line or a fault shows that the run broke."""
+    if code not in CHECK_EXIT_CODES or not log.is_file():
+        return None
+    checks = []
+    for line in log.read_text(errors="replace").splitlines():
+        if any(p.search(line) for p in CHECK_LINES):
+            checks.append(line.strip())
+        elif CHECK_STOP.search(line):
+            continue
+        elif any(p.search(line) for p in FAIL_LINES + FAULT_LINES):
+            return None
+    return checks or None
 
 
 def judge(log):
@@ -522,8 +578,9 @@ def say(text):
 
 
 def run_one(test, seed, env, builds, harnesses, default_timeout, build_root):
-    """Verdict, reason, log and usage of one run. The usage is that of the
-    pre-run step and the run, not of the build they share."""
+    """Verdict, reason, log and usage of one run, and the failed checks of a
+    run that ended by them (None for a pass or any other failure). The usage
+    is that of the pre-run step and the run, not of the build they share."""
     usage = Usage()
     run_dir = build_root / f"{test['name']}_{seed}"
     run_dir.mkdir(parents=True, exist_ok=True)
@@ -533,15 +590,15 @@ def run_one(test, seed, env, builds, harnesses, default_timeout, build_root):
             stale.unlink()
     if test.get("error"):
         log.write_text(test["error"] + "\n")
-        return "FAIL", test["error"], log, usage
+        return "FAIL", test["error"], log, usage, None
 
     built = builds.get(test)
     if built and built[0]:
-        return "FAIL", built[0], built[1], usage
+        return "FAIL", built[0], built[1], usage, None
     if harnesses.enabled():
         compiled = harnesses.get(test)
         if compiled and compiled[0]:
-            return "FAIL", compiled[0], compiled[1], usage
+            return "FAIL", compiled[0], compiled[1], usage, None
         test["library"] = compiled[2] if compiled else None
 
     timeout = test["timeout"] or default_timeout
@@ -551,16 +608,16 @@ def run_one(test, seed, env, builds, harnesses, default_timeout, build_root):
         words = render(test["pre"], fields)
         code, problem = execute(words, run_dir, pre_log, timeout, run_env(test, seed), usage)
         if problem or code != 0:
-            return "FAIL", problem or f"pre-run step exit {code}", pre_log, usage
+            return "FAIL", problem or f"pre-run step exit {code}", pre_log, usage, None
 
     code, problem = execute(render(env["TEST_RUN_CMD"], fields), run_dir, log, timeout,
                             run_env(test, seed), usage)
     if problem:
-        return "FAIL", problem, log, usage
-    if code != 0:
-        return "FAIL", f"exit {code}", log, usage
-    reason = judge(log)
-    return ("FAIL", reason, log, usage) if reason else ("PASS", None, log, usage)
+        return "FAIL", problem, log, usage, None
+    reason = f"exit {code}" if code != 0 else judge(log)
+    if not reason:
+        return "PASS", None, log, usage, None
+    return "FAIL", reason, log, usage, own_checks(log, code)
 
 
 def write_times(path, results):
@@ -613,10 +670,10 @@ def main():
             seeds = parse_seeds(args.seeds, "--seeds", 0)
             for test in tests:
                 test["seeds"] = seeds
+        known = read_known_issues(Path(args.known_issues), env.get("TEST_SIM", ""))
     except (ListError, OSError, ValueError) as error:
         print(error, file=sys.stderr)
         return 2
-    known = read_known_issues(Path(args.known_issues), env.get("TEST_SIM", ""))
 
     # A name may carry its own seeds, as name:1,2. A name given more than once
     # runs the seeds of every mention, a bare mention adding the list's seeds.
@@ -686,9 +743,16 @@ def main():
                    for t, s in jobs]
         try:
             for test, seed, future in futures:
-                verdict, reason, log, usage = future.result()
+                verdict, reason, log, usage, checks = future.result()
                 if verdict == "FAIL" and test["name"] in known:
-                    verdict = "XFAIL"
+                    text = known[test["name"]]
+                    if expected_failure(checks, text):
+                        verdict = "XFAIL"
+                        reason = next(line for line in checks if text is None or text in line)[:100]
+                    elif checks:
+                        reason += f", known issue but no failed check shows '{text}'"
+                    else:
+                        reason += ", known issue but not failed by a check of its own"
                 results.append((test, seed, verdict, usage))
                 detail = f"  ({reason})" if reason else ""
                 # The log stays the fifth word: dv/mutants/run.py reads it there
@@ -716,7 +780,7 @@ def main():
             print(f"known issue {name} passed on every seed and can leave {rel(args.known_issues)}")
         else:
             print(f"known issue {name} passed on some seeds")
-    stale = sorted(known - {t["name"] for t in read_tests(Path(args.list))})
+    stale = sorted(set(known) - {t["name"] for t in read_tests(Path(args.list))})
     if stale:
         print(f"known issues not in {rel(args.list)}: {' '.join(stale)}")
     if not results:
