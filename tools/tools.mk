@@ -23,6 +23,7 @@ export TEST_SIM = $(SIM)
 
 # Top-level parameters of a test (param=NAME=VALUE in dv/tests.list)
 export TEST_PARAM
+export TEST_CHECK_LINE TEST_CHECK_STOP
 
 LINT_TOOLS = $(VERILATOR) $(SLANG)
 ELAB_TOOLS = $(GATESYN)
@@ -57,6 +58,10 @@ TEST_CXX_LINK    = $(TEST_CXX) -shared -o {library} {objects}
 TEST_CXX_LIBRARY = -sv_lib {library}
 # A module name that matches nothing is ignored here, so the runner checks it.
 TEST_RANDINIT    = --two-state=random:{seed} --two-state-module {module}
+# How a failed check of the test reads in the log: an $error report, or a
+# failed immediate or concurrent assertion (Python regular expressions)
+TEST_CHECK_LINE  = ^ERROR: \S+:\d+: (?!\[)|^ERROR: \S+:\d+: \[\w+\] (?:immediate |concurrent )?assertion failed\b
+TEST_CHECK_STOP  =
 else ifeq ($(SIM),verilator)
 TEST_TOOLS       = $(VERILATOR)
 TEST_BUILD_CMD   = $(VERILATOR) --binary --timing --assert -Wno-fatal --x-initial unique \
@@ -74,6 +79,9 @@ TEST_CXX_LIBRARY =
 TEST_PARAM       = -G{name}={value}
 # Random reset values cover the whole design, whatever module is named.
 TEST_RANDINIT    = +verilator+rand+reset+2
+# A failed check ends the run with the stop line after it
+TEST_CHECK_LINE  = ^(?:\[\d+\] )?%Error: \S+:\d+: Assertion failed in
+TEST_CHECK_STOP  = ^%Error: \S+:\d+: Verilog \$$stop$$
 else
 $(error SIM must be poppy or verilator, not "$(SIM)")
 endif
