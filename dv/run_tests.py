@@ -26,17 +26,12 @@ FAIL_LINES = [
     re.compile(r"assertion\b.*\bfail|\bfail\w*\b.*\bassertion", re.IGNORECASE),
 ]
 
-# A failed check of the test itself: the testbench's verdict, an $error
-# report or a failed assertion. A $fatal is left out, because the benches
-# also use it when their set-up breaks.
-CHECK_LINES = [
-    re.compile(r"\bTEST FAILED\b"),
-    re.compile(r"^ERROR: \S+:\d+: (?!\[)"),
-    re.compile(r"^ERROR: \S+:\d+: \[\w+\] (?:immediate |concurrent )?assertion failed\b"),
-    re.compile(r"^(?:\[\d+\] )?%Error: \S+:\d+: Assertion failed in "),
-]
-# Verilator stops the run after a failed check with this line
-CHECK_STOP = re.compile(r"^%Error: \S+:\d+: Verilog \$stop$")
+# A failed check of the test itself: the testbench's verdict, or the
+# simulator's report of an $error or a failed assertion, whose form the tool
+# settings give (TEST_CHECK_LINE, with TEST_CHECK_STOP for a line that may
+# follow it). A $fatal is left out, because the benches also use it when
+# their set-up breaks.
+CHECK_VERDICT = re.compile(r"\bTEST FAILED\b")
 # Reports of the tools and of the system, which show that the run broke
 FAULT_LINES = [
     re.compile(r"^\S+: (?:error|fatal|internal error)\b"),
@@ -372,16 +367,26 @@ def kill(process):
         pass
 
 
-def own_checks(log, code):
+def check_patterns(env):
+    """The lines of a failed check, and of a stop that may follow one."""
+    lines = [CHECK_VERDICT]
+    if env.get("TEST_CHECK_LINE", "").strip():
+        lines.append(re.compile(env["TEST_CHECK_LINE"].strip()))
+    stop = env.get("TEST_CHECK_STOP", "").strip()
+    return lines, re.compile(stop) if stop else None
+
+
+def own_checks(log, code, env):
     """The failed checks in the log of a run that ended by them. None when the
     exit code, any other failure line or a fault shows that the run broke."""
     if code not in CHECK_EXIT_CODES or not log.is_file():
         return None
+    check_lines, check_stop = check_patterns(env)
     checks = []
     for line in log.read_text(errors="replace").splitlines():
-        if any(p.search(line) for p in CHECK_LINES):
+        if any(p.search(line) for p in check_lines):
             checks.append(line.strip())
-        elif CHECK_STOP.search(line):
+        elif check_stop and check_stop.search(line):
             continue
         elif any(p.search(line) for p in FAIL_LINES + FAULT_LINES):
             return None
@@ -617,7 +622,7 @@ def run_one(test, seed, env, builds, harnesses, default_timeout, build_root):
     reason = f"exit {code}" if code != 0 else judge(log)
     if not reason:
         return "PASS", None, log, usage, None
-    return "FAIL", reason, log, usage, own_checks(log, code)
+    return "FAIL", reason, log, usage, own_checks(log, code, env)
 
 
 def write_times(path, results):
