@@ -813,39 +813,56 @@ module tb_top
     wait_readback(what);
   endtask
 
+  import "DPI-C" function int tb_staged_parity(input bit [32*ENTRY_WORDS-1:0] staged);
+
   // Readback of an entry whose part p holds image source[p]. Words of parts
-  // not read back are zero, and word 63 has the stored parity of each part read.
+  // not read back are zero, and word 63 has the stored parity of each part
+  // read and zero in every other bit.
   task automatic expect_entry(input string what, input int parts, input int source[3]);
     bit [31:0] data;
     bit [31:0] expected;
-    bit [31:0] mask;
     int        part;
+    int        parity;
     for (int w = 0; w < 64; w++) begin
       part = w < 3 ? 0 : w == 3 ? 1 : w < ENTRY_WORDS ? 2 : -1;
       expected = part >= 0 && parts[part] ? tb_spare_word(source[part], w) : 32'h0;
-      mask = '1;
       if (w == PARITY_WORD) begin
         expected = 0;
         for (int p = 0; p < 3; p++) begin
-          int parity;
           parity = tb_spare_parity(source[p]);
           expected[p] = parts[p] && parity[p];
         end
-        mask = 32'(parts);
       end
       reg_read(regs.reg_rdbk_base + 16'(4 * w), data);
-      if ((data & mask) !== (expected & mask))
-        fail($sformatf("%s: readback word %0d is %h, expected %h (mask %h)", what, w, data, expected, mask));
+      if (data !== expected) fail($sformatf("%s: readback word %0d is %h, expected %h", what, w, data, expected));
     end
   endtask
 
+  // Words 0 to checked - 1 of a start entry or limits readback, and word 63,
+  // which holds no parity for these tables
   task automatic expect_image(input string what, input int which, input int words, input int checked);
     bit [31:0] data;
     bit [31:0] expected;
-    for (int w = 0; w < checked; w++) begin
+    for (int w = 0; w < 64; w++) begin
+      if (w >= checked && w != PARITY_WORD) continue;
       expected = w < words ? tb_spare_word(which, w) : 32'h0;
       reg_read(regs.reg_rdbk_base + 16'(4 * w), data);
       if (data !== expected) fail($sformatf("%s: readback word %0d is %h, expected %h", what, w, data, expected));
+    end
+  endtask
+
+  // Readback of all three parts of an entry of the loaded graph
+  task automatic expect_loaded_entry(input string what, input int stage, input int index);
+    bit [32*ENTRY_WORDS-1:0] image;
+    bit [31:0]               data;
+    bit [31:0]               expected;
+    for (int w = 0; w < ENTRY_WORDS; w++) image[32*w +: 32] = tb_entry_word(stage, index, w);
+    for (int w = 0; w < 64; w++) begin
+      expected = w < ENTRY_WORDS ? image[32*w +: 32] : w == PARITY_WORD ? 32'(tb_staged_parity(image)) : 32'h0;
+      reg_read(regs.reg_rdbk_base + 16'(4 * w), data);
+      if (data !== expected)
+        fail($sformatf("%s: stage %0d entry %0d readback word %0d is %h, expected %h", what, stage, index, w, data,
+                       expected));
     end
   endtask
 
@@ -976,8 +993,7 @@ module tb_top
       for (int i = 0; i < 32 && index < 0; i++) if (tb_entry_valid(stage, i) != 0) index = i;
       if (index < 0) continue;
       readback(cmd_word(OP_READBACK, TABLE_ENTRY, 7, stage, index), $sformatf("stage %0d entry %0d", stage, index));
-      for (int word = 0; word < ENTRY_WORDS; word++)
-        reg_expect(regs.reg_rdbk_base + 16'(4 * word), tb_entry_word(stage, index, word));
+      expect_loaded_entry("full load", stage, index);
     end
 
     // START ENTRY AND LIMITS
@@ -1139,8 +1155,7 @@ module tb_top
     load_list(LIST_START);
 
     readback(cmd_word(OP_READBACK, TABLE_ENTRY, 7, real_stage, real_index), "a live entry");
-    for (int w = 0; w < ENTRY_WORDS; w++)
-      reg_expect(regs.reg_rdbk_base + 16'(4 * w), tb_entry_word(real_stage, real_index, w));
+    expect_loaded_entry("live entry", real_stage, real_index);
 
     wait_done();
     if (u_pbuf.discards != discards_before)

@@ -390,9 +390,9 @@
     end
     parity = tb_image_entry_parity(graph, stage, index);
     reg_read(regs.reg_rdbk_base + 16'(4 * PARITY_WORD), data);
-    if (data[2:0] !== parity[2:0])
-      fail($sformatf("%s: bank %0d stage %0d entry %0d parity bits %b, graph %s has %b", what, bank, stage, index,
-                     data[2:0], graph, parity[2:0]));
+    if (data !== 32'(parity))
+      fail($sformatf("%s: bank %0d stage %0d entry %0d readback word 63 is %h, graph %s has parity bits %b", what,
+                     bank, stage, index, data, graph, parity[2:0]));
   endtask
 
   task automatic bank_expect_contents(input bit bank, input string graph, input string what);

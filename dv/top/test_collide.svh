@@ -34,6 +34,30 @@
     end
   endtask
 
+  function automatic bit [32*ENTRY_WORDS-1:0] collide_image();
+    bit [32*ENTRY_WORDS-1:0] image;
+    for (int w = 0; w < ENTRY_WORDS; w++) image[32*w +: 32] = collide_word(w, 1'b0);
+    return image;
+  endfunction
+
+  // Readback of the parts named in parts, where a part of filled holds the
+  // entry image and any other the all-zero image. Word 63 holds the stored
+  // bits of the named parts and zero elsewhere.
+  task automatic collide_expect_entry(input bit [2:0] parts, input bit [2:0] filled, input bit [2:0] stored,
+                                      input string what);
+    bit [31:0] data;
+    bit [31:0] expected;
+    int        part;
+    for (int w = 0; w < 64; w++) begin
+      part = w < 3 ? 0 : w == 3 ? 1 : w < ENTRY_WORDS ? 2 : -1;
+      if (w == PARITY_WORD) expected = 32'(stored & parts);
+      else expected = part >= 0 && parts[part] ? collide_word(w, !filled[part]) : 32'h0;
+      reg_read(regs.reg_rdbk_base + 16'(4 * w), data);
+      if (data !== expected)
+        fail($sformatf("%s, parts %b: readback word %0d is %h, expected %h", what, parts, w, data, expected));
+    end
+  endtask
+
   // The commits of these phases write the active bank, so PARITY_INFO names it
   task automatic collide_expect_parity(input int count, input int stage, input int part, input int index,
                                        input string what);
@@ -55,7 +79,7 @@
   // has bad parity.
   task automatic test_collide_parity();
     bit [31:0] value;
-    bit [31:0] tcam_parity;
+    bit [2:0]  good;
     int        reads;
     bit        wide;
 
@@ -67,16 +91,9 @@
     reg_read(regs.reg_irq_status, value);
     if (!value[0] || irq !== 1'b1) fail($sformatf("bad TCAM word committed: IRQ_STATUS %h and irq %b", value, irq));
 
+    good = 3'(tb_staged_parity(collide_image()));
     readback(cmd_word(OP_READBACK, TABLE_ENTRY, 3, 11, 31), "stage 11 entry 31");
-    tcam_parity = 32'(^{collide_word(2, 1'b0) & 32'h1_FFFF, collide_word(1, 1'b0), collide_word(0, 1'b0)});
-    for (int w = 0; w < 3; w++) begin
-      reg_read(regs.reg_rdbk_base + 16'(4 * w), value);
-      if ((value & (w == 2 ? 32'h1_FFFF : '1)) !== (collide_word(w, 1'b0) & (w == 2 ? 32'h1_FFFF : '1)))
-        fail($sformatf("readback word %0d of the bad TCAM word is %h", w, value));
-    end
-    reg_read(regs.reg_rdbk_base + 16'(4 * PARITY_WORD), value);
-    if (value[1:0] !== {1'b0, ~tcam_parity[0]})
-      fail($sformatf("stored parity bits %b after a bad TCAM commit, expected %b", value[1:0], {1'b0, ~tcam_parity[0]}));
+    collide_expect_entry(3'b011, 3'b001, {2'b00, ~good[0]}, "bad TCAM word");
     collide_expect_parity(1, 11, 0, 31, "readback of the bad entry");
 
     reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 2, 10, 30) | COLLIDE_BAD_PAR);
@@ -264,8 +281,7 @@
     reg_expect(regs.reg_parity_info, 32'h0);
     reg_expect(regs.reg_irq_status, 32'h0);
     readback(cmd_word(OP_READBACK, TABLE_ENTRY, 3, 11, 31), "an entry whose commit was cut by reset");
-    for (int w = 0; w < 4; w++) reg_expect(regs.reg_rdbk_base + 16'(4 * w), 32'h0);
-    reg_expect(regs.reg_rdbk_base + 16'(4 * PARITY_WORD), 32'h0, 32'h3);
+    collide_expect_entry(3'b011, 3'b000, 3'b000, "entry whose commit was cut by reset");
 
     // WRITE, THEN READ
     next_cycle_reads = 0;
