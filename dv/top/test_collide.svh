@@ -80,6 +80,7 @@
   task automatic test_collide_parity();
     bit [31:0] value;
     bit [2:0]  good;
+    bit [2:0]  stored;
     int        reads;
     bit        wide;
 
@@ -117,6 +118,35 @@
     collide_stage(1'b1);
     reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 7, 11, 31));
     collide_expect_parity(6, 11, 0, 31, "entry cleared again");
+
+    // PARTS NOT NAMED
+    // The TCAM word and wide action go in with bad parity and the short
+    // action with good parity, so each stored bit is 1 for this image. Every
+    // choice of parts must then show the bits of the named parts alone.
+    stored = good ^ 3'b101;
+    if (stored !== 3'b111) fail($sformatf("stored parity bits %b of the entry image, the step needs 111", stored));
+    collide_stage(1'b0);
+    reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 5, 11, 31) | COLLIDE_BAD_PAR);
+    reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 2, 11, 31));
+    collide_expect_parity(7, 11, 0, 31, "bad TCAM word and wide action beside a good short action");
+    for (int parts = 1; parts < 8; parts++) begin
+      readback(cmd_word(OP_READBACK, TABLE_ENTRY, parts, 11, 31), "stage 11 entry 31");
+      collide_expect_entry(3'(parts), 3'b111, stored, "every stored parity bit 1");
+    end
+
+    // WORD 63 AFTER AN ENTRY READBACK
+    // Each readback follows one whose word 63 is not zero. Bank 0 still
+    // holds its reset start entry and limits, so every word reads zero.
+    readback(cmd_word(OP_READBACK, TABLE_START, 0, 0, 0), "the start entry");
+    for (int w = 0; w < 64; w++) reg_expect(regs.reg_rdbk_base + 16'(4 * w), 32'h0);
+    readback(cmd_word(OP_READBACK, TABLE_ENTRY, 7, 11, 31), "stage 11 entry 31");
+    collide_expect_entry(3'b111, 3'b111, stored, "before the limits readback");
+    readback(cmd_word(OP_READBACK, TABLE_LIMITS, 0, 11, 0), "the limits of stage 11");
+    for (int w = 0; w < 64; w++) reg_expect(regs.reg_rdbk_base + 16'(4 * w), 32'h0);
+    collide_expect_parity(7, 11, 0, 31, "readbacks of every part");
+    collide_stage(1'b1);
+    reg_write(regs.reg_cmd, cmd_word(OP_COMMIT, TABLE_ENTRY, 7, 11, 31));
+    collide_expect_parity(7, 11, 0, 31, "entry cleared after the readbacks");
 
     reg_write(regs.reg_irq_status, 32'h1);
     reg_expect(regs.reg_irq_status, 32'h0, 32'h1);
