@@ -923,6 +923,7 @@
     int        index;
     bit        active;
     bit        old_bank;
+    bit [32*ENTRY_WORDS-1:0] spare;
 
     bank_require_distinct("fixed", "tunnel_moved+swap");
     u_rx.pace_mode     = 2;
@@ -976,8 +977,11 @@
     bank_stage_spare();
     reg_write(regs.reg_cmd, bank_cmd(OP_COMMIT, TABLE_ENTRY, 7, stage, index, active));
     readback(bank_cmd(OP_READBACK, TABLE_ENTRY, 7, stage, index, active), "the live commit");
-    for (int w = 0; w < ENTRY_WORDS; w++)
-      reg_expect(regs.reg_rdbk_base + 16'(4 * w), tb_image_spare_word(BANK_SPARE_STATE, w));
+    for (int w = 0; w < ENTRY_WORDS; w++) begin
+      spare[32*w+:32] = tb_image_spare_word(BANK_SPARE_STATE, w);
+      reg_expect(regs.reg_rdbk_base + 16'(4 * w), spare[32*w+:32]);
+    end
+    reg_expect(regs.reg_rdbk_base + 16'(4 * PARITY_WORD), 32'(tb_staged_parity(spare)));
     bank_expect_entry(old_bank, "fixed", stage, index, "old bank beside the live commit");
     bank_status(status, "after the live commit");
     if (!status[2]) fail("the switch ended while the egress is held");
