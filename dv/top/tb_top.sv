@@ -666,30 +666,42 @@ module tb_top
   localparam int RESET_LONG        = 6;     // reset cycles of the first reset
   localparam int RESET_SHORT_AFTER = 880;   // packets sent before the one-cycle reset
 
+  // RESET WITH A GARBAGE RECEIVE BUS
+  bit [31:0] garbage_word;                   // rx_data word forced in reset
+
   // The receive bus carries starts, ends and data in every segment in every
   // reset cycle, and the block must ignore them. The first cycle after reset
   // carries one receive start, which meets cleared tables and no deparse
-  // program, and an AXI write.
-  task automatic reset_scene(input int cycles);
+  // program, and an AXI write of IRQ_ENABLE. With readback set, IRQ_ENABLE is
+  // read back and cleared before the status reads.
+  task automatic garbage_reset(input int cycles, input bit [31:0] pattern, input bit [31:0] irq_enable,
+                               input string what, input bit readback);
     int waited;
     u_rx.enable = 1'b0;
     reset_begin();
+
+    // The forced value must not name an automatic variable, so the pattern
+    // is placed in a module variable first.
+    garbage_word = pattern;
     force rx_valid = '1;
     force rx_sop   = '1;
     force rx_eop   = '1;
     force rx_bytes = {SEGS{SEG_CNT_W'(SEG_BYTES)}};
-    force rx_data  = {(BUS_W / 32){32'hA5C3_0F96}};
+    force rx_data  = {(BUS_W / 32){garbage_word}};
     if (cycles > 1) begin
       repeat (cycles - 1) @(posedge clk);
       @(negedge clk);
     end
+
+    // Start in the first cycle after reset
     tb_send_limit(tb_sent_count() + (u_rx.have_next ? 0 : 1));
     tb_mark_next_start();
     u_rx.start_in_reset = 1'b1;
     u_rx.enable = 1'b1;
     @(posedge clk);
     $display("reset of %0d cycles, last reset edge at cycle %0d", cycles, cycle);
-    if (rx_valid !== '1 || rx_sop !== '1) fail("the receive bus did not carry the starts forced in reset");
+    if (rx_valid !== '1 || rx_sop !== '1)
+      fail($sformatf("the receive bus did not carry the starts forced in %s", what));
     release rx_valid;
     release rx_sop;
     release rx_eop;
@@ -699,18 +711,22 @@ module tb_top
     fork
       begin
         @(posedge clk);
-        if (rst_n !== 1'b1 || rx_sop[0] !== 1'b1) fail("no receive start in the first cycle after reset");
+        if (rst_n !== 1'b1 || rx_sop[0] !== 1'b1) fail($sformatf("no receive start in the first cycle after %s", what));
       end
     join_none
-    u_axi.write(16'(regs.reg_irq_enable), 32'h3F, resp_last);
-    if (resp_last !== 2'd0) fail("write in the first cycle after reset refused");
-    if (u_axi.write_wait != 1) fail($sformatf("write in the first cycle after reset taken after %0d edges", u_axi.write_wait));
-    reg_expect(regs.reg_irq_enable, 32'h3F);
-    reg_write(regs.reg_irq_enable, 32'h0);
+
+    // Write in the first cycle after reset
+    u_axi.write(16'(regs.reg_irq_enable), irq_enable, resp_last);
+    if (resp_last !== 2'd0) fail($sformatf("write in the first cycle after %s refused", what));
+    if (u_axi.write_wait != 1)
+      fail($sformatf("write in the first cycle after %s taken after %0d edges", what, u_axi.write_wait));
+    if (readback) begin
+      reg_expect(regs.reg_irq_enable, irq_enable);
+      reg_write(regs.reg_irq_enable, 32'h0);
+    end
 
     // Status bits cleared, both banks not loaded, bank 0 active. The counters
-    // hold only the first-cycle packet once it has gone: a no-match PHV and a
-    // deparse error for the missing program, whose status bit alone is set.
+    // hold only the first-cycle packet once it has gone.
     reg_expect(regs.reg_status, 0);
     reg_expect(regs.reg_parity_info, 0);
     waited = 0;
@@ -720,6 +736,12 @@ module tb_top
     end
     repeat (100) @(posedge clk);
     check_counters();
+  endtask
+
+  // The first-cycle packet is a no-match PHV and a deparse error for the
+  // missing program, whose status bit alone is set.
+  task automatic reset_scene(input int cycles);
+    garbage_reset(cycles, 32'hA5C3_0F96, 32'h3F, "reset", 1'b1);
     reg_expect(regs.reg_irq_status, 32'h4);
     reg_write(regs.reg_irq_status, 32'h4);
     reg_expect(regs.reg_irq_status, 0);

@@ -229,51 +229,11 @@
     end
     leaving = u_tx.packet_open;
 
-    u_rx.enable = 1'b0;
-    reset_begin();
+    // Only configure() reads the graph, and only the status checks after the
+    // reset read the marks, so both are set before it.
     tb_soak_graph(graph);
     for (int c = 0; c < SOAK_IRQ_CAUSES; c++) soak_irq_mark[c] = 0;
-    force rx_valid = '1;
-    force rx_sop   = '1;
-    force rx_eop   = '1;
-    force rx_bytes = {SEGS{SEG_CNT_W'(SEG_BYTES)}};
-    force rx_data  = {(BUS_W / 32){32'h5A3C_E187}};
-    if (cycles > 1) begin
-      repeat (cycles - 1) @(posedge clk);
-      @(negedge clk);
-    end
-    tb_send_limit(tb_sent_count() + (u_rx.have_next ? 0 : 1));
-    tb_mark_next_start();
-    u_rx.start_in_reset = 1'b1;
-    u_rx.enable = 1'b1;
-    @(posedge clk);
-    $display("reset of %0d cycles, last reset edge at cycle %0d", cycles, cycle);
-    release rx_valid;
-    release rx_sop;
-    release rx_eop;
-    release rx_bytes;
-    release rx_data;
-    rst_n <= 1'b1;
-    fork
-      begin
-        @(posedge clk);
-        if (rst_n !== 1'b1 || rx_sop[0] !== 1'b1) fail("no receive start in the first cycle after a soak reset");
-      end
-    join_none
-    u_axi.write(16'(regs.reg_irq_enable), soak_irq_enable, resp_last);
-    if (resp_last !== 2'd0) fail("write in the first cycle after a soak reset refused");
-    if (u_axi.write_wait != 1) fail($sformatf("write in the first cycle after a soak reset taken after %0d edges",
-                                              u_axi.write_wait));
-    reg_expect(regs.reg_status, 0);
-    reg_expect(regs.reg_parity_info, 0);
-
-    waited = 0;
-    while ((tb_outstanding() != 0 || u_mau.pending() != 0) && waited < STALL_LIMIT) begin
-      @(posedge clk);
-      waited++;
-    end
-    repeat (100) @(posedge clk);
-    check_counters();
+    garbage_reset(cycles, 32'h5A3C_E187, soak_irq_enable, "a soak reset", 1'b0);
     soak_status_exact("after a soak reset");
     reg_write(regs.reg_irq_status, 32'h3F);
     soak_mark_causes();
