@@ -292,9 +292,11 @@ span more than half the ID space when the egress is held off.
   it takes the unfinished count as the old bank's packets and counts them
   down. A discard at pairing can finish a new packet before an old kept one
   has left, so the switch also waits until the realigner has sent every
-  kept packet paired up to the last old buffer packet. While old buffer
-  packets are left, a pairing cycle takes packets of one bank only, so
-  those kept packets are all old and the end never waits for a new-bank
+  kept copy of a last offer paired up to the last old buffer packet. The
+  realigner counts these copies apart from the others, because a copy of
+  an earlier offer finishes no packet and must not hold the end. While old
+  buffer packets are left, a pairing cycle takes packets of one bank only,
+  so those copies are all old and the end never waits for a new-bank
   packet held on the egress. This costs at most one pairing cycle a
   switch. The pairing stage keeps a second count, of old buffer packets
   not yet taken, which gives each buffer packet its bank. Only the

@@ -22,8 +22,8 @@ module ppu_dprs
   logic                                    entered_bank;
   logic                                    force_on;
   logic     [     2:0]                     finished;
-  logic     [     7:0]                     jobs_made;
-  logic     [     7:0]                     jobs_sent;
+  logic     [     7:0]                     finals_made;
+  logic     [     7:0]                     finals_sent;
   logic                                    old_waiting;
 
   // PACKET BUFFER COMMANDS
@@ -72,8 +72,8 @@ module ppu_dprs
       .lanes       (lanes),
       .dcfg        (dcfg),
       .finished    (finished),
-      .jobs_made   (jobs_made),
-      .jobs_sent   (jobs_sent),
+      .finals_made (finals_made),
+      .finals_sent (finals_sent),
       .old_waiting (old_waiting),
       .entered     (entered),
       .entered_bank(entered_bank),
@@ -118,8 +118,8 @@ module ppu_dprs
       .entered_bank(entered_bank),
       .force_on    (force_on),
       .finished    (finished),
-      .jobs_made   (jobs_made),
-      .jobs_sent   (jobs_sent),
+      .finals_made (finals_made),
+      .finals_sent (finals_sent),
       .old_waiting (old_waiting),
       .pkts_out    (evt.pkts_out),
       .mismatch    (evt.mau_mismatch),

@@ -13,8 +13,8 @@ module ppu_dprs_bank
 
     // REALIGNER
     input  logic [FINISH_W-1:0] finished,      // packets that finished this cycle
-    input  logic [         7:0] jobs_made,     // kept packets paired, wrapping
-    input  logic [         7:0] jobs_sent,     // kept packets sent, wrapping
+    input  logic [         7:0] finals_made,   // kept copies of last offers paired, wrapping
+    input  logic [         7:0] finals_sent,   // kept copies of last offers sent, wrapping
     input  logic                old_waiting,   // old buffer packets not yet paired
     output logic [         1:0] entered,       // lane entries, one cycle late
     output logic                entered_bank,  // their bank
@@ -84,41 +84,43 @@ module ppu_dprs_bank
   // IN-FLIGHT COUNTS
   // Packets are paired in lane entry order, so the old bank's packets are
   // the first old_q to finish after the snapshot. A discard at pairing can
-  // overtake kept packets that are still leaving, so the switch also waits
-  // for every kept packet paired up to the last old buffer packet. Pairing
-  // takes no new-bank packet in a cycle that takes an old one, so these are
-  // all old, and a new-bank packet held on the egress never holds the end.
-  // The mark follows the paired count until pairing has taken that packet,
-  // and over the first cycles, while pairing has not yet seen the switch.
+  // overtake kept copies that are still leaving, so the switch also waits
+  // for every kept copy of a last offer paired up to the last old buffer
+  // packet. Pairing takes no new-bank packet in a cycle that takes an old
+  // one, so these are all old, and a new-bank packet held on the egress
+  // never holds the end. A copy of an earlier offer finishes no packet and
+  // is not counted. The mark follows the paired count until pairing has
+  // taken that packet, and over the first cycles, while pairing has not yet
+  // seen the switch.
   logic [COUNT_W-1:0] inflight_q;
   logic [COUNT_W-1:0] inflight_next;
   logic [COUNT_W-1:0] old_q;
   logic               counting_q;
   logic               old_low;
   logic [        7:0] mark_q;
-  logic [        7:0] jobs_made_q;
-  logic [        7:0] jobs_sent_q;
+  logic [        7:0] finals_made_q;
+  logic [        7:0] finals_sent_q;
   logic [        1:0] waiting_q;
   logic               settled;
-  logic [        7:0] jobs_left;
+  logic [        7:0] finals_left;
   logic               done_now;
 
   assign inflight_next = inflight_q + COUNT_W'(entered_q) - COUNT_W'(finished_q);
   assign old_low = (old_q < COUNT_W'(finished_q));
-  assign jobs_left = mark_q - jobs_sent_q;
-  assign done_now = counting_q && settled && (old_q == '0) && (jobs_left == '0 || jobs_left[7]);
+  assign finals_left = mark_q - finals_sent_q;
+  assign done_now = counting_q && settled && (old_q == '0) && (finals_left == '0 || finals_left[7]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mark_q      <= '0;
-      jobs_made_q <= '0;
-      jobs_sent_q <= '0;
-      waiting_q   <= '0;
+      mark_q        <= '0;
+      finals_made_q <= '0;
+      finals_sent_q <= '0;
+      waiting_q     <= '0;
     end else begin
-      jobs_made_q <= jobs_made;
-      jobs_sent_q <= jobs_sent;
-      waiting_q   <= {waiting_q[0], old_waiting};
-      if (!settled || waiting_q != '0) mark_q <= jobs_made_q;
+      finals_made_q <= finals_made;
+      finals_sent_q <= finals_sent;
+      waiting_q     <= {waiting_q[0], old_waiting};
+      if (!settled || waiting_q != '0) mark_q <= finals_made_q;
     end
   end
 

@@ -78,15 +78,16 @@ module ppu_dprs_bank_chk #(
   // cycle after the request cycle, and pairing sees the switch in the third
   // cycle after switch_req, so a packet taken then or earlier is old. From
   // the next cycle old_waiting says that old buffer packets are left.
-  // jobs_made counts the kept packets paired a cycle late, and jobs_sent
-  // those sent, in the same order. Pairing takes packets of one bank in a
-  // cycle (ppu_dprs_pair_chk), so every kept packet paired while old packets
-  // could be taken is old. The latest possible old finish is then the last
-  // cycle that may take an old packet at pairing, or the last cycle that
-  // sends a kept packet counted so, and the request cycle before both. A
-  // packet taken by the third cycle after switch_req stands for a finish in
-  // that cycle, so a switch with no old packet left gets up to four cycles
-  // more than the specification gives it.
+  // finals_made counts the kept copies of last offers paired, a cycle late,
+  // and finals_sent those sent, in the same order. Only these copies finish
+  // a packet, and a copy of an earlier offer is not counted. Pairing takes
+  // packets of one bank in a cycle (ppu_dprs_pair_chk), so every such copy
+  // paired while old packets could be taken is old. The latest possible old
+  // finish is then the last cycle that may take an old packet at pairing, or
+  // the last cycle that sends a copy counted so, and the request cycle
+  // before both. A packet taken by the third cycle after switch_req stands
+  // for a finish in that cycle, so a switch with no old packet left gets up
+  // to four cycles more than the specification gives it.
   //
   // The unit's bind connects its state, so its ports are read here by name.
   localparam int END_LIMIT = 62;
@@ -94,31 +95,31 @@ module ppu_dprs_bank_chk #(
   localparam int AGE_TOP = 7;
 
   logic       old_waiting;
-  logic [7:0] jobs_made;
-  logic [7:0] jobs_sent;
+  logic [7:0] finals_made;
+  logic [7:0] finals_sent;
 
   assign old_waiting = ppu_dprs_bank.old_waiting;
-  assign jobs_made   = ppu_dprs_bank.jobs_made;
-  assign jobs_sent   = ppu_dprs_bank.jobs_sent;
+  assign finals_made = ppu_dprs_bank.finals_made;
+  assign finals_sent = ppu_dprs_bank.finals_sent;
 
   logic              sw_q;  // a switch is pending since switch_req
   logic [       2:0] age_q;  // cycles since switch_req, up to AGE_TOP
   logic              waiting_q;  // old_waiting of the cycle before
   logic              marked_q;  // every old packet has been taken at pairing
-  logic [       7:0] mark_q;  // kept old packets paired, wrapping
+  logic [       7:0] mark_q;  // old last-offer copies paired, wrapping
   logic [       7:0] mark_d;  // mark_q of the cycle before
-  logic [       7:0] sent_d;  // jobs_sent of the cycle before
+  logic [       7:0] sent_d;  // finals_sent of the cycle before
   logic              finished_q;  // every old packet has finished
   int unsigned       since_q;  // cycles since the latest possible old finish
   logic              old_take;  // pairing may take an old packet in this cycle
-  logic              old_sent;  // an old kept packet was sent in the cycle before
-  logic              sent_past;  // every kept packet up to the mark has been sent
+  logic              old_sent;  // an old last-offer copy was sent in the cycle before
+  logic              sent_past;  // every last-offer copy up to the mark has been sent
 
   assign old_take   = (age_q <= 3'(TURN_SEEN)) || old_waiting;
-  assign sent_past  = ((jobs_sent - mark_q) < 8'd128);
-  // The first packet sent in the cycle before was paired before the mark of
-  // that cycle, which counts every packet paired three cycles back or more
-  assign old_sent   = (age_q >= 3'd2) && (jobs_sent != sent_d) && ((sent_d - mark_d) >= 8'd128);
+  assign sent_past  = ((finals_sent - mark_q) < 8'd128);
+  // The first copy sent in the cycle before was paired before the mark of
+  // that cycle, which counts every copy paired three cycles back or more
+  assign old_sent   = (age_q >= 3'd2) && (finals_sent != sent_d) && ((sent_d - mark_d) >= 8'd128);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -134,22 +135,22 @@ module ppu_dprs_bank_chk #(
     end else begin
       waiting_q <= old_waiting;
       mark_d    <= mark_q;
-      sent_d    <= jobs_sent;
+      sent_d    <= finals_sent;
       if (switch_req) begin
         sw_q       <= 1'b1;
         age_q      <= 3'd1;
         marked_q   <= 1'b0;
-        mark_q     <= jobs_made;
+        mark_q     <= finals_made;
         finished_q <= 1'b0;
         since_q    <= 1;
       end else if (sw_q) begin
         if (switch_done) sw_q <= 1'b0;
         if (age_q != 3'(AGE_TOP)) age_q <= age_q + 3'd1;
-        // jobs_made counts the packets paired up to the cycle before, which
-        // may be old while that cycle could take old packets
+        // finals_made counts the copies paired up to the cycle before,
+        // which may be old while that cycle could take old packets
         if (!marked_q) begin
           if (age_q <= 3'(TURN_SEEN + 1) || waiting_q) begin
-            mark_q <= jobs_made;
+            mark_q <= finals_made;
           end else begin
             marked_q <= 1'b1;
           end

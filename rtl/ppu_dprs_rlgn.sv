@@ -12,8 +12,8 @@ module ppu_dprs_rlgn
     input  logic                      entered_bank,  // their bank
     input  logic                      force_on,      // forced switch end
     output logic           [     2:0] finished,      // packets whose last offer was sent or discarded
-    output logic           [     7:0] jobs_made,     // kept copies paired
-    output logic           [     7:0] jobs_sent,     // kept copies sent
+    output logic           [     7:0] finals_made,   // kept copies of last offers paired
+    output logic           [     7:0] finals_sent,   // kept copies of last offers sent
     output logic                      old_waiting,   // old packets whose last offer is not yet paired
     output logic           [     2:0] pkts_out,
     output logic           [     1:0] mismatch,
@@ -76,7 +76,7 @@ module ppu_dprs_rlgn
   logic [EGRESS_SEGS-1:0][PORT_W-1:0] tx_port;
   logic [2:0] unused_pkts_out;  // counted at the skid buffer, not at the take
   logic [2:0] core_finished;
-  logic [7:0] core_jobs_sent;
+  logic [7:0] core_finals_sent;
   logic mismatch_one;
 
   ppu_dprs_rlgn_core #(
@@ -128,8 +128,8 @@ module ppu_dprs_rlgn
       .pkts_out    (unused_pkts_out),
       .mismatch    (mismatch_one),
       .finished    (core_finished),
-      .jobs_made   (jobs_made),
-      .jobs_sent   (core_jobs_sent),
+      .finals_made (finals_made),
+      .finals_sent (core_finals_sent),
       .old_waiting (old_waiting),
       .drops       (drops),
       .dp_err      (dp_err)
@@ -174,7 +174,6 @@ module ppu_dprs_rlgn
   logic [EGRESS_SEGS-1:0] held_final_q;
   logic [            2:0] moved_ends;
   logic [            2:0] taken_ends;
-  logic [            2:0] held_ends;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -187,16 +186,14 @@ module ppu_dprs_rlgn
   always_comb begin
     moved_ends = '0;
     taken_ends = '0;
-    held_ends  = '0;
     pkts_out   = '0;
     for (int s = 0; s < EGRESS_SEGS; s++) begin
       moved_ends = moved_ends + 3'(beat_ready && beat_final[s]);
       taken_ends = taken_ends + 3'(tx.ready && tx.valid[s] && held_final_q[s]);
-      held_ends  = held_ends + 3'(tx.valid[s] && tx.eop[s]);
       pkts_out   = pkts_out + 3'(tx.ready && tx.valid[s] && tx.sop[s]);
     end
-    finished  = core_finished - moved_ends + taken_ends;
-    jobs_sent = core_jobs_sent - 8'(held_ends);
+    finished    = core_finished - moved_ends + taken_ends;
+    finals_sent = core_finals_sent - 8'($countones(tx.valid & held_final_q));
   end
 
   // EGRESS TAGS

@@ -18,6 +18,7 @@ bind ppu_dprs_rlgn_core ppu_dprs_rlgn_core_chk #(
     .STORE        (STORE),
     .JOBS         (JOBS),
     .SEQUENCE_W   (SEQUENCE_W),
+    .PAIRS        (PAIRS),
     .RING         (RING)
 ) u_chk (
     .clk        (clk),
@@ -39,8 +40,14 @@ bind ppu_dprs_rlgn_core ppu_dprs_rlgn_core_chk #(
     .tx_valid   (tx_valid),
     .tx_sop     (tx_sop),
     .tx_ptp     (tx_ptp),
+    .tx_final   (tx_final),
+    .tx_ready   (tx_ready),
+    .alloc_valid(fill.alloc_valid),
+    .alloc_last (alloc_last),
     .jobs_made  (jobs_made_q),
-    .jobs_sent  (jobs_sent_q)
+    .jobs_sent  (jobs_sent_q),
+    .finals_made(finals_made),
+    .finals_sent(finals_sent)
 );
 
 bind ppu_dprs_rlgn_plan ppu_dprs_rlgn_plan_chk #(

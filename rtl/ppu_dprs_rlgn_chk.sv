@@ -573,6 +573,16 @@ module ppu_dprs_rlgn_chk
   a_finish_once_at_last :
   assert property (@(posedge clk) disable iff (!rst_n) final_ok);
 
+  // The finishing copies counted as sent are those taken on tx, not those
+  // held in the egress register. The bind leaves the count out, so it is
+  // read here by name.
+  logic [7:0] finals_sent;
+
+  assign finals_sent = ppu_dprs_rlgn.finals_sent;
+
+  a_finals_sent_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) finals_sent == 8'(taken_ends_q));
+
   // The parse never sets a payload offset past the window, so a record whose
   // offset passes the end of its buffer packet is stimulus outside the rules.
   a_offset_in_packet :

@@ -70,9 +70,9 @@ module ppu_dprs_rlgn_core
     // EVENTS
     output logic [   EGRESS_COUNT_W-1:0] pkts_out,
     output logic                         mismatch,
-    output logic [         FINISH_W-1:0] finished,   // packets whose last offer was sent or discarded
-    output logic [                  7:0] jobs_made,  // kept copies paired, wrapping
-    output logic [                  7:0] jobs_sent,  // kept copies sent, wrapping
+    output logic [         FINISH_W-1:0] finished,     // packets whose last offer was sent or discarded
+    output logic [                  7:0] finals_made,  // kept copies of last offers paired, wrapping
+    output logic [                  7:0] finals_sent,  // kept copies of last offers sent, wrapping
     output logic [$clog2(PAIRS + 1)-1:0] drops,
     output logic [$clog2(PAIRS + 1)-1:0] dp_err
 );
@@ -237,8 +237,8 @@ module ppu_dprs_rlgn_core
   // EVENT COUNTS
   // A packet finishes when the last segment of the copy from its last offer
   // is taken, or when pairing discards its last offer. A discard can
-  // overtake kept copies still on their way out, so the job counts tell when
-  // those have left too.
+  // overtake kept copies still on their way out, so the counts of copies
+  // from last offers tell when those have left too.
   //
   // Copies leave in the order their jobs were made, so a ring indexed by the
   // job count keeps, for every copy on its way out, whether it finishes its
@@ -249,15 +249,21 @@ module ppu_dprs_rlgn_core
 
   logic [7:0] jobs_made_q;
   logic [7:0] jobs_sent_q;
+  logic [7:0] finals_made_q;
+  logic [7:0] finals_sent_q;
   logic [RING-1:0] job_final_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      jobs_made_q <= '0;
-      jobs_sent_q <= '0;
+      jobs_made_q   <= '0;
+      jobs_sent_q   <= '0;
+      finals_made_q <= '0;
+      finals_sent_q <= '0;
     end else begin
-      jobs_made_q <= jobs_made_q + 8'($countones(fill.alloc_valid));
-      jobs_sent_q <= jobs_sent_q + (tx_ready ? 8'($countones(tx_valid & tx_eop)) : 8'd0);
+      jobs_made_q   <= jobs_made_q + 8'($countones(fill.alloc_valid));
+      jobs_sent_q   <= jobs_sent_q + (tx_ready ? 8'($countones(tx_valid & tx_eop)) : 8'd0);
+      finals_made_q <= finals_made_q + 8'($countones(fill.alloc_valid & alloc_last));
+      finals_sent_q <= finals_sent_q + (tx_ready ? 8'($countones(tx_final)) : 8'd0);
     end
   end
 
@@ -267,8 +273,8 @@ module ppu_dprs_rlgn_core
     end
   end
 
-  assign jobs_made = jobs_made_q;
-  assign jobs_sent = jobs_sent_q;
+  assign finals_made = finals_made_q;
+  assign finals_sent = finals_sent_q;
 
   always_comb begin
     automatic logic [RING_W-1:0] at = RING_W'(jobs_sent_q);

@@ -6,6 +6,7 @@ module ppu_dprs_rlgn_core_chk #(
     parameter int STORE = 32,
     parameter int JOBS = 16,
     parameter int SEQUENCE_W = 16,
+    parameter int PAIRS = 3,
     parameter int RING = 64,  // copies the finish ring can hold
     localparam int JOB_W = $clog2(JOBS),
     localparam int SHIFT_W = $clog2(SEGMENT_BYTES),
@@ -30,8 +31,14 @@ module ppu_dprs_rlgn_core_chk #(
     input logic [EGRESS_SEGS-1:0] tx_valid,
     input logic [EGRESS_SEGS-1:0] tx_sop,
     input ppu_pkg::ptp_job_t [EGRESS_SEGS-1:0] tx_ptp,
+    input logic [EGRESS_SEGS-1:0] tx_final,
+    input logic tx_ready,
+    input logic [PAIRS-1:0] alloc_valid,
+    input logic [PAIRS-1:0] alloc_last,
     input logic [7:0] jobs_made,
-    input logic [7:0] jobs_sent
+    input logic [7:0] jobs_sent,
+    input logic [7:0] finals_made,
+    input logic [7:0] finals_sent
 );
 
   // PTP MARKS
@@ -98,5 +105,27 @@ module ppu_dprs_rlgn_core_chk #(
 
   a_ring_room :
   assert property (@(posedge clk) disable iff (!rst_n) int'(copies_out) < RING);
+
+  // FINAL COUNTS
+  // Only copies of last offers are counted, as they are allocated and as
+  // their finishing EOPs are taken.
+  logic [7:0] finals_made_q;
+  logic [7:0] finals_sent_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finals_made_q <= '0;
+      finals_sent_q <= '0;
+    end else begin
+      finals_made_q <= finals_made_q + 8'($countones(alloc_valid & alloc_last));
+      if (tx_ready) finals_sent_q <= finals_sent_q + 8'($countones(tx_final));
+    end
+  end
+
+  a_finals_made :
+  assert property (@(posedge clk) disable iff (!rst_n) finals_made == finals_made_q);
+
+  a_finals_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) finals_sent == finals_sent_q);
 
 endmodule

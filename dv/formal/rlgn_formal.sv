@@ -74,8 +74,8 @@ module rlgn_formal
   logic [           EGRESS_COUNT_W-1:0]                     pkts_out;
   logic                                                     mismatch;
   logic [                 FINISH_W-1:0]                     finished;
-  logic [                          7:0]                     jobs_made;
-  logic [                          7:0]                     jobs_sent;
+  logic [                          7:0]                     finals_made;
+  logic [                          7:0]                     finals_sent;
   logic                                                     old_waiting;
   logic [        $clog2(PAIRS + 1)-1:0]                     drops;
   logic [        $clog2(PAIRS + 1)-1:0]                     dp_err;
@@ -138,8 +138,8 @@ module rlgn_formal
       .pkts_out    (pkts_out),
       .mismatch    (mismatch),
       .finished    (finished),
-      .jobs_made   (jobs_made),
-      .jobs_sent   (jobs_sent),
+      .finals_made (finals_made),
+      .finals_sent (finals_sent),
       .drops       (drops),
       .dp_err      (dp_err)
   );

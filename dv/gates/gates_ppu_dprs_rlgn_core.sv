@@ -70,8 +70,8 @@ module ppu_dprs_rlgn_core
     output logic [EGRESS_COUNT_W-1:0]                  pkts_out,
     output logic                                       mismatch,
     output logic [FINISH_W-1:0]                       finished,
-    output logic [7:0]                                jobs_made,
-    output logic [7:0]                                jobs_sent,
+    output logic [7:0]                                finals_made,
+    output logic [7:0]                                finals_sent,
     output logic [$clog2(PAIRS + 1)-1:0]               drops,
     output logic [$clog2(PAIRS + 1)-1:0]               dp_err
 );
@@ -133,8 +133,8 @@ module ppu_dprs_rlgn_core
       .force_on    (force_on),
       .old_waiting (old_waiting),
       .finished    (finished),
-      .jobs_made   (jobs_made),
-      .jobs_sent   (jobs_sent),
+      .finals_made (finals_made),
+      .finals_sent (finals_sent),
       .drops       (drops),
       .dp_err      (dp_err)
   );
@@ -148,10 +148,10 @@ module ppu_dprs_rlgn_core
 
   always @(posedge clk) begin
     if (rst_n === 1'b1) begin
-      if ($isunknown({pbr_ready, rec_ready, tx_valid, tx_final, pkts_out, mismatch, finished, jobs_made, jobs_sent, old_waiting, drops, dp_err})) begin
+      if ($isunknown({pbr_ready, rec_ready, tx_valid, tx_final, pkts_out, mismatch, finished, finals_made, finals_sent, old_waiting, drops, dp_err})) begin
         if (reports < REPORTS) begin
-          $error("unknown realigner handshake or event: pbr_ready %b rec_ready %b tx_valid %b tx_final %b pkts_out %b mismatch %b finished %b jobs %b %b old_waiting %b drops %b dp_err %b",
-                 pbr_ready, rec_ready, tx_valid, tx_final, pkts_out, mismatch, finished, jobs_made, jobs_sent, old_waiting, drops, dp_err);
+          $error("unknown realigner handshake or event: pbr_ready %b rec_ready %b tx_valid %b tx_final %b pkts_out %b mismatch %b finished %b finals %b %b old_waiting %b drops %b dp_err %b",
+                 pbr_ready, rec_ready, tx_valid, tx_final, pkts_out, mismatch, finished, finals_made, finals_sent, old_waiting, drops, dp_err);
         end
         reports++;
       end

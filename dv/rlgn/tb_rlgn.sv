@@ -26,8 +26,8 @@ module tb_rlgn;
   logic [1:0] drops;
   logic [1:0] dp_err;
   logic [2:0] finished;
-  logic [7:0] jobs_made;
-  logic [7:0] jobs_sent;
+  logic [7:0] finals_made;
+  logic [7:0] finals_sent;
   logic       old_waiting;
   logic [1:0] entered;
   logic       entered_bank;
@@ -53,8 +53,8 @@ module tb_rlgn;
     .lanes        (lanes.mon),
     .dcfg         (dcfg.dprs),
     .finished     (finished),
-    .jobs_made    (jobs_made),
-    .jobs_sent    (jobs_sent),
+    .finals_made  (finals_made),
+    .finals_sent  (finals_sent),
     .old_waiting  (old_waiting),
     .entered      (entered),
     .entered_bank (entered_bank),
@@ -72,8 +72,8 @@ module tb_rlgn;
     .entered_bank (entered_bank),
     .force_on     (force_on),
     .finished     (finished),
-    .jobs_made    (jobs_made),
-    .jobs_sent    (jobs_sent),
+    .finals_made  (finals_made),
+    .finals_sent  (finals_sent),
     .old_waiting  (old_waiting),
     .pkts_out     (pkts_out),
     .mismatch     (mismatch),
@@ -1131,7 +1131,7 @@ module tb_rlgn;
   // The first job of a reset is made with one record in the pairing queue,
   // its buffer packet taken wholly before the record or starting after it.
   // Only ports are watched, so that the netlist run counts the case as well.
-  // jobs_made moves a cycle after the allocation, and no other record is
+  // finals_made moves a cycle after the allocation, and no other record is
   // offered in the phase, so the record count at that point is the queue's.
   int     single_case;  // 0 off, 1 buffer packet first, 2 record first
   int     single_reached[3];
@@ -1163,19 +1163,19 @@ module tb_rlgn;
         end
       end
 
-      if (!first_alloc_done && jobs_made !== 8'd0) begin
+      if (!first_alloc_done && finals_made !== 8'd0) begin
         first_alloc_done = 1'b1;
         if (single_case != 0) begin
           automatic bit order_ok = (single_case == 1) ?
               (first_eop_taken >= 0 && first_eop_taken < first_rec_cycle) :
               (first_rec_cycle >= 0 && first_sop_taken > first_rec_cycle);
-          if (jobs_made === 8'd1 && first_recs == 1 && order_ok) begin
+          if (finals_made === 8'd1 && first_recs == 1 && order_ok) begin
             single_reached[single_case]++;
             $display("single record at the first allocation, buffer packet %s the record: record taken in cycle %0d, buffer packet in cycles %0d to %0d",
                      (single_case == 1) ? "before" : "after", first_rec_cycle, first_sop_taken, first_eop_taken);
           end else begin
-            $error("first allocation with jobs_made %0d after %0d records, record taken in cycle %0d, buffer packet in cycles %0d to %0d",
-                   jobs_made, first_recs, first_rec_cycle, first_sop_taken, first_eop_taken);
+            $error("first allocation with finals_made %0d after %0d records, record taken in cycle %0d, buffer packet in cycles %0d to %0d",
+                   finals_made, first_recs, first_rec_cycle, first_sop_taken, first_eop_taken);
             errors++;
           end
         end
@@ -1471,7 +1471,7 @@ module tb_rlgn;
     start = cycle;
     while ((buffer_first ? first_eop_taken : first_rec_cycle) < 0 && cycle - start < 100) @(posedge clk);
     repeat (8) @(posedge clk);
-    if (jobs_made !== 8'd0) begin
+    if (finals_made !== 8'd0) begin
       $error("a job was made before the %s arrived", buffer_first ? "record" : "buffer packet");
       errors++;
     end

@@ -19,8 +19,8 @@ module ppu_dprs_bank_pnr
 
     // REALIGNER
     input  logic [     2:0] finished,
-    input  logic [     7:0] jobs_made,
-    input  logic [     7:0] jobs_sent,
+    input  logic [     7:0] finals_made,
+    input  logic [     7:0] finals_sent,
     input  logic            old_waiting,
     output logic [     1:0] entered,
     output logic            entered_bank,
@@ -65,8 +65,8 @@ module ppu_dprs_bank_pnr
       .lanes       (lanes.mon),
       .dcfg        (dcfg.dprs),
       .finished    (finished),
-      .jobs_made   (jobs_made),
-      .jobs_sent   (jobs_sent),
+      .finals_made (finals_made),
+      .finals_sent (finals_sent),
       .old_waiting (old_waiting),
       .entered     (entered),
       .entered_bank(entered_bank),

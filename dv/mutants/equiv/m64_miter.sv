@@ -8,8 +8,8 @@ module m64_miter (
     input logic        switch_req,
     input logic        force_req,
     input logic [ 2:0] finished,
-    input logic [ 7:0] jobs_made,
-    input logic [ 7:0] jobs_sent,
+    input logic [ 7:0] finals_made,
+    input logic [ 7:0] finals_sent,
     input logic        old_waiting
 );
 
@@ -35,8 +35,8 @@ module m64_miter (
       .switch_req  (switch_req),
       .force_req   (force_req),
       .finished    (finished),
-      .jobs_made   (jobs_made),
-      .jobs_sent   (jobs_sent),
+      .finals_made (finals_made),
+      .finals_sent (finals_sent),
       .old_waiting (old_waiting),
       .entered     (gold_out[1:0]),
       .entered_bank(gold_out[2]),
@@ -64,8 +64,8 @@ module m64_miter (
       .switch_req  (switch_req),
       .force_req   (force_req),
       .finished    (finished),
-      .jobs_made   (jobs_made),
-      .jobs_sent   (jobs_sent),
+      .finals_made (finals_made),
+      .finals_sent (finals_sent),
       .old_waiting (old_waiting),
       .entered     (gate_out[1:0]),
       .entered_bank(gate_out[2]),
