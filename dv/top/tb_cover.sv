@@ -214,6 +214,23 @@ module tb_cover
     end
   end
 
+  // Copies that pairing made by the request cycle are old. A switch can end
+  // while the held egress still carries one of them, from an earlier offer
+  // of a packet that finished by the discard of its last offer. The copy
+  // counts and the ring of last-offer flags are read inside the realigner
+  // core, because no unit boundary carries them.
+  logic [7:0] old_copies_q;  // copies made by the request cycle
+  logic [7:0] copies_taken;  // copies whose EOP was taken on tx
+  logic       old_earlier_held;
+
+  always_ff @(posedge clk) begin
+    if (bank_pending && !pending_q) old_copies_q <= ppu_top.u_dprs.u_rlgn.u_core.jobs_made_q;
+  end
+
+  assign copies_taken = ppu_top.u_dprs.u_rlgn.u_core.jobs_sent_q - 8'($countones(tx_valid & tx_eop));
+  assign old_earlier_held = |tx_valid && !tx_ready && (old_copies_q - copies_taken - 8'd1) < 8'd127 &&
+                            !ppu_top.u_dprs.u_rlgn.u_core.job_final_q[copies_taken[5:0]];
+
   // RESET
   logic busy_q;
   logic rst_n_q;
@@ -240,7 +257,8 @@ module tb_cover
   c_geneve_opt_zero: cover property (@(posedge clk) rst_n && |geneve_zero);
   c_geneve_opt_max: cover property (@(posedge clk) rst_n && |geneve_max);
   c_mpls_deeper: cover property (@(posedge clk) rst_n && |mpls_deep);
-  c_commit_among_packets: cover property (@(posedge clk) rst_n && commit_issue && lane_occupied ##[1:8] |lane_pkt);
+  c_commit_among_packets: cover property (@(posedge clk) disable iff (!rst_n)
+      commit_issue && lane_occupied ##[1:8] |lane_pkt);
   c_decap_tail1: cover property (@(posedge clk) rst_n && tails > 0 && $changed(tails));
 
   // PARSE ERRORS
@@ -259,7 +277,8 @@ module tb_cover
 
   // CONFIGURATION BANKS
   c_bank_force_taken: cover property (@(posedge clk) rst_n && bank_pending && bank_force);
-  c_bank_mismatch_discard: cover property (@(posedge clk) rst_n && wrong_bank_rtn ##[1:64] ev_dp_err != '0);
+  c_bank_mismatch_discard: cover property (@(posedge clk) disable iff (!rst_n)
+      wrong_bank_rtn ##[1:64] ev_dp_err != '0);
   c_bank_old_write_refused: cover property (@(posedge clk) rst_n && old_write_refused);
   c_bank_live_commit_pending: cover property (@(posedge clk)
       rst_n && bank_pending && commit_issue && slot.bank == bank_active);
@@ -268,6 +287,8 @@ module tb_cover
   c_bank_parity_standby_commit: cover property (@(posedge clk)
       rst_n && commit_issue && slot.bad_parity && slot.bank != bank_active);
   c_bank_parity_old_phv: cover property (@(posedge clk) rst_n && |old_parity_phv);
+  c_bank_end_earlier_held: cover property (@(posedge clk)
+      rst_n && rst_n_q && pending_q && !bank_pending && old_earlier_held);
 
   // BUS FAULTS
   c_fault_data_idle: cover property (@(posedge clk) rst_n && ev_bus_idle_data != '0);
