@@ -38,7 +38,7 @@ void BankModel::force_taken(int64_t cycle) {
 
 // LANES
 size_t BankModel::enter(int64_t cycle) {
-  entries_.push_back({cycle, -1, -1});
+  entries_.push_back({cycle, -1, -1, -1});
   return entries_.size() - 1;
 }
 
@@ -53,8 +53,19 @@ int BankModel::bank_of_entry(size_t n) const {
 // FINISH
 void BankModel::finish(size_t n, int64_t first, int64_t last) {
   if (n >= entries_.size()) return;
-  entries_[n].finish_first = first;
-  entries_[n].finish_last = std::max(first, last);
+  Entry &e = entries_[n];
+  e.finish_first = first;
+  e.finish_last = std::max(first, last);
+  if (e.seen >= first) e.finish_last = std::min(e.finish_last, e.seen);
+}
+
+bool BankModel::finish_by(size_t n, int64_t cycle) {
+  if (!finished(n)) return false;
+  Entry &e = entries_[n];
+  if (cycle < e.finish_first) return false;
+  e.seen = e.seen < 0 ? cycle : std::min(e.seen, cycle);
+  e.finish_last = std::min(e.finish_last, e.seen);
+  return true;
 }
 
 // PENDING SWITCH

@@ -46,6 +46,9 @@ class BankModel {
   // FINISH
   // Entry n finished no earlier than first and no later than last.
   void finish(size_t n, int64_t first, int64_t last);
+  // The ports show that entry n finished by this cycle, which keeps its
+  // finish no later than that from now on. False before its first cycle.
+  bool finish_by(size_t n, int64_t cycle);
   bool finished(size_t n) const { return n < entries_.size() && entries_[n].finish_last >= 0; }
 
   // PENDING SWITCH
@@ -65,6 +68,7 @@ class BankModel {
     int64_t cycle;
     int64_t finish_first;
     int64_t finish_last;
+    int64_t seen;           // finished by this cycle as the ports show, -1 when not known
   };
   struct Switch {
     int64_t request;

@@ -471,13 +471,17 @@ int packet_bank(Packet &packet) {
 
 bool no_return(const Packet &packet) { return packet.fault == kFaultWithhold || packet.fault == kFaultWrongId; }
 
-// A packet discarded at pairing finishes between the first offer of its
-// buffer SOP and the take of its buffer EOP, and with a paired return no
-// earlier than the return is taken.
-// Pairing waits without a time limit, so a packet left without a return
-// stays at pairing, even when read whole, until a later return is there
-// (between that return's first offer and its take) or a forced end
-// discards it (once the force takes effect).
+// Bounds of Pairing and resynchronisation in the interface specification
+constexpr int64_t kReturnToHead = 43;
+constexpr int64_t kOfferToHead = 11;
+
+// A packet discarded at pairing finishes no earlier than the first offer of
+// its buffer SOP, and with a paired return no earlier than the return is
+// taken. Pairing waits without a time limit, so a packet left without a
+// return stays at pairing, even when read whole, until a later return is
+// there (from that return's first offer) or a forced end discards it (once
+// the force takes effect). The return and the offer can take up to the
+// pairing head bounds after their takes to meet there.
 void settle(Packet &packet) {
   if (packet.finished || packet.lane_index < 0 || !packet.phv_seen || packet.expect_egress || packet.cut) return;
   if (packet.pbr_eop_cycle < 0) return;
@@ -490,7 +494,7 @@ void settle(Packet &packet) {
   int64_t after = paired ? packet.rtn_cycle : lost ? packet.resync_offer : packet.force_cycle;
   int64_t until = paired ? packet.rtn_cycle : lost ? packet.resync_cycle : packet.force_cycle;
   first = std::max(first, after);
-  last = std::max(last, until);
+  last = packet.force_discarded ? std::max(last, until) : std::max(last + kOfferToHead, until + kReturnToHead);
   bench.banks.finish(static_cast<size_t>(packet.lane_index), first, last);
   packet.finished = true;
 }
@@ -1153,7 +1157,9 @@ void plan_returns(uint32_t seq, const Phv &delivered) {
 // A packet finishes at its last offer: when the copy paired with it has
 // left, or when that offer is discarded or its copy sends nothing.
 // A forced discard is decided up to an offer bound after it may have
-// happened, so it gives the earliest cycle as well.
+// happened, so it gives the earliest cycle as well. Any other is decided
+// as the return is taken or the offer is named, and the return and the
+// offer can take up to the pairing head bounds to meet at the head.
 void mc_discard_finish(Packet &whole, int64_t cycle, int64_t earliest = -1) {
   whole.mc_discard_finish = true;
   whole.mc_decided = std::max(whole.mc_decided, cycle);
@@ -1161,7 +1167,9 @@ void mc_discard_finish(Packet &whole, int64_t cycle, int64_t earliest = -1) {
   if (whole.last_offer_end < 0 || whole.lane_index < 0) return;
   int64_t first = std::max(whole.last_offer_cycle >= 0 ? whole.last_offer_cycle : whole.last_offer_end,
                            whole.mc_earliest >= 0 ? std::min(whole.mc_earliest, whole.mc_decided) : whole.mc_decided);
-  int64_t last = std::max(whole.last_offer_end, whole.mc_decided);
+  int64_t last = whole.mc_earliest >= 0
+                     ? std::max(whole.last_offer_end, whole.mc_decided)
+                     : std::max(whole.last_offer_end + kOfferToHead, whole.mc_decided + kReturnToHead);
   bench.banks.finish(static_cast<size_t>(whole.lane_index), first, last);
   whole.mc_discard_finish = false;
 }
@@ -1179,9 +1187,6 @@ bool mc_old_bank(int64_t seq) {
 // discarded against a newer offer. Such a copy stays open in the egress
 // queue until the egress shows which, and an open finish keeps the switch
 // end unknown until then.
-// Bounds of Pairing and resynchronisation in the interface specification
-constexpr int64_t kReturnToHead = 43;
-constexpr int64_t kOfferToHead = 11;
 constexpr int64_t kOpenFinish = INT64_MAX / 4;
 
 bool force_either(const Packet &copy) {
@@ -1277,7 +1282,10 @@ void force_close(const uint8_t *segment, int length, int port, int64_t cycle) {
   }
 }
 
+// Pairing takes at least a cycle for each offer it discards, so forced
+// discards decided together end one cycle apart.
 void mc_events(int64_t cycle) {
+  int64_t forced_before = 0;
   for (const ppu::McEvent &event : bench.model.take_events()) {
     if (!bench.config.mc) continue;
     if (event.kind == ppu::kMcPaired || event.kind == ppu::kMcRecordDiscard) {
@@ -1330,7 +1338,8 @@ void mc_events(int64_t cycle) {
       Packet *whole = packet_by_sequence(static_cast<uint32_t>(event.seq));
       bool forced = event.take >= 0 && bench.banks.forcing(cycle) && mc_old_bank(event.seq);
       int64_t earliest = forced ? std::max(event.take, bench.banks.force_start()) : -1;
-      if (whole && event.last) mc_discard_finish(*whole, cycle, earliest);
+      if (whole && event.last) mc_discard_finish(*whole, cycle + forced_before, earliest);
+      if (forced) forced_before++;
     }
   }
 }
@@ -3316,6 +3325,25 @@ int tb_bank_status(long long cycle, int status) {
              expected);
       bench.failures++;
     }
+  }
+  fflush(stdout);
+  return bench.failures - before;
+}
+
+// The ports show that the packet of this ID finished by this cycle, from
+// an interrupt or counter that its last discard moves. A cycle before the
+// model's earliest finish, or a packet the model has not finished, fails.
+int tb_bank_finish_seen(unsigned int id, long long cycle) {
+  int before = bench.failures;
+  Packet *packet = packet_by_sequence(recent_sequence(id));
+  if (!packet || packet->lane_index < 0) return 0;
+  size_t entry = static_cast<size_t>(packet->lane_index);
+  if (!bench.banks.finished(entry)) {
+    printf("packet of ID %u finished by cycle %lld at the ports, the model has no finish for it\n", id, cycle);
+    bench.failures++;
+  } else if (!bench.banks.finish_by(entry, cycle)) {
+    printf("packet of ID %u finished by cycle %lld at the ports, the model's earliest finish is later\n", id, cycle);
+    bench.failures++;
   }
   fflush(stdout);
   return bench.failures - before;
