@@ -24,7 +24,7 @@ COVERAGE_RUNS ?= bank_c1_short:1 top_soak:1 bank_switch_line64:1 top_ptp_edit:1 
     top_int_latency:1 top_int_regs:1 top_int_hold:1 top_int_arith:1 \
     top_mc_mix:1 top_mc_rate:1 top_mc_latency:1 top_mc_time:1 top_mc_ptp:1
 COVERAGE_RUNS += top_mc_malformed:1 top_mc_bank:1 top_mc_reset:1 top_mc_m2:1 top_mc_m3:1 top_mc_m4:1 \
-    top_mc_scapy:1 top_mc_scapy_tunnel:1 bank_force_engines:1
+    top_mc_scapy:1 top_mc_scapy_tunnel:1 bank_force_engines:1 bank_switch_discard:1
 # Runs at a time: a top-level run holds about 0.4 GB, and the builds are
 # held to memory by TEST_BUILD_JOBS and TEST_BUILDS (tools/tools.mk)
 COVERAGE_JOBS ?= $(call fit_jobs,$(NPROC),0,400)

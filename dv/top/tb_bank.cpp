@@ -270,14 +270,15 @@ bool bank_scenario(const std::string &test, int seed, int count, Config &config,
     std::vector<Packet> tail;
     line64_frames(tail, 20, rng);
     packets.insert(packets.end(), tail.begin(), tail.end());
-  } else if (test == "bank_force_engines") {
-    // unicast packets of 60 to 200 bytes, returned unedited
+  } else if (test == "bank_force_engines" || test == "bank_switch_discard") {
+    // unicast packets of 60 to 200 bytes (120 for the discard scenes), returned unedited
+    uint32_t longest = test == "bank_switch_discard" ? 120 : 200;
     config.mc = true;
     config.mc_port_percent = 0;
     config.need_capture = false;
     for (int i = 0; i < (count > 0 ? count : 600); i++) {
-      packets.push_back(build_udp(60 + rng.below(141), static_cast<uint32_t>(i), static_cast<int>(rng.below(2)),
-                                  rng.chance(30)));
+      packets.push_back(build_udp(60 + rng.below(longest - 59), static_cast<uint32_t>(i),
+                                  static_cast<int>(rng.below(2)), rng.chance(30)));
       Packet &packet = packets.back();
       packet.name = "force-" + std::to_string(i);
       packet.port = static_cast<uint8_t>(rng.below(256));

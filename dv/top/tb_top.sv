@@ -1354,6 +1354,7 @@ module tb_top
   // MULTICAST ERROR TESTS
   `include "test_mc_err.svh"
   `include "test_bank_force.svh"
+  `include "test_bank_discard.svh"
 
   initial begin
     rst_n          = 1'b0;
@@ -1408,6 +1409,7 @@ module tb_top
       // multicast error tests
       "mc_malformed", "mc_bank", "mc_reset", "mc_m1", "mc_m2", "mc_m3", "mc_m4": test_mc_err();
       "bank_force_engines": test_bank_force();
+      "bank_switch_discard": test_bank_discard();
       default:  $fatal(1, "no test named %s", test_name);
     endcase
   end
