@@ -247,10 +247,11 @@
     if (model_last < 0 || model_last >= final_cycle)
       fail($sformatf("%s: the model's end of the switch (%0d) does not judge the read at cycle %0d", what, model_last,
                      final_cycle));
-    $display({"%s: P of %0d bytes, last offer taken at %0d, request at %0d, %s %0d, irq at %0d, ",
-              "last discard by %0d, STATUS low from %0d, %h at %0d"}, what, discard_length, discard_last_take, request,
-             forced ? "force in effect from" : "Q's return taken at", forced ? effect : discard_next_accept,
-             discard_irq, finished_by, low_cycle, status, final_cycle);
+    $display("%s: P of %0d bytes, last offer taken at %0d, request at %0d, %s %0d", what, discard_length,
+             discard_last_take, request, forced ? "force in effect from" : "Q's return taken at",
+             forced ? effect : discard_next_accept);
+    $display("%s: irq at %0d, last discard by %0d, STATUS low from %0d, %h at %0d", what, discard_irq, finished_by,
+             low_cycle, status, final_cycle);
 
     // RELEASE
     @(negedge clk);
