@@ -7,7 +7,12 @@ packet header vector (PHV), and rebuilds each packet from the PHV returned
 by the match-action pipeline and the packet held in an external buffer. One
 333 MHz clock drives the whole block, with ASAP7 as the reference PDK.
 
-This is release 1.6. It adds multicast copies. The match-action pipeline
+This is release 1.6.1. A bank switch now ends when the copies of the old
+bank's last offers have left, so a packet that finishes by the discard of
+its last offer no longer holds the switch while a copy of one of its
+earlier offers waits on the egress. The egress register sums the time
+fields of the beat it presents a cycle ahead, which meets the clock with
+ideal clocks again. Release 1.6 added multicast copies. The match-action pipeline
 can return up to 16 PHVs for one packet, one for each copy, each with its
 own edits, and the deparser sends every kept copy as a packet of its own,
 its header region rebuilt from its own return and its body read again from
@@ -105,9 +110,9 @@ Test command: `make lint test elab coverage formal mutants`
 | `make test` | The CI seeds of `dv/tests.list` under the simulator (`ci=` of each line: the unit tests, the 11-stage pair, `top_smoke`, `bank_switch_mix`, `top_ptp_hold` and `top_int_hold`), closing with `N passed, M failed`, after the self-tests of the INT egress stack check (`dv/gen/check_int.py`) and the multicast copy check (`dv/gen/check_mc.py`). A test can set a top parameter (`param=STAGES=11`), and each parameter set gets a model build of its own |
 | `make regress` | Every test that CI runs on fewer seeds than listed, or not at all, on all its seeds under the simulator, through the same runner (not part of CI, run before a release) |
 | `make elab` | Synthesis reads the whole design and refuses latches, loops, undriven and multiply driven nets |
-| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover points, from one seed of 67 top-level tests under Verilator (`dv/coverage.mk`, exclusions in `dv/coverage_exclude.txt`). Each run is judged as a test too, and these are the CI runs of the tests marked `ci=coverage` |
+| `make coverage` | Line and branch coverage of `rtl/` and the test plan's cover points, from one seed of 68 top-level tests under Verilator (`dv/coverage.mk`, exclusions in `dv/coverage_exclude.txt`). Each run is judged as a test too, and these are the CI runs of the tests marked `ci=coverage` |
 | `make formal` | SymbiYosys proofs of the header queue, the register port's AXI4-Lite side, the realigner core at two sizes, the deparser pairing with copies, the bank of each packet and across the ID wrap at small sizes, the packet buffer command unit, and the PTP and INT checksum shortcuts over all inputs, and a structural check of the register port (`dv/formal`) |
-| `make mutants` | The 68 RTL mutants of `dv/mutants/mutants.tsv`, each in a copy of the tree against its named test |
+| `make mutants` | The 73 RTL mutants of `dv/mutants/mutants.tsv`, each in a copy of the tree against its named test |
 | `make load` | The 20,000-packet throughput runs and the long bank runs of `dv/top/load.list` (not part of CI) |
 | `make synth` | Synthesis of the whole block at the slow corner (not part of CI) |
 | `make synth-unit UNIT=name` | Synthesis of one unit at the slow corner (not part of CI) |
@@ -140,7 +145,7 @@ the remaining seeds, the two 20,000-packet line-rate runs, the multicast ID wrap
 | `cfg_stages` | `make test`, seed 1 | 1 to 3 |
 | `rlgn` | `make test`, seed 1 | 1 to 4 |
 | `rlgn_randinit` | `make test`, seed 5 | 5, 6 |
-| `rlgn_switch_discard` | `make test`, seed 1, a listed known issue | 1 |
+| `rlgn_switch_discard` | `make test`, seed 1 | 1 |
 | `model_selftest` | `make test`, seed 1 | 1 to 3 |
 | `lane` | `make test`, seed 1 | 1, 2 |
 | `lane4` | `make test`, seed 1 | 1 to 3 |
@@ -184,6 +189,8 @@ the remaining seeds, the two 20,000-packet line-rate runs, the multicast ID wrap
 | `bank_regs` | `make coverage` (Verilator), seed 1 | 1, 2 |
 | `bank_reset` | `make coverage` (Verilator), seed 1 | 1, 2 |
 | `bank_switch_end` | `make coverage` (Verilator), seed 1 | 1 |
+| `bank_switch_discard` | `make coverage` (Verilator), seed 1 | 1, 2 |
+| `bank_switch_discard_s11` | not in CI | 1 |
 | `bank_force_engines` | `make coverage` (Verilator), seed 1 | 1 to 4 |
 | `bank_force_engines_s11` | not in CI | 1 |
 | `top_ptp_mix` | `make coverage` (Verilator), seed 1 | 1 |
@@ -229,12 +236,10 @@ figures are from the synthesis tool's own timing before placement, with the
 constraints in `syn/ppu.sdc`. `make regress`, `make load`, `make synth`,
 `make gates`, `make gates-units`, `make eq-unit`, `make pnr-unit` and
 `make formal-long` run by hand and are not part of CI. Figures of release
-1.6 were taken on 2026-12-22. `make synth` and `make gates` ran again on
-2026-12-23 on the current synthesized RTL, which is release 1.6's with the
-egress register change of the known issues. The bound checkers, the tests
-and the specification changed after that, the synthesized RTL did not.
-`make regress` and `make load` ran whole on the same day and RTL, and the
-rows that cite them hold for those runs.
+1.6 were taken on 2026-12-22. The figures of release 1.6.1 were taken on
+2026-12-23 on its own RTL: `make synth`, `make gates`, `make gates-units`,
+the layout of the bank unit and the equivalence of the realigner core,
+and the runs of `make regress` and `make load` that the rows below cite.
 Rows that name an earlier release
 are from tests that were not run again on this one. The layout runs are listed with their
 dates and RTL under Layout below.
@@ -255,9 +260,9 @@ dates and RTL under Layout below.
 | Four Syncs in one receive beat and in one egress beat, every order of receive times | four times | all 24 orders seen, beats with four updated SOPs | `make coverage` (`top_ptp_beat`) |
 | 400 Gb/s with a PTP update in every segment, 20,000 packets, egress paced at 400 Gb/s | the throughput rule of the specification | no short run, 1.001 of 400 Gb/s over 11,584 owed cycles, 20,000 updates equal to the model, SOPs in segments 0 to 3 about 5,000 each | `make load` (`top_ptp_rate_load`), short form `make coverage` (`top_ptp_rate`) |
 | PTP registers, `ts` wrap, negative delay, writes under traffic, resets of five cycles and of one cycle with a PTP frame waiting and a register read in the first cycle after each, `ptp` with no or a short slot, with drop and with a deparse error, bank switch between programs with and without a PTP slot | the outcomes of the specification | as specified, `PTP_MISSED` counted | `make coverage` (`top_ptp_regs`, `top_ptp_reset`, `top_ptp_edit`) |
-| Line coverage of `rtl/` | 90% | 98.7% (1,344 of 1,362 Verilator line points over 67 runs; bound checkers, RAM models and 3 listed exclusions left out) | `make coverage` |
+| Line coverage of `rtl/` | 90% | 98.7% (1,344 of 1,362 Verilator line points over 68 runs, 2026-12-23, release 1.6.1; bound checkers, RAM models and 3 listed exclusions left out) | `make coverage` |
 | Branch coverage of `rtl/` | 90% | 93.4% (1,483 of 1,588). The unit benches left the coverage set to save CI time, and release 1.1's 96.7% included them | `make coverage` |
-| Test plan cover points | every one hit | 173 of 173 hit, among them the 23 multicast cases (groups of 1, 2 and 16, two commands in a cycle, a group split across return cycles, `pbr_last` with the egress held, releases at force-complete), the bank, PTP and INT cases, the 38 PTP and 18 INT arithmetic corners and the 8 parity meetings | `make coverage` |
+| Test plan cover points | every one hit | 174 of 174 hit (2026-12-23, release 1.6.1), among them the switch end with an earlier offer's copy held on the egress, the 23 multicast cases (groups of 1, 2 and 16, two commands in a cycle, a group split across return cycles, `pbr_last` with the egress held, releases at force-complete), the bank, PTP and INT cases, the 38 PTP and 18 INT arithmetic corners and the 8 parity meetings | `make coverage` |
 | PTP correction arithmetic corners: the carry of the wire-time add into the field's upper words, the field's word sum at multiples of 0xFFFF, the checksum word at 0x0000 and 0xFFFF on IPv4 and IPv6 UDP | equal to the model, every corner reached | equal on every updated frame, tshark clean, all 38 corners reached on seeds 1 and 2 under both simulators | `make coverage` (`top_ptp_arith`), `make regress` (seed 2) |
 | INT hop latency, egress timestamp and checksum against the model: transit and source hops over UDP and TCP, IPv4 and IPv6, plain and in VXLAN and GENEVE, with 0 to 4 earlier hops | equal, the stack as INT-MD gives it, tshark clean | equal on every written field, outer and inner checksums adjusted; the egress stacks dissected with the project's INT layers show this hop on top, earlier hops unchanged and lengths and hop counts right, on seeds 1 and 2 | `make coverage` (`top_int_mix`), `make regress` (seed 2) |
 | The I2 packet of the design review (VXLAN over IPv6 with a non-zero outer UDP checksum, inner IPv6 UDP checksum zero, transit hop asking for the hop latency) | the outer checksum adjusted, fields equal to the model, tshark clean | as stated, for the latency, the timestamp and both | `make coverage` (`top_int_i2`) |
@@ -286,18 +291,19 @@ dates and RTL under Layout below.
 | C3: bad TCAM word in bank 0 above the match, switch under 64-byte traffic | every bank-0 PHV with the parity code, no bank-1 PHV | 262 of 262 bank-0 PHVs with the code, none of bank 1, PARITY_INFO names bank 0 | `make coverage` (`bank_c3`) |
 | Bank edges (queue discards at the switch, returns naming the wrong bank, drops and deparse errors on both sides, live commit while pending, readback of both banks, refused requests, resets of seven cycles and of one cycle while a switch is pending, a register read in the first cycle after each) | the outcomes of the specification | as specified | `make coverage` (`bank_hq`, `bank_returns`, `bank_regs`, `bank_reset`), `make load` (`bank_wrap`) |
 | End of a switch with the last old-bank packet paired together with two new-bank packets and the egress held on them | within 64 cycles of the last old finish | 5 cycles after the last old packet's last segment (release 1.1's RTL: 413 cycles) | `make coverage` (`bank_switch_end`) |
-| RTL mutants, 30 drawn in release 1.0, 10 drawn from the lines the banks changed, 10 from the lines the PTP feature changed, 10 from the lines in-band telemetry changed and 10 from the lines multicast copies changed, half of each draw in control logic | every one killed, proved equivalent or waived (at most two) | 68 in the table: 60 killed, 5 proved equivalent, 2 waived and 1 (m62) surviving as a listed known issue, so the criterion is not met for that row. Of the multicast draw (m61 to m70), seven are killed by the realigner and header unit benches and their checkers (m63 by a bench phase added for it), m64 and m68 are proved equivalent by miters (`dv/mutants/equiv`), and m62 survives (see the known issues). The multicast change moved rows m04, m07, m11, m31, m35, m37, m38, m39, m43, m44, m45, m46 and m47 to their new lines with the same fault, and only the spacing of m47's text changed | `make mutants` |
-| Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met with ideal clocks, and by the layout estimate with 150 ps to spare | met with ideal clocks by +144.9 ps (TNS 0), the worst path from the egress register's registered `ts` into its checksum (`u_ptp.csum_now`), and by the layout estimate with +449 ps, the worst path there in the header engine's template unit (2026-12-23, current RTL). Release 1.6 before the egress register change: -10.3 ps (TNS -30.3 ps) and +405 ps. Synthesis aims at 0.90 of the period (see `tools/README.rst`) | `make synth` |
-| Stage loop paths (c0 shift, c2 match with the bank select, c3 next offset) | 3.0 ns met | +813.8, +943.5 and +774.5 ps; the header engines +261.5 ps (2026-12-23, current RTL; release 1.6: +840.2, +1038.2 and +825.9 ps, checksum terms +228.6 ps) | `make synth` |
-| Size | none | 4,554,474 cells, 977,512 registers, 801,690 um2 including the RAM macros (2026-12-23, current RTL), against release 1.6's 4,504,105 cells, 976,941 registers and 798,622 um2 before the egress register change. Peak memory of the run 14.6 GB, 504 CPU s | `make synth` |
-| Control outputs after reset from an unknown state | every one known | every valid and ready, the AXI response valids and codes, `pbc_valid` and `irq` known on each of the 300 cycles after an 8-cycle reset, with every input of the top driven and checked known, and a register read and a write offered in the first cycle, on the RTL and on the 12-stage netlist of `make synth` above (2026-12-23). A copy of the RTL whose `pbc_valid` has no reset fails the RTL run, and a netlist copy whose `pbc_valid` flops hold their own value fails the netlist run | `make gates-reset-rtl`, `make gates-reset` |
-| Gate-level smoke test, 12 stages | passes | passes on seeds 1 and 2 with the netlist of `make synth` above (2026-12-23), 120 packets each, every PHV, read command and egress packet equal to the model, lane latency 55 cycles, deparser latency 25 cycles, no unknown handshake or field of a valid segment. 66 to 81 s and 8.0 to 9.4 GB a seed | `make gates-smoke` |
-| Realigner core and header unit netlists from an unknown state | pass | pass in their unit testbenches on seeds 1 and 2 on this release's RTL (2026-12-21, netlists at the synthesis aim of 0.90: 884,099 and 1,003,856 cells), with no unknown value on a handshake or valid field, the realigner reaching a single record at the first allocation with the buffer packet before and after it | `make gates-units` |
+| End of a switch whose last old-bank packet finishes by the discard of its last offer while a copy of an earlier offer waits on the held egress: resynchronisation discards and force-complete, groups of 2 and 4 offers with 1 to 3 returns, 18 scenes a run | `STATUS` bit 2 low and `IRQ_STATUS` bit 6 set within 64 cycles of the discard, judged from the rise of `irq` with only the mismatch interrupt enabled, or from `MAU_MISMATCH` when several offers are discarded | `STATUS` bit 2 read low 3 to 5 cycles after the latest discard the ports show, in all 18 scenes on seed 1 (2026-12-23, release 1.6.1), with the earlier copy still held. On release 1.6's RTL the switch stayed pending until the copy left (`STATUS` 0x1C 66 cycles after `irq` rose) | `make coverage` (`bank_switch_discard`), `make regress` (seed 2, `bank_switch_discard_s11`) |
+| RTL mutants, 30 drawn in release 1.0, 10 drawn from the lines the banks changed, 10 from the lines the PTP feature changed, 10 from the lines in-band telemetry changed, 10 from the lines multicast copies changed and 5 from the lines the switch end change of release 1.6.1 changed, half of each draw in control logic | every one killed, proved equivalent or waived (at most two) | 73 in the table: 65 killed, 6 proved equivalent and 2 waived. The switch end draw (m71 to m75) has control rows only, because none of its changed data lines fits an operator, and all five are killed by bound checkers (`a_finals_sent`, `a_end_at_zero`, `a_finish_once_at_last`, `a_finals_sent_taken`, `a_end_bound`). m62 is proved equivalent by a miter that cuts out the realigner core and the egress register and proves the core's final-on-valid rule in the same task, and m64 and m68 by miters with stated invariants (`dv/mutants/equiv`). Of the multicast draw (m61 to m70), seven are killed by the realigner and header unit benches and their checkers (m63 by a bench phase added for it) | `make mutants` |
+| Whole block at 333 MHz, ASAP7 slow corner | 3.0 ns met with ideal clocks, and by the layout estimate with 150 ps to spare | met with ideal clocks by +86.0 ps (TNS 0), the worst path from the egress register's registered `ts` into its checksum (`u_ptp.csum_now`), and by the layout estimate with +387 ps, the worst path there in header engine 0's checksum unit (2026-12-23, release 1.6.1). Release 1.6: -10.3 ps (TNS -30.3 ps) and +405 ps. The RTL before the switch end change gave +144.9 and +449 ps on the same paths (see the known issues). Synthesis aims at 0.90 of the period (see `tools/README.rst`) | `make synth` |
+| Stage loop paths (c0 shift, c2 match with the bank select, c3 next offset) | 3.0 ns met | +807.3, +906.9 and +746.6 ps; the header engines +144.5 ps, the parser's checksum terms +401.5 ps (2026-12-23, release 1.6.1; release 1.6: +840.2, +1038.2 and +825.9 ps, header engine checksum terms +228.6 ps) | `make synth` |
+| Size | none | 4,548,420 cells, 977,520 registers, 801,382 um2 including the RAM macros (2026-12-23, release 1.6.1), against release 1.6's 4,504,105 cells, 976,941 registers and 798,622 um2. Peak memory of the run 14.4 GB, 1,136 CPU s by the synthesis log, 10.5 minutes | `make synth` |
+| Control outputs after reset from an unknown state | every one known | every valid and ready, the AXI response valids and codes, `pbc_valid` and `irq` known on each of the 300 cycles after an 8-cycle reset, with every input of the top driven and checked known, and a register read and a write offered in the first cycle, on the RTL and on the 12-stage netlist of `make synth` above (2026-12-23, release 1.6.1). A copy of the RTL whose `pbc_valid` has no reset fails the RTL run, and a netlist copy whose `pbc_valid` flops hold their own value fails the netlist run | `make gates-reset-rtl`, `make gates-reset` |
+| Gate-level smoke test, 12 stages | passes | passes on seeds 1 and 2 with the netlist of `make synth` above (2026-12-23, release 1.6.1), 120 packets each with a bank switch, every PHV, read command and egress packet equal to the model, lane latency 55 cycles, deparser latency 25 cycles, no unknown handshake or field of a valid segment. 115 to 117 s and 8.9 to 9.0 GB a seed | `make gates-smoke` |
+| Realigner core and header unit netlists from an unknown state | pass | pass in their unit testbenches on seeds 1 and 2: the realigner core on release 1.6.1 (2026-12-23, 882,704 cells at the synthesis aim of 0.90, `finals_made` and `finals_sent` known on every cycle), the header unit on release 1.6's RTL (2026-12-21, 1,003,856 cells), with no unknown value on a handshake or valid field, the realigner reaching a single record at the first allocation with the buffer packet before and after it | `make gates-units` |
 | Register commit or readback naming a stage that is not built, 4-stage build | SLVERR and no slot | SLVERR and no slot for stages 4 to 15 on every table but the start entry | `make test` (`cfg_stages`) |
 | Whole block at 11 stages, the fewest the fixed parse graph allows | passes | passes on seed 1 in CI (release 1.1: seeds 1 and 2 under both simulators), lane entry to PHV valid 51 cycles | `make test` (`top_smoke_s11`, `top_errors_s11`), `make regress` (seed 2) |
 | Soak with every stress at once (sizes 64 to 9,216 bytes, packet sets, receive errors, bus faults, egress ready dropped, match-action delays and edits, register reads, deparse bank switches, one or two resets, one of them a single cycle) | no data corruption or hang | none on seeds 1 to 3 on this release. Release 1.1: none on seeds 1 to 8 (1,500 packets each), and before its last deparser changes none on seeds 9 to 16, on 20,000 packets (seed 1) and on 3 seeds under Verilator | `make coverage` (`top_soak`), `make regress` (seeds 1 to 3) |
 | Requests that meet on one register, counter or bank (the table of the specification) | the stated outcome | as stated, including parity at commit and on short and wide actions, discarded dropped returns, pairing waits of 5,000 cycles and a bank switch with returns in flight | `make coverage` (`top_collide_*`) |
-| Deparser netlists equal to their RTL after synthesis | equal | equal on this release's RTL (2026-12-21, netlists built at the whole-period aim): the realigner's store unit (231 s), output unit (37 s) and plan unit (4 s), and the realigner core with those three as black boxes, its pairing stage included (117 s, 194,422 cells), and the header engine's template, region and checksum units. `ppu_dprs_rlgn` (core boxed), `ppu_dprs_hdr` (engines boxed, pulse guard off) and `ppu_dprs` were proved on release 1.3's RTL, and `ppu_dprs_cmp` and `ppu_csum_upd` on earlier RTL. Every laid-out unit's routed netlist is proved by `make pnr-unit` | `make eq-unit`, `make pnr-unit` |
+| Deparser netlists equal to their RTL after synthesis | equal | equal: the realigner core with its store, output and plan units as black boxes, its pairing stage included, on release 1.6.1 (2026-12-23, 64 s, 198,359 cells at the 0.90 aim). On release 1.6's RTL (2026-12-21, netlists built at the whole-period aim): the realigner's store unit (231 s), output unit (37 s) and plan unit (4 s), and the header engine's template, region and checksum units. `ppu_dprs_rlgn` (core boxed), `ppu_dprs_hdr` (engines boxed, pulse guard off) and `ppu_dprs` were proved on release 1.3's RTL, and `ppu_dprs_cmp` and `ppu_csum_upd` on earlier RTL. Every laid-out unit's routed netlist is proved by `make pnr-unit` | `make eq-unit`, `make pnr-unit` |
 
 ### Formal proofs
 
@@ -428,12 +434,15 @@ on release 1.5's RTL (release 1.6 changed none of the three units' files) only i
 joined layout of the store, plan and output units, which stands for it at
 the 0.90 aim. Release 1.6 laid out the new command unit and the deparser's
 bank unit (through a wrapper with plain ports) and the pairing stage again
-(see its row). Of the block's 976,941 register bits, 976,785 (99.98%) lie
-in units of this table, counted by instance path on the netlist of
+(see its row). Release 1.6.1 laid out the egress register and the output
+unit after their change, and the bank unit again after the switch end
+change. Of release 1.6's 976,941 register bits, 976,785 (99.98%) lie in
+units of this table, counted by instance path on the netlist of
 `make synth`. The 156 that do not are the header unit's queue pointers and
 the marks' delay line, the realigner core's event counts and last-offer
 ring, the held finals beside the egress register, and the parser's parity
-events.
+events. Release 1.6.1 adds the core's two 8-bit counts of last-offer copies
+to them. The count was not repeated on this release's netlist.
 
 | Unit | Cells after layout | WC setup | WC hold | BC setup | BC hold | DRC | Unrouted nets | Equivalent | Run |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -450,9 +459,9 @@ events.
 | `ppu_dprs_rlgn_skid_pnr` (skid buffer) | 37,644 | +1872.45 ps | +44.06 ps | +2100.49 ps | +9.83 ps | 0 | 0 | yes | 2026-12-21, release 1.3 RTL, unchanged |
 | `ppu_dprs_rlgn_store` (store unit, 720 by 400 um) | 861,065 | +199.03 ps | +14.76 ps | +870.11 ps | +1.99 ps | 0 | 0 | yes | 2026-12-21, release 1.4 RTL at the whole-period aim, before the wider time job |
 | `ppu_dprs_rlgn_spo_pnr` (store, plan and output units joined, 1,100 by 340 um, 30 ps hold margin) | 1,054,590 | +414.67 ps | +17.05 ps | +1291.83 ps | +1.96 ps | 0 | 0 | yes | 2026-12-22, this release |
-| `ppu_dprs_rlgn_output` (output unit) | 113,110 | +501.51 ps | +20.05 ps | +1560.76 ps | +6.64 ps | 0 | 0 | yes | 2026-12-21, this release (release 1.4: 105,622 cells, WC +535.57/+23.02 ps, BC +1525.68/+5.82 ps) |
+| `ppu_dprs_rlgn_output` (output unit) | 117,152 | +532.54 ps | +26.76 ps | +1520.92 ps | +8.50 ps | 0 | 0 | yes | 2026-12-22, this release's RTL of the unit, after the egress register change (release 1.6: 113,110 cells, WC +501.51/+20.05 ps, BC +1560.76/+6.64 ps) |
 | `ppu_dprs_rlgn_plan` (plan unit) | 2,865 | +1205.23 ps | +32.10 ps | +1797.07 ps | +9.27 ps | 0 | 0 | yes | 2026-12-21, release 1.4 RTL, unchanged |
-| `ppu_dprs_ptp` (egress register with the INT sum units) | 100,491 | +319.21 ps | +29.57 ps | +1324.18 ps | +4.78 ps | 0 | 0 | yes | 2026-12-21, this release (release 1.4: 61,911 cells, WC +626.26/+21.84 ps, BC +1432.55/+6.76 ps) |
+| `ppu_dprs_ptp` (egress register with the INT sum units) | 106,159 | +318.20 ps | +13.11 ps | +1350.15 ps | +3.45 ps | 0 | 0 | yes | 2026-12-22, this release's RTL of the unit, after the egress register change (release 1.6: 100,491 cells, WC +319.21/+29.57 ps, BC +1324.18/+4.78 ps) |
 | `ppu_dprs_eng_csum` (header engine's checksum unit) | 125,087 | +451.10 ps | +48.99 ps | +1432.56 ps | +5.03 ps | 0 | 0 | yes | 2026-12-21, this release |
 | `ppu_dprs_eng_tmpl` (header engine's template unit, 30 ps hold margin) | 347,192 | +293.45 ps | +55.34 ps | +1293.60 ps | +7.77 ps | 0 | 0 | yes | 2026-12-22, this release, second run (the first, with a 10 ps margin, missed BC hold by 6.76 ps) |
 | `ppu_dprs_eng_region` (header engine's region unit) | 225,169 | +847.21 ps | +48.73 ps | +1588.98 ps | +4.19 ps | 0 | 0 | yes | 2026-12-21, this release |
@@ -460,7 +469,7 @@ events.
 | `ppu_parser_entry` (lane entry and start entries) | 44,017 | +1885.40 ps | +31.09 ps | +2107.81 ps | +4.00 ps | 0 | 0 | yes | 2026-12-21, this release |
 | `ppu_parser_end` (lane end) | 71,367 | +1936.37 ps | +6.61 ps | +2122.46 ps | +4.19 ps | 0 | 0 | yes | 2026-12-21, this release |
 | `ppu_dprs_cmd` (packet buffer command unit) | 637 | +979.34 ps | +27.31 ps | +1675.04 ps | +10.40 ps | 0 | 0 | yes | 2026-12-22, this release |
-| `ppu_dprs_bank_pnr` (deparser bank unit, through a wrapper with plain ports) | 661 | +1606.30 ps | +31.14 ps | +2108.36 ps | +8.82 ps | 0 | 0 | yes | 2026-12-22, this release |
+| `ppu_dprs_bank_pnr` (deparser bank unit, through a wrapper with plain ports) | 659 | +1605.59 ps | +31.60 ps | +2104.96 ps | +9.44 ps | 0 | 0 | yes | 2026-12-23, this release, first attempt, 37 s (release 1.6: 661 cells, WC +1606.30/+31.14 ps, BC +2108.36/+8.82 ps) |
 | `ppu_dprs_prog_pnr` (deparse programs, through a wrapper with plain ports) | 81,466 | +944.03 ps | +31.91 ps | +1625.75 ps | +6.88 ps | 0 | 0 | yes | 2026-12-21, release 1.4 RTL of the unit, unchanged |
 
 The pairing stage grew from 194,539 cells after synthesis to 411,853, of
@@ -500,19 +509,23 @@ register into the plan's slot counts. The run took 137 minutes
 
 Layout and timing:
 
+- `make synth` of release 1.6.1 met the clock with ideal clocks by
+  +86.0 ps, 58.9 ps less than the run of 2026-12-23 on the RTL before the
+  switch end change, and its layout estimate fell from +449 to +387 ps.
+  Both worst paths lie in units that change did not touch (the egress
+  register's checksum and header engine 0's checksum unit). Two
+  `make synth-unit` runs of the egress register gave identical netlists,
+  so a unit's synthesis repeats exactly, but the cause of the shift in
+  the whole block, and of its CPU time rising from 504 to 1,136 s, was not
+  traced.
 - The egress register change (the presented beat's time fields summed a
-  cycle ahead) came after release 1.6. `make synth` and `make gates` ran on
-  it (see Measured results), and `make regress` and `make load` did not.
-  The egress register and the output unit were laid out on it
-  (`make pnr-unit`, first attempt, 0 DRC, 0 unrouted, routed netlists
-  equivalent): `ppu_dprs_ptp` 106,159 cells, WC +318.20/+13.11 ps, BC
-  +1350.15/+3.45 ps; `ppu_dprs_rlgn_output` 117,152 cells, WC
-  +532.54/+26.76 ps, BC +1520.92/+8.50 ps (setup/hold). By
-  `make synth-unit` at the 0.90 aim the output unit's layout estimate rose
-  from +6.66 to +166.55 ps, and the egress register's fell from +59.94 to
-  +47.28 ps on its `in_ptp` port path under the 600 ps port budget,
-  because that input now feeds one more set of sum units. The egress
-  register grew by 6,753 cells.
+  cycle ahead) changed the output unit, and the joined layout of the store,
+  plan and output units was not run again on it. By `make synth-unit` at
+  the 0.90 aim the output unit's layout estimate rose from +6.66 to
+  +166.55 ps, and the egress register's fell from +59.94 to +47.28 ps on
+  its `in_ptp` port path under the 600 ps port budget, because that input
+  now feeds one more set of sum units. The egress register grew by 6,753
+  cells, and its BC hold margin is +3.45 ps.
 - The realigner's store unit was laid out on this release's files only
   joined with the plan and output units, and its own row is of release 1.4
   RTL. The whole header engine's row is of release 1.3 RTL. Its three
@@ -586,22 +599,6 @@ Equivalence and gate level:
 
 Configuration banks:
 
-- A switch whose last old-bank packet finishes by the discard of its last
-  offer stays pending while a kept copy of an earlier offer of that packet
-  waits on the egress, and a force-complete does not end it, so it can end
-  far later than the 64 cycles after that finish that the specification
-  gives. The bank unit counts every kept copy paired up to the last old
-  packet, not only copies of last offers, and the bank checker counts them
-  the same way, so no assertion fires. No data goes wrong, but `STATUS`
-  bit 2 stays set, `IRQ_STATUS` bit 6 is late, and a switch request, a
-  commit to the old bank or a deparse program write ends with SLVERR for as
-  long as the egress holds such a copy. `rlgn_switch_discard` fails on it
-  and is listed in `dv/known_issues.list`. It passes on a copy of the RTL
-  whose bank counts come from last-offer copies only. The mend needs the
-  bank unit, the realigner's counts and the bank checker changed together,
-  with synthesis and layout of the units, and was not made here. The test
-  runner takes any failure of a listed test as expected, a crash or a
-  time-out included, so a fault of the scene itself would not show.
 - The top-level bank checker holds a bank from lane entry until the
   packet's PHV has left and its buffer packet has been read. The time a
   return spends in the header engines after that is not covered, and the
@@ -702,14 +699,6 @@ PTP transparent clock:
 
 Multicast copies:
 
-- Mutant m62 (a redundant egress valid term in the realigner's finish
-  count) survives and is listed in the table as a known issue, which the
-  mutant run reports without failing. It is argued equivalent, because the
-  core sets a final only on a valid segment, but no proof was finished.
-  m64 and m68 are proved equivalent by miters with stated invariants and
-  one stated assumption (pairing takes nothing in the first cycle after
-  reset, itself proved), and m63 is killed by a header unit bench phase
-  added for it.
 - The M1 test (egress held over more than 2^15 packets) and the ID wrap
   test run only in `make regress`, for their 4 to 6 CPU minutes. CI runs
   the other review findings' tests.
@@ -752,13 +741,9 @@ Reset and bound checkers:
   command unit, the pairing marks, the lane slot gap, the readback return,
   the receiver's discard and the AXI master holds were made for the same
   cause without a run that fails them.
-- Two cover points (`c_commit_among_packets`, `c_bank_mismatch_discard`)
-  have no reset disable, so a hit may span a reset.
 - The stray return of `top_mc_reset` follows a reset of seven cycles only,
   and the one-cycle reset of `top_reset` lands on 64-byte frames, so it
   cuts no frame on the egress. The six-cycle reset before it does.
-- No test reads word 63 of an entry readback with a part not named. The
-  testbench masks the word by `parts`.
 
 CI time:
 
@@ -848,6 +833,13 @@ Verification:
   the egress register). A fault in the beat register's select is caught by
   the realigner proofs at their new depth (a planted copy, see Formal
   proofs), but not by a mutant row.
+- The m62 proof builds the egress register with 8-byte segments, because
+  at 64 bytes it takes over 3 minutes to elaborate. That its valid and
+  ready logic reads neither the segment size nor the header length was
+  read from the code, not proved. Mutants m71 and m74 are killed by
+  checker assertions that rebuild the last-offer counts from the same
+  signals the design counts, and m72 also by `a_end_after_old`, which does
+  not. No bench scoreboard kills any of the five.
 - Mutant m04 is waived: with no valid segment the deparser's beat queue
   takes an empty beat, which changes only `pbr_ready` timing and no egress
   data. Mutant m29 is waived: the register port never reads deparse
