@@ -474,6 +474,7 @@ bool no_return(const Packet &packet) { return packet.fault == kFaultWithhold || 
 // Bounds of Pairing and resynchronisation in the interface specification
 constexpr int64_t kReturnToHead = 43;
 constexpr int64_t kOfferToHead = 11;
+constexpr int64_t kOpenFinish = INT64_MAX / 4;
 
 // A packet discarded at pairing finishes no earlier than the first offer of
 // its buffer SOP, and with a paired return no earlier than the return is
@@ -1164,9 +1165,16 @@ void mc_discard_finish(Packet &whole, int64_t cycle, int64_t earliest = -1) {
   whole.mc_discard_finish = true;
   whole.mc_decided = std::max(whole.mc_decided, cycle);
   if (earliest >= 0) whole.mc_earliest = earliest;
-  if (whole.last_offer_end < 0 || whole.lane_index < 0) return;
+  if (whole.lane_index < 0) return;
   int64_t first = std::max(whole.last_offer_cycle >= 0 ? whole.last_offer_cycle : whole.last_offer_end,
                            whole.mc_earliest >= 0 ? std::min(whole.mc_earliest, whole.mc_decided) : whole.mc_decided);
+  // The offer can be discarded once its SOP is taken, before its EOP, so
+  // its finish stays open until the EOP is taken.
+  if (whole.last_offer_end < 0) {
+    if (bench.offer_seq == static_cast<int64_t>(whole.seq) && bench.offer_last)
+      bench.banks.finish(static_cast<size_t>(whole.lane_index), first, kOpenFinish);
+    return;
+  }
   int64_t last = whole.mc_earliest >= 0
                      ? std::max(whole.last_offer_end, whole.mc_decided)
                      : std::max(whole.last_offer_end + kOfferToHead, whole.mc_decided + kReturnToHead);
@@ -1187,8 +1195,6 @@ bool mc_old_bank(int64_t seq) {
 // discarded against a newer offer. Such a copy stays open in the egress
 // queue until the egress shows which, and an open finish keeps the switch
 // end unknown until then.
-constexpr int64_t kOpenFinish = INT64_MAX / 4;
-
 bool force_either(const Packet &copy) {
   int64_t force = bench.banks.force_start();
   return bench.config.mc && force >= 0 && copy.accept_cycle >= 0 && copy.accept_cycle + kReturnToHead >= force &&
@@ -1210,15 +1216,21 @@ void force_open(Packet &copy, int64_t cycle) {
 }
 
 // The last offer of an old-bank packet waits at the head of the model for
-// a record or the offer bound, while the block may already have discarded
-// it, so its finish stays open meanwhile.
+// a record or the offer bound, or behind earlier offers of its packet that
+// wait so, while the block may already have discarded it, so its finish
+// stays open meanwhile. Behind the head it is open from its SOP on the
+// read port, once that SOP is taken.
 void force_wait_finish() {
   int64_t seq = -1;
   int64_t take = -1;
   bool last = false;
-  if (!bench.model.force_waiting(mc_old_bank, seq, last, take) || !last || take < 0) return;
+  if (!bench.model.force_waiting(mc_old_bank, seq, last, take) || take < 0) return;
   Packet *whole = packet_by_sequence(static_cast<uint32_t>(seq));
   if (!whole || whole->lane_index < 0 || bench.banks.finished(static_cast<size_t>(whole->lane_index))) return;
+  if (!last) {
+    if (whole->last_offer_end < 0 && !(bench.offer_seq == seq && bench.offer_last)) return;
+    take = whole->last_offer_cycle;
+  }
   bench.banks.finish(static_cast<size_t>(whole->lane_index), std::max(take, bench.banks.force_start()), kOpenFinish);
 }
 
@@ -3568,6 +3580,7 @@ void tb_mc_offer(unsigned int id, svBit last, svBit taken, long long cycle) {
   if (!bench.expected_offers.empty()) bench.expected_offers.pop_front();
   bench.offer_seq = whole ? static_cast<int64_t>(whole->seq) : -1;
   bench.offer_last = last;
+  if (last && whole && whole->mc_discard_finish && bench.config.mc) mc_discard_finish(*whole, whole->mc_decided);
 }
 
 void tb_mc_offer_end(long long cycle) {
