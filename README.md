@@ -247,10 +247,10 @@ dates and RTL under Layout below.
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
 | Lane entry to PHV valid | one constant, at most 56 cycles | 55 cycles on every packet and error path, unchanged by the banks and the PTP update | `make test` (`top_smoke`, `lane`), `make coverage` (`top_errors`, `bank_*`, `top_ptp_*`) |
-| Receive SOP beat to PHV valid at line rate | at most 72 cycles | 60 to 62 cycles with 64-byte frames, in the mix and in the uniform mix (2026-12-23, current RTL), at most 67 in the other tests; 60 to 61 with a PTP update in every segment | `make regress` (`top_line64`, `top_mix`), `make load` (`top_uniform`, `top_ptp_rate_load`) |
-| Header queue overflow, 20,000 64-byte frames at 595.2 Mpps | 0, every PHV delivered | 0, 20,000 PHVs, bus to PHV 60 to 62 cycles, lane latency 55 cycles (2026-12-23, current RTL) | `make regress` (`top_line64`) |
-| Header queue overflow, 20,000-packet mix at 400 Gb/s, 90% 64-byte frames | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, bus to PHV 60 to 62 cycles (2026-12-23, current RTL) | `make regress` (`top_mix`) |
-| Header queue overflow, 20,000 frames drawn uniformly from 64 to 9,216 bytes at 400 Gb/s | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, every packet out once, in order, bodies unchanged, bus to PHV 60 to 62 cycles (2026-12-23, current RTL), lane latency 55 cycles | `make load` (`top_uniform`) |
+| Receive SOP beat to PHV valid at line rate | at most 72 cycles | 60 to 62 cycles with 64-byte frames, in the mix and in the uniform mix (2026-12-23, release 1.6.1), at most 67 in the other tests; 60 to 61 with a PTP update in every segment | `make regress` (`top_line64`, `top_mix`), `make load` (`top_uniform`, `top_ptp_rate_load`) |
+| Header queue overflow, 20,000 64-byte frames at 595.2 Mpps | 0, every PHV delivered | 0, 20,000 PHVs, bus to PHV 60 to 62 cycles, lane latency 55 cycles (2026-12-23, release 1.6.1) | `make regress` (`top_line64`) |
+| Header queue overflow, 20,000-packet mix at 400 Gb/s, 90% 64-byte frames | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, bus to PHV 60 to 62 cycles (2026-12-23, release 1.6.1) | `make regress` (`top_mix`) |
+| Header queue overflow, 20,000 frames drawn uniformly from 64 to 9,216 bytes at 400 Gb/s | 0, every PHV delivered | 0, 20,000 PHVs on seeds 1 and 2, every packet out once, in order, bodies unchanged, bus to PHV 60 to 62 cycles (2026-12-23, release 1.6.1), lane latency 55 cycles | `make load` (`top_uniform`) |
 | Return accepted to first egress segment | at most 32 cycles | 25 to 27 cycles over 300 isolated packets (no edit, 64 bytes inserted, 64 removed, largest header region), one more than release 1.3 for the beat register (release 1.4 figure); 25 cycles with PTP updates (release 1.4 figure); 25 cycles with INT fields over 60 isolated INT packets, so the feature adds none | `make coverage` (`top_dp_latency`, `top_ptp_latency`, `top_int_latency`) |
 | Deparser throughput, egress ready paced at 400 Gb/s, 1 to 64 bytes inserted in every packet | the throughput rule of the specification | no short run, 1.000 of 400 Gb/s over the owed cycles, small-frame and uniform mix | `make load` (`top_insert_small_load`, `top_insert_uniform_load`) |
 | Deparser throughput, 1 to 64 bytes removed from every packet | the throughput rule of the specification | no short run, 0.985 to 1.001 of 400 Gb/s over the owed cycles on seeds 1 and 2 | `make load` (`top_remove_small_load`, `top_remove_uniform_load`) |
@@ -271,11 +271,11 @@ dates and RTL under Layout below.
 | INT stamping at the take: `tx_ready` held 0, 1, 2, 3 and over 1,000 cycles on an INT SOP beat, fields partly in a later beat | both fields and the checksum as the rule gives for the take cycle, nothing else changes | as stated, checked in every held cycle, with the hold checker on | `make test` (`top_int_hold`) |
 | Four INT frames in one receive beat and one egress beat, every order of receive times | four times | all 24 orders seen, 15 egress beats with four INT SOPs | `make coverage` (`top_int_beat`) |
 | `TS_EGRESS_DELAY` and `PTP_DELAY` written under INT traffic, resets of five cycles and of one cycle with INT frames waiting, an access in the first cycle after each; `int_md` with no slot, with a short slot, with `ptp`, with drop and with a deparse error, and a bank switch between programs with and without INT slots | the outcomes of the specification, `INT_MISSED` as the model counts it | as specified | `make coverage` (`top_int_regs`, `top_int_edit`) |
-| 400 Gb/s on the egress with an INT insert of 4 to 64 bytes in every packet, 20,000 packets, egress paced at 400 Gb/s | the throughput rule of the specification | no short run, 1.0000 of 400 Gb/s over 14,803 owed cycles, 11,680 frames given INT fields, tshark clean (again on 2026-12-23, current RTL) | `make load` (`top_int_rate_load`), short form `make coverage` (`top_int_rate`) |
+| 400 Gb/s on the egress with an INT insert of 4 to 64 bytes in every packet, 20,000 packets, egress paced at 400 Gb/s | the throughput rule of the specification | no short run, 1.0000 of 400 Gb/s over 14,803 owed cycles, 11,680 frames given INT fields, tshark clean (again on 2026-12-23, release 1.6.1) | `make load` (`top_int_rate_load`), short form `make coverage` (`top_int_rate`) |
 | Multicast mix at line rate: unicast between groups, groups of 1 to 16 copies, 64- to 9,216-byte packets, per-copy ports, VLAN push and pop, MAC rewrites, inserts, removals and drops | every kept copy once, in (ID, return) order, header from its own return, body unchanged, counters per copy | 878 of 878 kept copies on seed 1 (160 groups, all sizes 1 to 16), 98 dropped, nothing else out, counters as the model gives, on seeds 1 and 2 under both simulators | `make coverage` (`top_mc_mix`), `make regress` (seed 2) |
 | Multicast copies built independently with scapy from each input and its group plan, plain, tagged and QinQ frames, IPv4 and IPv6, TCP and UDP, VXLAN decapsulated and encapsulated on some copies | every copy equal byte for byte, once, in order, tshark clean | equal on seeds 1 and 2 of both sets (211 and 217 copies on seed 1, groups of 1, 2 and 16 present), IPv4, TCP and UDP checksums validated by tshark on every copy | `make coverage` (`top_mc_scapy`, `top_mc_scapy_tunnel`) |
 | Deparser latency of copies: first copy of a group, later copies, a copy after a jumbo copy | at most 32 cycles | 25 to 26 cycles over 68 isolated copies on seed 1 (38 first copies, 30 later, 10 after a jumbo copy), so copies add none | `make coverage` (`top_mc_latency`) |
-| Owed-cycle throughput with groups of up to 16 copies, inserts and removals of up to 64 bytes a copy, the buffer at its latest offers | the throughput rule of the specification | no short run, 1.0000 of 400 Gb/s over 30,673 owed cycles (150 groups, 1,018 copies) on seed 1; the 20,000-packet form: no short run, 1.0000 of 400 Gb/s over 4,454,617 and 4,430,080 owed cycles, 138,274 and 138,675 copies sent of as many expected, on seeds 1 and 2 (2026-12-23, current RTL) | `make coverage` (`top_mc_rate`), `make load` (`top_mc_rate_load`) |
+| Owed-cycle throughput with groups of up to 16 copies, inserts and removals of up to 64 bytes a copy, the buffer at its latest offers | the throughput rule of the specification | no short run, 1.0000 of 400 Gb/s over 30,673 owed cycles (150 groups, 1,018 copies) on seed 1; the 20,000-packet form: no short run, 1.0000 of 400 Gb/s over 4,454,617 and 4,430,080 owed cycles, 138,274 and 138,675 copies sent of as many expected, on seeds 1 and 2 (2026-12-23, release 1.6.1) | `make coverage` (`top_mc_rate`), `make load` (`top_mc_rate_load`) |
 | PTP and INT jobs on copies, copies of one packet with and without a job | each copy stamped at its own take, fields equal to the model | 428 PTP copies of 756 and 19 INT copies of 93 on seed 1, packets with two or more stamped copies in both | `make coverage` (`top_mc_ptp`, `top_mc_time`) |
 | Malformed groups (fewer returns than the count, more, a group split by another ID, a lost group at the end, an order break) | marks, discards and counters as specified, every kept copy out | 30 returns marked and discarded, 31 offers discarded, 712 of 712 kept copies on seed 1, `MAU_MISMATCH`, `PKTS_OUT` and `DROPS` as the model gives | `make coverage` (`top_mc_malformed`) |
 | Bank switch with a group half returned, force-complete with a group half returned and with old-bank packets lacking returns, a one-cycle reset in a group, a return offered in the first cycle after a seven-cycle reset | the switch end, release and counters as specified; the stray return taken in the second cycle after reset and its read command sent in the third | switch requested with 4 of 8 copies in, two releases, each naming the old bank's last window within 8 cycles of the force taking effect; `rtn_ready` and `pbr_ready` low and no command in the first cycle after reset, the stray return taken in the second cycle and its read command (ID and count) in the third, on seeds 1 and 2 | `make coverage` (`top_mc_bank`, `top_mc_reset`) |
@@ -284,7 +284,7 @@ dates and RTL under Layout below.
 | `PARITY_INFO` when detections meet in one cycle: wide-action reads of both lanes in one stage, of two and three stages, four reads in one cycle, and a commit that makes a TCAM word and a short action bad in either bank | the detection the specification keeps, every detection counted | as specified in nine phases and two commits, each meeting seen by a cover point | `make coverage` (`top_collide_parity_prio`) |
 | Bank switches back and forth under 64-byte line rate and under the uniform mix | header queue overflow 0, every PHV delivered, every packet once and in order, lane latency unchanged, tshark clean | as stated on seeds 1 and 2, every PHV and egress packet checked against the bank of its lane entry | `make coverage` (`bank_switch_line64`), `make test` (`bank_switch_mix`) |
 | Whole standby bank loaded under 64-byte line rate, then switched | as above | as above | `make coverage` (`bank_load_line64`) |
-| C1 of the design review: egress held 30,000 cycles at 64-byte line rate, switch at cycle 29,000, then 40,000 packets | every packet checked against its own bank, old-bank writes refused until the last old packet finished | switch requested 29,008 cycles into the hold with 51,797 old-bank packets unfinished, ended by cycle 70,540, 130 old-bank writes refused while pending and 2 taken after the end, 140,994 packets each checked against the bank of its lane entry, lane latency 55 cycles | `make load` (`bank_c1`) |
+| C1 of the design review: egress held 30,000 cycles at 64-byte line rate, switch at cycle 29,000, then 40,000 packets | every packet checked against its own bank, old-bank writes refused until the last old packet finished | switch requested 29,008 cycles into the hold with 51,797 old-bank packets unfinished, ended by cycle 70,540, 130 old-bank writes refused while pending and 2 taken after the end, 140,994 packets each checked against the bank of its lane entry, lane latency 55 cycles (again on 2026-12-23, release 1.6.1) | `make load` (`bank_c1`) |
 | C1 in a shorter form: egress held 24,000 cycles, switch at cycle 23,000, then 5,000 packets | as above, with more than 2^15 old packets in flight and the IDs wrapping while the switch is pending | 41,083 old-bank packets in flight at the request, 105 old-bank writes refused while pending and 2 taken after the end, lane latency 55 cycles over 85,588 packets, header queue overflow 0 | `make coverage` (`bank_c1_short`) |
 | C2: last old return lost and traffic stopped | switch held pending, force-complete ends it and counts the mismatch, new-bank traffic correct after | pending held with traffic stopped, force-complete taken and the switch ended, the discard counted in `MAU_MISMATCH`, new-bank traffic correct after, and switches with no traffic after them ended, on seeds 1 and 2 | `make coverage` (`bank_c2`) |
 | Force-complete taking effect while old-bank returns are in the header engines: 16 scenes a run at line rate, request and force times swept, tails with lost returns and with groups of 2 to 4 copies | every copy that leaves right and in order, each discarded offer and return counted once in `MAU_MISMATCH`, the switch end as specified, no assertion | as stated on seeds 1 to 6 and the 11-stage build's seed 1 under the simulator, and seeds 1 and 2 under Verilator, with every assertion on: about 245 copies a run open to either outcome, 6 to 10 of them discarded, 722 to 726 copies sent | `make coverage` (`bank_force_engines`), `make regress` (seeds 1 to 4, `bank_force_engines_s11`) |
@@ -615,6 +615,16 @@ Configuration banks:
   forced discard rules themselves are proved in `pair:bank` (bounded at 8
   cycles, one bank turn a run) and are not repeated as concurrent
   assertions of the pairing checker.
+- `bank_switch_discard` judges the end of each switch from the ports: the
+  discard came no later than the cycle before `irq` rose, or before the
+  `MAU_MISMATCH` read that counted every discarded offer, which is one
+  cycle looser than the tightest reading. The testbench's bank model now
+  lets a discarded last offer finish up to the pairing head bounds after
+  its return or offer was taken, the unicast discards included, and keeps
+  a forced or late last offer's finish open from its SOP take. It applies
+  those bounds while `tx_ready` is low too, where the specification states
+  them only with `tx_ready` high, and its verdict at the test's deadline
+  rests on the same port evidence that the test gives it.
 - The pairing head bounds of the specification (43 cycles from return
   acceptance, 11 from an offer's SOP segment) are derived from the
   pipeline, not observed at their worst. A probe over five top-level tests
@@ -766,27 +776,24 @@ CI time:
   and coverage, which the change did not touch, fell by 833 s between the
   two, so on a quiet two-core machine we expected the whole run to take
   about 80 minutes.
-- `.ci/run` of the current tree was timed on 2026-12-23 in two fresh
-  clones with an empty HOME and `CI=true`, side by side, one pinned to six
-  cores and one to two with `taskset`. Both passed. On six cores it took
-  559 s (lint 31 s, test 45 s, elab 2 s, coverage 303 s with 67 runs,
-  formal 101 s, mutants 77 s), and on two cores 1,456 s (lint 34 s, test
-  82 s, elab 2 s, coverage 801 s, formal 329 s, mutants 208 s), with
-  `make regress` running on the six cores for most of the two-core run.
-  The machine ran coverage more than twice as fast as on 2026-12-22,
-  so these figures say more about this machine than about the tree. The
-  final tree, which adds the realigner bench's switch scenes and a mended
-  bench check to the one timed, passed on six cores in 748 s (coverage
-  446 s) with two long simulations running on the other two cores, and
-  was not timed on two.
-- `make regress` ran whole on 2026-12-23 on the current RTL (six cores,
-  817 s): 170 of 171 runs passed. `rlgn_randinit` seed 6 failed on a
-  testbench fault, the realigner bench timing a switch end from every copy
-  of the last old packet instead of the copy of its last offer. The bench
-  was mended and the seed passes, and tracing it found the design fault
-  listed under Configuration banks. `make load` ran whole on the same day
-  (16 runs, 1,643 s on six cores), and `top_mc_rate_load` passed on seeds 1
-  and 2 in 1,287 s and about 5 GB each.
+- `.ci/run` of release 1.6.1 was timed on 2026-12-23 in fresh clones with
+  an empty HOME and `CI=true`. The tree before the last testbench model
+  change passed pinned to five cores in 2,055 s (lint 115 s, test 164 s,
+  elab 3 s, coverage 1,092 s with 68 runs, formal 495 s with 44 tasks,
+  mutants 186 s with 73 rows), while `make regress` and `make load` ran
+  on the machine's other cores and shared them.
+  The final tree, whose only later commits are to this README, passed
+  pinned to two cores in 2,938 s (lint 65 s, test 162 s, elab 3 s,
+  coverage 1,831 s, formal 499 s, mutants 378 s), with `make load`
+  running on the other six cores. That is within the 90 minutes.
+- `make regress` ran whole on 2026-12-23 on release 1.6.1 (174 runs, three
+  at a time, 2,357 s beside the coverage and CI runs): all passed.
+  `make load` ran whole on the same day and RTL (16 runs, three at a
+  time, 4,924 s beside the other runs): all 16 passed, with the figures
+  of the rows that cite them. `top_mc_rate_load` took 2,184 and 3,589 CPU s
+  on seeds 1 and 2, against about 1,287 s each on the RTL before the switch
+  end change. The machine was shared throughout, and the rise on seed 2
+  was not traced.
 - Branch coverage (93.4%) is below release 1.1's 96.7% because the unit benches left
   the coverage set (their Verilator coverage builds cost 5 to 17 CPU
   minutes each). Adding `lane` back would bring it to about 96%.
