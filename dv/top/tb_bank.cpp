@@ -98,17 +98,6 @@ const ppu::Entry *entry_of(const char *graph, int stage, int index) {
   return &image->tables.entry[stage][index];
 }
 
-// Parity bits of a staging image as word 63 of a readback holds them after a
-// commit with good parity, bit 0 TCAM word, bit 1 short action, bit 2 wide
-// action
-int image_parity(ppu::Words image) {
-  image.resize(PPU_STAGE_WORDS, 0);
-  uint32_t tcam = ppu_parity(image.data(), 32 * PPU_STAGE_TCAM_WORD, PPU_TCAM_BITS);
-  uint32_t sact = ppu_parity(image.data(), 32 * PPU_STAGE_SACT_WORD, PPU_SACT_BITS);
-  uint32_t wact = ppu_parity(image.data(), 32 * PPU_STAGE_WACT_WORD, PPU_WACT_BITS);
-  return static_cast<int>(tcam | (sact << 1) | (wact << 2));
-}
-
 }  // namespace
 
 namespace tb {
@@ -334,7 +323,7 @@ int tb_image_entry_parity(const char *graph, int stage, int index) {
   const ppu::Entry *entry = entry_of(graph, stage, index);
   if (!entry) return 0;
   int bad = (entry->bad_tcam ? 1 : 0) | (entry->bad_short ? 2 : 0) | (entry->bad_wide ? 4 : 0);
-  return image_parity(ppu::staging_image(*entry)) ^ bad;
+  return tb::image_parity(ppu::staging_image(*entry)) ^ bad;
 }
 
 // Parity bits of the staged words 0 to 26, word w in bits 32w + 31 to 32w,
@@ -342,7 +331,7 @@ int tb_image_entry_parity(const char *graph, int stage, int index) {
 int tb_staged_parity(const svBitVecVal *staged) {
   ppu::Words image(PPU_STAGE_WACT_WORD + PPU_WORDS_FOR(PPU_WACT_BITS), 0);
   for (size_t w = 0; w < image.size(); w++) image[w] = staged[w];
-  return image_parity(image);
+  return tb::image_parity(image);
 }
 
 int tb_image_start_word(const char *graph, int word) {

@@ -1579,15 +1579,21 @@ uint32_t spare_word(const Config &config, int which, int word) {
   return word >= 0 && word < static_cast<int>(image.size()) ? image[word] : 0;
 }
 
-// Stored parity bits of an entry image as readback word 63 gives them
-int spare_parity(const Config &config, int which) {
-  if (which < 0 || which >= static_cast<int>(config.spare.size())) return 0;
-  ppu::Words image = config.spare[which];
+// Parity bits of a staging image as word 63 of a readback holds them after a
+// commit with good parity, bit 0 TCAM word, bit 1 short action, bit 2 wide
+// action
+int image_parity(ppu::Words image) {
   image.resize(PPU_STAGE_WORDS, 0);
   uint32_t tcam = ppu_parity(image.data(), 32 * PPU_STAGE_TCAM_WORD, PPU_TCAM_BITS);
   uint32_t sact = ppu_parity(image.data(), 32 * PPU_STAGE_SACT_WORD, PPU_SACT_BITS);
   uint32_t wact = ppu_parity(image.data(), 32 * PPU_STAGE_WACT_WORD, PPU_WACT_BITS);
   return static_cast<int>(tcam | (sact << 1) | (wact << 2));
+}
+
+// Stored parity bits of a spare entry image as readback word 63 gives them
+int spare_parity(const Config &config, int which) {
+  if (which < 0 || which >= static_cast<int>(config.spare.size())) return 0;
+  return image_parity(config.spare[which]);
 }
 
 const WriteList &config_writes(const Config &config, int which) { return config.lists[which]; }

@@ -131,6 +131,7 @@ const WriteList &config_writes(const Config &config, int which);
 uint32_t entry_image_word(const Config &config, int stage, int index, int word);
 bool entry_valid(const Config &config, int stage, int index);
 uint32_t spare_word(const Config &config, int which, int word);
+int image_parity(ppu::Words image);
 int spare_parity(const Config &config, int which);
 
 void model_parse(const Config &config, int graph, const Packet &packet, Phv &out);
