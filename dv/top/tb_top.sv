@@ -1381,6 +1381,25 @@ module tb_top
     finish_test(1'b0);
   endtask
 
+  // SCENE TRAFFIC
+  task automatic send_more(input int count);
+    tb_send_limit(tb_sent_count() + count);
+    u_rx.enable = 1'b1;
+  endtask
+
+  // Waits until nothing is owed on the receive bus, to match-action, on the
+  // buffer read port or on the egress, then for tail cycles more
+  task automatic drain_traffic(input string what, input int limit, input int tail);
+    longint start;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      if (cycle - start > limit) $fatal(1, "%s: traffic still owed after %0d cycles", what, limit);
+    end while (u_rx.open_index >= 0 || u_rx.have_next || u_mau.pending() != 0 || tb_outstanding() != 0 ||
+               |tx_valid || |pbr_valid);
+    repeat (tail) @(posedge clk);
+  endtask
+
   `include "test_collide.svh"
   `include "test_parity.svh"
   `include "test_soak.svh"

@@ -15,6 +15,7 @@
   localparam int DISCARD_END_BOUND    = 64;
   localparam int DISCARD_FORCE_DELAY  = 64;
   localparam int DISCARD_WAIT         = 4000;   // cycles a step of a scene may take
+  localparam int DISCARD_TAIL         = 20;     // idle cycles after a drain
   localparam int DISCARD_IRQ_MISMATCH = 1;
   localparam int DISCARD_IRQ_END      = 6;
   localparam int DISCARD_CNT_MISMATCH = 13;
@@ -70,22 +71,6 @@
     end
   end
 
-  task automatic discard_send(input int count);
-    tb_send_limit(tb_sent_count() + count);
-    u_rx.enable = 1'b1;
-  endtask
-
-  task automatic discard_drain(input string what);
-    longint start;
-    start = cycle;
-    do begin
-      @(posedge clk);
-      if (cycle - start > DISCARD_WAIT) $fatal(1, "%s: traffic still owed after %0d cycles", what, DISCARD_WAIT);
-    end while (u_rx.open_index >= 0 || u_rx.have_next || u_mau.pending() != 0 || tb_outstanding() != 0 ||
-               |tx_valid || |pbr_valid);
-    repeat (20) @(posedge clk);
-  endtask
-
   task automatic discard_scene(input int scene);
     bit        forced;
     int        copies;
@@ -123,8 +108,8 @@
 
     // OLD-BANK TRAFFIC
     u_tx.ready_mode = 0;
-    discard_send(DISCARD_WARM);
-    discard_drain(what);
+    send_more(DISCARD_WARM);
+    drain_traffic(what, DISCARD_WAIT, DISCARD_TAIL);
     reg_write(regs.reg_irq_status, 32'h7F);
     reg_write(regs.reg_irq_enable, 32'(1) << DISCARD_IRQ_MISMATCH);
     reg_read(regs.reg_count_base + 16'(4 * DISCARD_CNT_MISMATCH), count_base);
@@ -151,7 +136,7 @@
     sent_before         = u_tx.packets;
     @(negedge clk);
     u_tx.ready_mode = 3;
-    discard_send(1);
+    send_more(1);
     // The first offer without a return must wait at pairing. Later offers
     // of P may still wait on the read port.
     start = cycle;
@@ -175,7 +160,7 @@
       effect = u_axi.write_taken > request + DISCARD_FORCE_DELAY ? u_axi.write_taken : request + DISCARD_FORCE_DELAY;
     end else begin
       while (cycle < request + DISCARD_NEXT[scene / 6]) @(posedge clk);
-      discard_send(1);
+      send_more(1);
     end
     reg_read(regs.reg_status, status);
     if (tb_bank_status(u_axi.read_taken, int'(status)) != 0) fail($sformatf("%s: STATUS %h", what, status));
@@ -256,7 +241,7 @@
     // RELEASE
     @(negedge clk);
     u_tx.ready_mode = 0;
-    discard_drain(what);
+    drain_traffic(what, DISCARD_WAIT, DISCARD_TAIL);
     if (discard_offers != copies + 1 || discard_last_take < 0)
       fail($sformatf("%s: %0d offers of P taken, expected %0d with the last", what, discard_offers, copies + 1));
     if (u_tx.packets - sent_before != returns + (forced ? 0 : 1))
@@ -265,8 +250,8 @@
     if (tb_bank_status(final_cycle, int'(status)) != 0)
       fail($sformatf("%s: STATUS %h read at %0d, judged again", what, status, final_cycle));
     if (forced) begin
-      discard_send(DISCARD_NEW);
-      discard_drain(what);
+      send_more(DISCARD_NEW);
+      drain_traffic(what, DISCARD_WAIT, DISCARD_TAIL);
     end
     discard_armed = 1'b0;
     reg_write(regs.reg_irq_status, 32'h7F);
@@ -283,8 +268,8 @@
 
     for (int scene = 0; scene < DISCARD_SCENES; scene++) discard_scene(scene);
 
-    discard_send(DISCARD_AFTER);
-    discard_drain("traffic after the scenes");
+    send_more(DISCARD_AFTER);
+    drain_traffic("traffic after the scenes", DISCARD_WAIT, DISCARD_TAIL);
     $display("lengths of P: %0d distinct over %0d scenes", discard_lengths.num(), DISCARD_SCENES);
     if (discard_lengths.num() < 2) fail("every scene had P of one length");
     finish_test(1'b0);

@@ -13,6 +13,7 @@
   localparam int FORCE_AFTER      = 120;    // new-bank packets after the last scene
   localparam int FORCE_POLLS      = 2000;
   localparam int FORCE_QUIET      = 100000; // cycles a scene may take to drain
+  localparam int FORCE_TAIL       = 50;     // idle cycles after a drain
   localparam int FORCE_END_BOUND  = 64;
   localparam int FORCE_IRQ_END    = 6;
   localparam int FORCE_IRQ_MISMATCH = 1;
@@ -40,23 +41,6 @@
 
   task automatic force_wait_lanes(input int count);
     while (force_lane_count < count) @(posedge clk);
-  endtask
-
-  // Waits until nothing is owed on any port
-  task automatic force_drain(input string what);
-    longint start;
-    start = cycle;
-    do begin
-      @(posedge clk);
-      if (cycle - start > FORCE_QUIET) $fatal(1, "%s: traffic still owed after %0d cycles", what, FORCE_QUIET);
-    end while (u_rx.open_index >= 0 || u_rx.have_next || u_mau.pending() != 0 || tb_outstanding() != 0 ||
-               |tx_valid || |pbr_valid);
-    repeat (50) @(posedge clk);
-  endtask
-
-  task automatic force_send(input int count);
-    tb_send_limit(tb_sent_count() + count);
-    u_rx.enable = 1'b1;
   endtask
 
   task automatic force_scene(input int scene);
@@ -97,7 +81,7 @@
     // OLD-BANK TRAFFIC AND THE REQUEST
     lanes_before = force_lane_count;
     force_accepts.delete();
-    force_send(FORCE_PACKETS);
+    send_more(FORCE_PACKETS);
     force_wait_lanes(lanes_before + FORCE_PACKETS - lead);
     repeat (lead == 0 ? (scene * 5) % 16 : 0) @(posedge clk);
     bank_ctrl(2'b01, resp);
@@ -139,8 +123,8 @@
 
     // NEW-BANK PACKETS
     u_mau.delay_max = 3;
-    force_send(FORCE_NEW);
-    force_drain(what);
+    send_more(FORCE_NEW);
+    drain_traffic(what, FORCE_QUIET, FORCE_TAIL);
     if (high_cycle >= 0 && tb_bank_status(high_cycle, int'(high_status)) != 0)
       fail($sformatf("%s: STATUS %h read at %0d, judged again", what, high_status, high_cycle));
     if (tb_bank_status(low_cycle, int'(low_status)) != 0)
@@ -157,13 +141,13 @@
     u_tx.ready_mode    = 0;
     configure();
     load_bank("", 1);
-    force_send(FORCE_PACKETS);
-    force_drain("traffic before the switches");
+    send_more(FORCE_PACKETS);
+    drain_traffic("traffic before the switches", FORCE_QUIET, FORCE_TAIL);
 
     for (int scene = 0; scene < FORCE_SCENES; scene++) force_scene(scene);
 
-    force_send(FORCE_AFTER);
-    force_drain("traffic after the switches");
+    send_more(FORCE_AFTER);
+    drain_traffic("traffic after the switches", FORCE_QUIET, FORCE_TAIL);
     either = tb_mc_expect(FORCE_EITHER);
     paired = tb_mc_expect(FORCE_PAIRED);
     $display("force with returns in the header engines: %0d copies open at a force, %0d paired, %0d discarded",
